@@ -1,0 +1,947 @@
+Abingdon-CTP interface specification
+====================================
+
+Abingdon-CTP takes one time-multiplexed event every P bunch crossings on 16 input
+lanes, forms up to 128 clusters from its trigger cells and sends a fixed-format
+frame on four output lanes a fixed number of cycles after the event's last input
+word. This document is what is seen at the ports and registers, given exactly
+enough to build a reference model and a testbench without reading the RTL. The
+shared widths and field positions are in ``rtl/abd_ctp_defs.vh``, and the
+register map for software is in ``include/abd_ctp_regs.h``.
+
+Throughout, a cycle is one period of the 360 MHz core clock, a crossing (BX) is
+nine cycles, ``>>`` is an arithmetic shift that rounds toward minus infinity,
+``floor`` and ``round`` act on exact rational values, and ``round(x)`` is
+``floor(x + 1/2)``.
+
+Clocks and resets
+-----------------
+
+The core runs on ``clk`` at 360 MHz, locked at nine cycles per crossing. The APB
+slave runs on ``pclk``, asynchronous to ``clk``. Lanes and fast control are
+synchronous to ``clk``.
+
+Each domain has its own synchronous reset: ``rst`` (active high, core) and
+``presetn`` (active low, APB). Each reset is brought into the other domain
+through a two-flop synchronizer.
+
+* While the core is in reset, lanes and fast control are ignored, the output
+  lanes and the readout port are idle (all valids low), throttle is high, and an
+  APB access completes in its first access cycle with PSLVERR.
+* A core reset returns every configuration register and table to its reset value
+  in both banks, clears every counter and statistic, unlocks the schedule and
+  drops the alignment of every lane. Events in flight are lost and their frames
+  are not sent.
+* An APB reset alone does not disturb the core. The core keeps running on its
+  active configuration, and the shadow set keeps its contents. After an APB
+  reset, PREADY stays low for a new access until the core's acknowledge has been
+  seen idle.
+* An access that an APB reset cuts short took effect if and only if the core had
+  sampled it. ``STATUS.CUT_SEEN`` is set when an APB reset ended a handshake,
+  and ``STATUS.CUT_APPLIED`` tells whether that access was performed. Both
+  clear when ``STATUS`` is read.
+* After a core reset, the core accepts an APB request only after it has seen the
+  request line low, so a request raised before the core reset ended is
+  completed by the APB side with PSLVERR and never performed.
+
+Top-level ports
+---------------
+
+The top module is ``abd_ctp``. Multi-lane buses are flattened with lane ``i``
+in bits ``[64*i+63:64*i]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 360 MHz
+   * - ``rst``
+     - in
+     - 1
+     - core synchronous reset, active high
+   * - ``s_lane_data``
+     - in
+     - 1024
+     - 16 input lanes of 64 bits
+   * - ``s_lane_valid``
+     - in
+     - 16
+     - a lane word is present this cycle
+   * - ``s_fc_valid``
+     - in
+     - 1
+     - fast-control slot, asserted on phase 0 of every crossing
+   * - ``s_fc_bc0``
+     - in
+     - 1
+     - bunch-counter zero, qualified by ``s_fc_valid``
+   * - ``s_fc_l1a``
+     - in
+     - 1
+     - level-1 accept, qualified by ``s_fc_valid``
+   * - ``s_fc_resync``
+     - in
+     - 1
+     - resynchronization, qualified by ``s_fc_valid``
+   * - ``m_out_data``
+     - out
+     - 256
+     - four output lanes of 64 bits
+   * - ``m_out_valid``
+     - out
+     - 1
+     - an output frame word is present
+   * - ``m_out_sof``
+     - out
+     - 1
+     - first word (header) of a frame
+   * - ``m_rdo_data``
+     - out
+     - 64
+     - readout stream
+   * - ``m_rdo_valid``
+     - out
+     - 1
+     - readout word valid
+   * - ``m_rdo_last``
+     - out
+     - 1
+     - last word (CRC) of a readout packet
+   * - ``m_rdo_ready``
+     - in
+     - 1
+     - readout sink ready
+   * - ``m_throttle``
+     - out
+     - 1
+     - throttle, registered, changes only on phase 0
+   * - ``pclk``
+     - in
+     - 1
+     - APB clock
+   * - ``presetn``
+     - in
+     - 1
+     - APB synchronous reset, active low
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB enable
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB write
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - byte address, bits 1:0 ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - transfer complete
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - transfer error
+
+Outputs are driven from flops. The readout port follows the usual valid/ready
+rule: a word transfers on a cycle with ``m_rdo_valid`` and ``m_rdo_ready`` both
+high, and once ``m_rdo_valid`` is raised the word and the valid hold until the
+transfer.
+
+Fast control and counters
+-------------------------
+
+Fast control carries one command slot per crossing, on the cycle in which
+``s_fc_valid`` is high. That cycle is phase 0 of the crossing. After a core reset
+the first ``s_fc_valid`` sets the phase, and from then on the phase counts 0 to 8
+freely. A later ``s_fc_valid`` on a phase other than 0, or phase 0 without
+``s_fc_valid``, is a spacing error: it is counted in ``FC_SPACING_ERRORS``, a
+misplaced slot is ignored, and the phase is never moved.
+
+The bunch counter, the orbit counter and the event counter live in tfc, and
+every tag in the chip comes from them.
+
+* The schedule is unlocked after a core reset. The first slot carrying BC0 locks
+  it: that crossing is bunch 0 of orbit 0.
+* Once locked, the bunch counter advances every crossing. On the last bunch of
+  the orbit (``ORBIT_LENGTH - 1``) it wraps to 0 on the next crossing, and the
+  orbit counter increments on that same crossing. An L1A on the last bunch is
+  therefore tagged with the old orbit and bunch ``ORBIT_LENGTH - 1``, and the next
+  crossing carries the new orbit and bunch 0.
+* A BC0 on a crossing whose bunch is not 0, or bunch 0 without BC0, is counted
+  in ``BC0_ERRORS``. The counters are never moved by BC0 once locked.
+* The event counter holds the number that the next accepted L1A receives. It is
+  cleared by a core reset and by RESYNC, and it increments for every accepted
+  L1A. It is 24 bits wide and wraps.
+* RESYNC clears the event counter and nothing else. When RESYNC and L1A share a
+  slot, the L1A is numbered 0. Counters of bunch and orbit, lane alignment,
+  events in flight, queued L1As and the readout buffer are untouched. Every
+  per-event store in the chip is indexed by the event-slot sequence number,
+  which RESYNC does not clear.
+* The orbit length is a configuration register (default 3564, range 1024 to
+  4095) and changes, like all configuration, at an orbit boundary.
+
+Event schedule
+--------------
+
+While the schedule is locked, event slots start at bunch 0 of every orbit and
+then every P crossings. A slot that would not end before the orbit ends is not
+used, so every orbit ends with a gap of ``ORBIT_LENGTH mod P`` crossings. Every
+slot used gets the next value of the 16-bit slot sequence number ``seq``
+(starting at 0 after a core reset, never cleared otherwise). Per-event stores
+are indexed by ``seq`` modulo their number of entries.
+
+Each slot has a packet of exactly ``9P`` words on every lane. Word ``j`` of the
+slot that starts at bunch ``b`` is read from the deskew FIFOs on cycle
+``T(b) + j``, where ``T(b)`` is the cycle on which the fast-control slot of
+bunch ``b`` is received. Word ``9P - 1`` is the event's last input word. The
+event's output frame starts (``m_out_sof``) exactly ``L`` cycles after the cycle
+on which its last input word is read, that is on cycle ``T(b) + 9P - 1 + L``,
+whatever the data, errors, occupancy or L1A traffic. ``L`` is a configuration
+register in ``[L_MIN, 126]``; ``L_MIN`` is a design constant reported with the
+measured results in the README. A frame is sent for every slot used, even when
+no lane is aligned.
+
+Configuration epochs
+--------------------
+
+Every configuration register and table exists twice: an active bank and a
+shadow bank. APB writes go to the shadow bank and APB reads return it. A write
+of 1 to ``COMMIT.REQUEST`` asks for the shadow to become active at the next
+orbit boundary.
+
+* At the first crossing of the next orbit the banks swap and the one-bit epoch
+  flips. The first slot of that orbit and every later one use the new bank. An
+  event carries its epoch from its first word, and every unit reads the bank of
+  its event's epoch, so the events in flight finish on the old configuration.
+* The old bank stays in use until the frame of the last old-epoch event has
+  ended. Then the active bank is copied into the shadow, so the shadow reads back
+  the active values, and ``STATUS.COMMIT_BUSY`` clears.
+* While a commit is pending or ``STATUS.COMMIT_BUSY`` is set, a write to any
+  configuration register or table, or to ``COMMIT``, completes with PSLVERR and
+  has no effect. Reads are always allowed.
+* While the schedule is unlocked, a commit takes effect at once.
+* Transition gap. When the change would make the first new frame start before
+  the last old frame has ended (P or L reduced), the first slot of the new orbit
+  is delayed by the smallest whole number of crossings ``g`` that avoids it.
+  With ``e`` the bunch at which the old orbit's last slot ends
+  (``e = floor(ORBIT_LENGTH_old / P_old) * P_old``), ``g`` is the smallest
+  non-negative integer with
+  ``9 * (ORBIT_LENGTH_old - e + g + P_new) + L_new >= 9 * P_old + L_old + 1``.
+  Slots of the new orbit then start at bunches ``g``, ``g + P_new`` and so on,
+  and the tail-gap rule counts from ``g``. The sender must follow the same rule.
+  The new orbit length takes effect for the orbit that begins at the boundary.
+
+Lane packets
+------------
+
+Every lane word is 64 bits. A packet is ``9P`` words: a header, the TC section
+of ``T`` words, the tower section of ``W`` words, idle words, and a CRC word as
+the last word of the period. ``1 + T + W + 1 <= 9P``.
+
+Header word (word 0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 63:56
+     - marker, ``0xD5``
+   * - 55
+     - BC0 flag, set exactly when the slot starts at bunch 0
+   * - 54:48
+     - reserved, ignored
+   * - 47:36
+     - crossing tag, the bunch at which the slot starts
+   * - 35:16
+     - reserved, ignored
+   * - 15:8
+     - TC word count ``T``
+   * - 7:0
+     - tower word count ``W``
+
+Words ``1..T`` are TC words and words ``T+1..T+W`` are tower words. Each carries
+two 32-bit records: slot 0 in bits 31:0 and slot 1 in bits 63:32. Idle words are
+ignored apart from the CRC.
+
+Trigger-cell record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:26
+     - layer, 0 to 46
+   * - 25:20
+     - row (r/z bin), 0 to 63
+   * - 19:12
+     - phi bin, 0 to 191
+   * - 11:10
+     - cell type
+   * - 9:0
+     - raw energy
+
+A record with raw energy 0 is a padding record. It carries a row for the row
+vote and is never a cell.
+
+Tower partial record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31
+     - valid
+   * - 30:27
+     - reserved, ignored
+   * - 26:16
+     - tower index ``t``, 0 to 2047
+   * - 15:0
+     - partial energy
+
+CRC word: bits 31:0 hold the CRC-32 of words ``0..9P-2``, bits 63:32 are
+ignored. The CRC is the Ethernet CRC-32 as computed by zlib: polynomial
+``0x04C11DB7`` reflected, initial value ``0xFFFFFFFF``, final inversion, taken
+over the bytes of the words in order, each word least significant byte first.
+In Python, ``zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words[:-1]))``.
+
+Lane timing and alignment
+-------------------------
+
+A lane delivers one word per cycle on average. Word ``j`` of a slot must arrive
+(``s_lane_valid`` high) at least 2 and at most 28 cycles before its read cycle
+``T(b) + j``. Within that window lanes may have any constant skew. A cycle with
+``s_lane_valid`` low delivers no word; the lane's later words are then read one
+cycle late relative to their packet, which is how a slipped word appears.
+Words in the orbit tail gap and before the schedule locks carry anything and are
+discarded.
+
+* A lane that is not aligned discards words until it receives a header word
+  with the marker and the BC0 flag. It keeps that word and the following ones in
+  its FIFO. It becomes aligned at the read of word 0 of the next slot starting at
+  bunch 0 if that header is then at the head of its FIFO; if the FIFO fills
+  first, it is flushed and the lane hunts again.
+* An aligned lane is read in lockstep with the others, one word per cycle. Its
+  header is checked at every word 0: marker, BC0 flag, crossing tag equal to the
+  slot's bunch, and ``T + W + 2 <= 9P``. A failed check is a header error.
+* An aligned lane loses alignment on a header error, on a read from an empty
+  FIFO (link down or a missing word), on a FIFO overflow, or when the row vote
+  declares it misaligned (below). Its remaining words of the event are ignored,
+  it counts an alignment loss, and it hunts for the next BC0 header.
+* The CRC is checked at word ``9P - 1`` of an aligned lane. A mismatch counts a
+  CRC error and sets the event's CRC flag. The event's data from that lane were
+  already used and are not withdrawn.
+* Lanes whose bit is clear in ``LANE_MASK`` (inactive) are ignored: they take
+  no part in the vote, contribute nothing and count no errors.
+
+A lane takes part in an event (is usable) from word 0 if it is active, aligned
+and its header passes. It stays usable until it loses alignment.
+
+Input contract and row vote
+---------------------------
+
+The upstream sender distributes the trigger cells of an event over the TC
+sections of the lanes. A TC record may travel on any usable lane and in either
+slot, and the rows of the cells must follow the row schedule below. Phi order
+within a row is free.
+
+The chip keeps an open row ``o`` per event (0 at word 0); every row below ``o``
+is closed. On each TC cycle (a cycle in which at least one usable lane is inside
+its TC section) the voting lanes are the usable lanes inside their TC section,
+``n`` in number. Each voting lane presents two records.
+
+1. The window is the rows ``o``, ``o+1`` and ``o+2``.
+2. ``A_lo`` is the number of voting lanes with a record (cell or padding) in row
+   ``o``, and ``A_hi`` the number with a record in row ``o+2``. The cycle's row
+   pair is ``{c, c+1}`` with ``c = o + 1`` if ``A_hi > A_lo`` and ``c = o``
+   otherwise.
+3. A record of a voting lane is accepted if its row is in the pair. A cell is an
+   accepted record with nonzero raw energy, a layer of at most 46, a row below
+   ``GEOMETRY.ROWS`` and a phi below ``GEOMETRY.PHI_BINS``. Every record of a
+   voting lane that is not accepted, and every nonzero-energy accepted record
+   that fails one of the other checks, is dropped and counted in the lane's
+   ``DROPPED_RECORDS`` and sets the event's drop flag.
+4. Rows close by majority. For ``v`` in ``{o+1, o+2}``, the vote for ``v``
+   passes when more than half of the ``n`` voting lanes have a slot 1 record
+   with row at least ``v`` (``2 * count > n``). The new open row is ``o`` plus
+   the number of passing votes. A lone record in a higher row is accepted
+   without closing the current row, so one faulty lane can neither close a row
+   nor move the pair.
+5. A voting lane disagrees on a cycle when one of its records lies outside the
+   pair. A lane that disagrees on 4 cycles of one event is declared misaligned
+   and loses alignment after that cycle.
+6. At the end of the TC section, every row closes. The TC section of the event
+   ends after word ``T_max``, the largest ``T`` of the lanes usable at word 0 (or
+   at word 0 when ``T_max`` is 0).
+
+A sender that places its records so that every record falls in the pair loses
+nothing. The reference sender, used by the tests, keeps the cells sorted by row,
+fills the voting lanes lane by lane (slot 0, then slot 1), never puts rows
+outside the window or more than two rows into one cycle, fills empty slots with
+padding records of the cycle's higher row, and sends padding-only cycles to
+advance the open row. Rows beyond the window never receive records, so a row
+that is never visited is simply empty. The chip accepts 32 records per cycle,
+every cycle, with none lost.
+
+Tower partials travel in the tower section. The partial for tower ``t`` must
+travel on lane ``t mod 16`` in slot ``(t div 16) mod 2``; one in the wrong lane
+or slot is dropped and counted. A tower takes at most four partials per event;
+a fifth is dropped and sets the event's tower flag. TC and tower records share
+the packet, whose capacity is ``2 * (9P - 2)`` record slots per lane.
+
+Per-cell arithmetic
+-------------------
+
+For an accepted cell with raw energy ``e``, layer ``l``, type ``t``, row ``r``
+and phi ``p``:
+
+* ``E1 = (e * GAIN[l]) >> 8`` with the 12-bit gain of the layer table, and
+  ``E = (E1 * TYPE_WEIGHT[t]) >> 6`` with the 8-bit type weight. ``E`` is the
+  cell energy (16 bits, never saturates).
+* The cell's region is ``REGION[l]`` (0, 1 or 2; 3 means the cell counts in no
+  region).
+* The histogram energy is ``H = (E * PRESCALE[r]) >> 8`` with the 8-bit row
+  prescale.
+
+The weighted input total of an event is the sum of ``E`` over its cells.
+
+Histogram and smoothing
+-----------------------
+
+The histogram has ``GEOMETRY.ROWS`` rows (1 to 64) and ``GEOMETRY.PHI_BINS``
+phi bins (1 to 192). Bin ``B[r][p]`` is the sum of ``H`` over the event's cells
+in that bin, saturated to ``2^20 - 1``. Bins outside the geometry are zero, and
+phi does not wrap.
+
+Phi smoothing with the half-width ``w = HALF_WIDTH[r]`` (0 to 6) of the row:
+``S1[r][p] = sum over i in [-w, w] of (B[r][p+i] >> |i|)`` (22 bits).
+
+r/z smoothing: ``S2[r][p] = (S1[r-1][p] + 2 * S1[r][p] + S1[r+1][p]) >> 2``
+(22 bits), with rows outside the geometry zero.
+
+Seeds
+-----
+
+A bin ``(r, p)`` inside the geometry is a seed candidate when
+``S2[r][p] >= SEED_THRESHOLD``, ``S2[r][p]`` is strictly greater than its
+neighbours ``(r-1, p-1)``, ``(r-1, p)``, ``(r-1, p+1)`` and ``(r, p-1)``, and at
+least equal to ``(r, p+1)``, ``(r+1, p-1)``, ``(r+1, p)`` and ``(r+1, p+1)``,
+neighbours outside the geometry being zero. A plateau of equal values therefore
+gives one seed, its first bin in raster order.
+
+Candidates are taken in raster order (row, then phi). A candidate is kept when
+fewer than 128 seeds of the event have been kept and fewer than 32 seeds have
+been kept in rows ``r-7`` to ``r``. Otherwise it is dropped, and the event's seed
+cap flag or window cap flag is set (both when both apply) and the matching
+statistic counts. Kept seeds are numbered 0, 1, 2 ... in raster order; the
+number is the cluster ID. Any 8 consecutive rows therefore hold at most 32
+consecutive IDs.
+
+Cell release and the storage cap
+--------------------------------
+
+Cells are clustered only when every seed they can reach is final. We number the
+TC cycles of an event from 1 (word 1) and continue the numbering past the end
+of its packet. Row ``x`` closes at cycle ``close(x)``, the cycle at whose end
+the open row first exceeds ``x``, or at ``T_max`` when the TC section ends
+first. ``S = 12`` is a design constant.
+
+* A word is the set of cells accepted on one TC cycle. Its pair ``{c, c+1}`` and
+  its floor ``f`` (the open row at the start of its cycle) are recorded with it.
+  Words without cells are not stored.
+* The release row ``g`` of a word is the largest cell row of that word and of
+  every earlier word of its event. The word becomes releasable at cycle
+  ``close(g + 5) + S``, rows above 63 closing at ``T_max``.
+* Words are released in arrival order, one per cycle, as soon as they are
+  releasable and every earlier word (including those of the previous event) has
+  been released.
+* Storage cap ``Q = 40``. A word arriving on cycle ``k`` is not stored when 40 or
+  more stored words of its event are not yet releasable at ``k``. Its cells are
+  unclustered, and the event's Q cap flag is set.
+
+Cluster assignment
+------------------
+
+A released word is compared with the kept seeds of rows ``c-3`` to ``c+4``,
+which are at most 32 consecutive IDs. For each of its cells (row ``r``, phi
+``p``, layer ``l``), a seed ``(rs, ps)`` is a candidate when
+``|r - rs| <= 3``, ``|p - ps| <= 3`` and ``(r - rs)^2 + (p - ps)^2 <= R2[l]``
+(``R2`` from the layer table, 0 to 18). When more than eight seeds qualify, the
+eight with the smallest squared distance are kept, ties going to the lower ID.
+The cell joins the kept candidate with the smallest squared distance, a tie
+going to the lower ID. The result is the nearest qualifying seed, so the
+eight-candidate limit never discards the nearest seed. A cell with no candidate
+is unclustered. Each cell joins at most one cluster.
+
+Cluster sums
+------------
+
+Each cluster sums over its cells, with ``x`` the row, ``y`` the phi bin and
+``l`` the layer, the quantities below. The widths never saturate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sum
+     - width
+   * - ``E``
+     - 29
+   * - ``E*x``, ``E*l``
+     - 35
+   * - ``E*x^2``, ``E*l^2``
+     - 41
+   * - ``E*y``
+     - 37
+   * - ``E*y^2``
+     - 45
+   * - ``E`` of region 0, 1, 2
+     - 29 each
+   * - cell count
+     - 13
+   * - first layer, last layer
+     - 6 each (smallest and largest layer; 0 and 0 for a cluster without cells)
+
+A cluster closes when a word whose floor ``f`` exceeds its seed row plus 3 is
+released, or when the release of its event ends. A cluster whose seed bin has no
+cell can have no cells at all; it is still a cluster.
+
+The unclustered energy of an event is the sum of ``E`` over its unclustered
+cells. The energy invariant holds bit for bit: the sum of all cluster energies
+plus the unclustered energy equals the weighted input total.
+
+Cluster properties
+------------------
+
+The properties of a cluster are computed from its sums with the integer
+algorithm in this section, which the reference model reproduces bit for bit. A
+cluster with ``E = 0`` has every property 0. Separately, means and fractions
+are within 1 LSB and widths within 2 LSB of the exact values rounded to the
+output format.
+
+.. note::
+
+   The algorithm of this section is fixed by the property calculator and is
+   given in the subsection "Property algorithm" below.
+
+Property algorithm
+~~~~~~~~~~~~~~~~~~
+
+(To be completed with the property calculator, before its RTL.)
+
+Output selection
+----------------
+
+A cluster is eligible when ``E >= OUT_THRESHOLD``. Eligible clusters are ranked
+by descending ``E``, equal energies by ascending cluster ID. The effective slot
+count is ``N = min(OUT_COUNT, 128, 9P - 1)``. Slot ``i`` (0-based) carries the
+cluster of rank ``i`` when ``i`` is below both ``N`` and the number of eligible
+clusters, and is empty otherwise. The energy of clusters not sent is the sum of
+``E`` over every cluster not placed in a slot, eligible or not. When more
+clusters are eligible than ``N``, the truncation flag is set.
+
+Output frame
+------------
+
+A frame is ``9P`` cycles long. ``m_out_sof`` and ``m_out_valid`` are high on
+cycle 0, which carries the header. Cycles 1 to ``N`` carry slots 0 to ``N - 1``
+with ``m_out_valid`` high; an empty slot is all zeros. On the other cycles of
+the frame and between frames ``m_out_valid`` is low and ``m_out_data`` is zero.
+Lane ``k`` is ``m_out_data[64*k+63:64*k]``.
+
+Header:
+
+.. list-table::
+   :header-rows: 1
+
+   * - lane
+     - bits
+     - field
+   * - 0
+     - 63:56
+     - marker, ``0xC5``
+   * - 0
+     - 55
+     - epoch
+   * - 0
+     - 54:50
+     - P
+   * - 0
+     - 49:48
+     - reserved, zero
+   * - 0
+     - 47:36
+     - bunch tag (the slot's first bunch)
+   * - 0
+     - 35:20
+     - slot sequence number ``seq``
+   * - 0
+     - 19:12
+     - effective ``N``
+   * - 0
+     - 11:10
+     - reserved, zero
+   * - 0
+     - 9:0
+     - flags (below)
+   * - 1
+     - 63:32
+     - orbit tag
+   * - 1
+     - 31:24
+     - number of clusters (kept seeds), 0 to 128 (bits 31:24 hold it modulo 256; 128 is ``0x80``)
+   * - 1
+     - 23:16
+     - number of eligible clusters
+   * - 1
+     - 15:8
+     - number of clusters sent
+   * - 1
+     - 7:0
+     - reserved, zero
+   * - 2
+     - 63:32
+     - weighted input total
+   * - 2
+     - 31:0
+     - unclustered energy
+   * - 3
+     - 63:32
+     - energy of clusters not sent
+   * - 3
+     - 31:16
+     - lanes usable at word 0
+   * - 3
+     - 15:0
+     - lanes with an error in this event (header, CRC, alignment loss or drop)
+
+Flags (bit of lane 0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - flag
+   * - 0
+     - CRC error on a usable lane
+   * - 1
+     - header error on an active lane
+   * - 2
+     - an active lane was not usable at word 0 or lost alignment during the event
+   * - 3
+     - a record was dropped
+   * - 4
+     - seed cap (128 per event) reached
+   * - 5
+     - window cap (32 in 8 rows) reached
+   * - 6
+     - Q cap reached
+   * - 7
+     - more eligible clusters than slots
+   * - 8
+     - a tower received a fifth partial
+   * - 9
+     - late: a unit missed its deadline (never expected)
+
+The sent cluster energies plus the energy of clusters not sent plus the
+unclustered energy equal the weighted input total.
+
+Cluster record (256 bits):
+
+.. list-table::
+   :header-rows: 1
+
+   * - lane
+     - bits
+     - field
+   * - 0
+     - 63
+     - valid
+   * - 0
+     - 62:56
+     - cluster ID
+   * - 0
+     - 55:48
+     - reserved, zero
+   * - 0
+     - 47:32
+     - cell count (13 bits, zero-extended)
+   * - 0
+     - 31:0
+     - energy ``E`` (29 bits, zero-extended)
+   * - 1
+     - 63:48
+     - mean row, u8.8
+   * - 1
+     - 47:32
+     - mean phi, u8.8
+   * - 1
+     - 31:16
+     - mean layer, u8.8
+   * - 1
+     - 15:0
+     - tree score, signed; zero until the tree unit lands
+   * - 2
+     - 63:48
+     - region 0 fraction, u1.15
+   * - 2
+     - 47:32
+     - region 1 fraction, u1.15
+   * - 2
+     - 31:16
+     - region 2 fraction, u1.15
+   * - 2
+     - 15:12
+     - reserved, zero
+   * - 2
+     - 11:6
+     - first layer
+   * - 2
+     - 5:0
+     - last layer
+   * - 3
+     - 63:48
+     - row width, u8.8
+   * - 3
+     - 47:32
+     - phi width, u8.8
+   * - 3
+     - 31:16
+     - layer width, u8.8
+   * - 3
+     - 15:0
+     - reserved, zero
+
+Towers
+------
+
+For each event, tower ``t`` sums the partial energies it receives (at most
+four) into 18 bits, which cannot overflow. The completed sums are handed to the
+readout at the end of the event's input period. Towers without partials are
+zero.
+
+Trees
+-----
+
+Up to ``TREE_COUNT`` trees of depth 4 are evaluated per cluster on 12 features:
+the 16-bit fields of the cluster record (mean row, mean phi, mean layer, the
+three fractions, the three widths), the energy saturated to 16 bits, the cell
+count and the last layer minus the first layer. Node ``n`` (0 to 14, node ``n``
+has children ``2n+1`` and ``2n+2``) compares feature ``FEATURE[n]`` with its
+16-bit threshold and goes to the right child when the feature is greater than
+the threshold. The leaf reached (node 15 to 30, leaf ``n - 15``) contributes its
+signed 12-bit value. The score is the sum of the leaves of the trees in use,
+saturated to a signed 16-bit value.
+
+Readout
+-------
+
+Every event whose frame is sent is written into the event ring: the frame
+header (4 words), the sent cluster records (4 words each) and the 2048 tower
+sums saturated to 16 bits, four to a word (512 words). An L1A received on
+crossing ``n`` refers to the event whose slot contains crossing
+``n - L1A_LATENCY`` (modulo the orbit, the orbit tag decreasing by one across the
+wrap). Every L1A produces exactly one readout packet.
+
+* The packet is full when the event is held: its words will still be intact in
+  the ring when its copy completes, that is its age plus the copy cycles queued
+  before it plus its own copy time is within the ring's retention. Otherwise,
+  and when no slot contains that crossing, the packet is short and flagged not
+  held. The decision is taken when the L1A is accepted.
+* The ring is sized for an L1A latency of 512 crossings at P = 6 plus the
+  longest copy queue the derandomizer can reserve, so a held event is never
+  overwritten under its copy.
+* Packet: a header word, a tag word, the payload and a CRC word (``m_rdo_last``).
+  Header: bits 63:56 marker ``0x5A``, bit 55 full, bit 54 not held, bit 53
+  tower saturation, bits 47:24 event number, bits 23:12 bunch, bits 11:0 payload
+  word count. Tag word: bits 63:32 orbit, bits 31:16 slot sequence number,
+  bits 15:0 reserved. A short packet has no payload. The CRC word holds in bits
+  31:0 the zlib CRC-32 of all earlier words of the packet, each least
+  significant byte first.
+* Throttle emulates the buffer exactly, in words. Occupancy is the words in the
+  derandomizer plus the words reserved by every accepted L1A whose copy has not
+  finished, each L1A reserving its exact packet size at acceptance. Throttle for
+  a crossing is registered on the phase 0 before it and is high when the free
+  space is below ``(D + 1)`` maximum packets, with ``D`` from ``THROTTLE_DEPTH``.
+  An L1A that arrives while throttle is high is still accepted if it fits and is
+  counted in ``L1A_THROTTLED``; one that does not fit is refused and counted in
+  ``L1A_REFUSED`` (never expected while the sender obeys throttle).
+
+Register map
+------------
+
+The APB data width is 32 bits. Unmapped addresses complete with PSLVERR, and so
+do writes to read-only registers. Configuration registers and tables are banked
+(shadow and active) as described under configuration epochs. Statistics are
+32-bit saturating counters in the core domain, cleared by a core reset and by a
+write of 1 to ``STAT_CLEAR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - ``0xABDC0001``
+   * - ``0x0004``
+     - ``STATUS``
+     - RO
+     - 0 commit pending, 1 commit busy, 2 active epoch, 3 schedule locked,
+       4 ``CUT_SEEN``, 5 ``CUT_APPLIED``
+   * - ``0x0008``
+     - ``COMMIT``
+     - WO
+     - 0 request
+   * - ``0x000C``
+     - ``STAT_CLEAR``
+     - WO
+     - 0 clear all statistics
+   * - ``0x0010``
+     - ``EVENT_COUNT``
+     - RO
+     - event counter (next L1A number)
+   * - ``0x0014``
+     - ``ORBIT_COUNT``
+     - RO
+     - orbit counter
+   * - ``0x0100``
+     - ``TM_PERIOD``
+     - RW, banked
+     - 4:0 P, 6 to 24 (reset 6)
+   * - ``0x0104``
+     - ``LATENCY``
+     - RW, banked
+     - 6:0 L, ``L_MIN`` to 126 (reset 126)
+   * - ``0x0108``
+     - ``OUT_COUNT``
+     - RW, banked
+     - 7:0 N, 0 to 128 (reset 16)
+   * - ``0x010C``
+     - ``LANE_MASK``
+     - RW, banked
+     - 15:0 active lanes (reset ``0xFFFF``)
+   * - ``0x0110``
+     - ``ORBIT_LENGTH``
+     - RW, banked
+     - 11:0, 1024 to 4095 (reset 3564)
+   * - ``0x0114``
+     - ``L1A_LATENCY``
+     - RW, banked
+     - 9:0 crossings, 1 to 1000 (reset 500)
+   * - ``0x0118``
+     - ``THROTTLE_DEPTH``
+     - RW, banked
+     - 3:0 D (reset 2)
+   * - ``0x011C``
+     - ``GEOMETRY``
+     - RW, banked
+     - 6:0 rows, 1 to 64 (reset 64); 15:8 phi bins, 1 to 192 (reset 192)
+   * - ``0x0120``
+     - ``SEED_THRESHOLD``
+     - RW, banked
+     - 21:0 (reset 64)
+   * - ``0x0124``
+     - ``OUT_THRESHOLD``
+     - RW, banked
+     - 28:0 (reset 0)
+   * - ``0x0128``
+     - ``TREE_COUNT``
+     - RW, banked
+     - 5:0 trees in use, 0 to 32 (reset 0)
+   * - ``0x0400 + 4l``
+     - ``LAYER[l]``, l = 0..46
+     - RW, banked
+     - 11:0 gain (reset 256); 13:12 region (reset 0 for layers 0 to 12, 1 for
+       13 to 25, 2 for 26 to 46); 20:16 R2 (reset 8)
+   * - ``0x0500 + 4t``
+     - ``TYPE_WEIGHT[t]``, t = 0..3
+     - RW, banked
+     - 7:0 weight (reset 64)
+   * - ``0x0600 + 4r``
+     - ``ROW[r]``, r = 0..63
+     - RW, banked
+     - 7:0 prescale (reset 128); 10:8 half-width, 0 to 6 (reset 1)
+   * - ``0x0800 + 0x20k + 4i``
+     - ``LANE_STAT[k][i]``, k = 0..15
+     - RO
+     - i = 0 words, 1 packets, 2 header errors, 3 CRC errors, 4 alignment
+       losses, 5 dropped records, 6 status (bit 0 aligned, bit 1 usable)
+   * - ``0x0A00 + 4i``
+     - ``CHIP_STAT[i]``
+     - RO
+     - i = 0 BC0 errors, 1 fast-control spacing errors, 2 events, 3 seed cap
+       events, 4 window cap events, 5 Q cap events, 6 truncated frames,
+       7 late frames, 8 tower overflows, 9 L1As accepted, 10 L1As throttled,
+       11 L1As refused, 12 packets not held
+   * - ``0x2000 + 0x80t + 4n``
+     - ``TREE_NODE[t][n]``, t = 0..31, n = 0..14
+     - RW, banked
+     - 15:0 threshold; 19:16 feature (0 to 11)
+   * - ``0x2040 + 0x80t + 4k``
+     - ``TREE_LEAF[t][k]``, k = 0..15
+     - RW, banked
+     - 11:0 signed leaf value
+
+A write with a field value outside its stated range completes with PSLVERR and
+has no effect. Reserved bits read as zero and are ignored on write. When an APB
+write and a commit meet (the write sampled by the core on the cycle the banks
+swap), the write is refused, because a pending commit refuses writes from the
+moment it is requested. A core-side update of a statistic and ``STAT_CLEAR`` on
+the same cycle leave the counter cleared.
+
+Internal interfaces
+-------------------
+
+The units pass data on fixed-latency buses without backpressure. Every bus
+carries the event's ``seq`` and epoch with it, so a unit needs no schedule of its
+own beyond its pipeline depth. Names below are the signal prefixes used in the
+top level.
+
+* ``sch_*`` (tfc): the read strobe of packet word ``j`` with ``seq``, epoch, P,
+  bunch, orbit and first/last-word markers; the frame start with ``seq``; the
+  commit handshake with rdo (``commit_req``, ``commit_busy``, ``active_epoch``).
+* ``cfg_*`` (rdo to every unit with tables): ``cfg_valid``, ``cfg_write``,
+  ``cfg_addr`` (word address), ``cfg_wdata``, ``cfg_bank``; each unit answers
+  ``cfg_rdata`` and ``cfg_hit`` one cycle later. ``cfg_copy`` with ``cfg_bank``
+  copies the other bank into ``cfg_bank`` in one cycle. Scalar registers of both
+  banks are exported by rdo as ``cfg_scalars0`` and ``cfg_scalars1``.
+* ``lnk_*`` (lnk to unp): the 16 words of a read cycle, the per-lane usable,
+  TC-word and tower-word bits, the event's ``T_max`` and per-lane error bits.
+* ``unp_*`` (unp to hst, clu, acc, twr): 32 cell slots (valid, row, phi, layer,
+  ``E``, ``H``, region), the open row before and after the cycle, the pair, the
+  TC-end strobe, the event's weighted input total and its flags; and 32 tower
+  slots.
+* ``sed_*`` (sed to clu and acc): up to 32 kept seeds per cycle in raster
+  order with the first ID, their rows and phis; the rows finished; the seed
+  count and cap flags at the end of the event.
+* ``clu_*`` (clu to acc): the released word's 32 cells with cluster ID and a
+  clustered bit, the word's floor, the release end of an event, and the energy of
+  cells not stored.
+* ``acc_*`` (acc to prp): four consecutive closed clusters per cycle with all
+  their sums, and the event end with the cluster count, totals and flags.
+* ``prp_*`` (prp to out): four clusters per cycle with their record fields.
