@@ -246,7 +246,9 @@ orbit boundary.
   With ``e`` the bunch at which the old orbit's last slot ends
   (``e = floor(ORBIT_LENGTH_old / P_old) * P_old``), ``g`` is the smallest
   non-negative integer with
-  ``9 * (ORBIT_LENGTH_old - e + g + P_new) + L_new >= 9 * P_old + L_old + 1``.
+  ``9 * (ORBIT_LENGTH_old - e + g + P_new) + L_new >= 9 * P_old + L_old``,
+  so the first new frame starts at the earliest on the cycle after the last old
+  frame ends.
   Slots of the new orbit then start at bunches ``g``, ``g + P_new`` and so on,
   and the tail-gap rule counts from ``g``. The sender must follow the same rule.
   The new orbit length takes effect for the orbit that begins at the boundary.
@@ -610,7 +612,7 @@ Header:
      - orbit tag
    * - 1
      - 31:24
-     - number of clusters (kept seeds), 0 to 128 (bits 31:24 hold it modulo 256; 128 is ``0x80``)
+     - number of clusters (kept seeds), 0 to 128
    * - 1
      - 23:16
      - number of eligible clusters

@@ -1,0 +1,129 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work began, and
+again later from the requirements and the plan alone. Each row gives the failing
+case as found, its severity, the fix now in the design or the specification, and
+the test or run that covers it. A covering test named here exists in the
+repository; where it does not exist yet the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Lanes tied to phi slices with lockstep rows cannot carry a localized
+       shower: 84 cells of two rows in one lane's columns need 146 slots
+       against 104 at P = 6.
+     - high
+     - Records travel on any lane; the input is only row-ordered; hst sorts and
+       merges each cycle, clu searches a 32-seed window, acc merges by cluster.
+     - not yet covered at the top level
+   * - 2
+     - A word released on row count alone reaches clu about 12 cycles before
+       the seeds of row h+3 exist, so a cell whose nearest seed is three rows
+       ahead joins a farther seed.
+     - high
+     - A word of release row g is releasable S cycles after row g+5 closes, or
+       S cycles after the TC end; the storage cap uses the same definition.
+     - not yet covered
+   * - 3
+     - With 32 seeds on rows 20 and 28, one word closes clusters 0 to 31 and
+       opens 32 to 63 in the same 32 banks while prp takes four per cycle.
+     - high
+     - Cluster store for all 128 clusters of two events; closing only marks;
+       prp reads four consecutive IDs per cycle; forwarding by full ID.
+     - not yet covered
+   * - 4
+     - At P = 6, L = 126, N = 53, event k+2 writes its first records into the
+       two-entry result store while frame k is still being sent.
+     - high
+     - Result store and key sets indexed by the slot sequence number modulo 4.
+     - not yet covered
+   * - 5
+     - Reaching 64 rows in 52 words at P = 6 needs cycles that close two rows
+       while two rows are read, four accesses to one single-port bank.
+     - medium
+     - Histogram store banked by row parity, one write and one read per bank
+       per cycle.
+     - not yet covered
+   * - 6
+     - With a reference lane defining the rows, one slipped word on that lane
+       drops every other lane's records.
+     - high
+     - The row pair and the row close are voted among the usable lanes; records
+       outside the pair are dropped and counted; a lane that disagrees on four
+       cycles is declared misaligned.
+     - not yet covered
+   * - 7
+     - A readout ring of sixteen events is overwritten long before an L1A
+       arrives, and a queued copy can read the next event under old tags.
+     - high
+     - Word-addressed ring sized for 512 crossings at P = 6 plus the copy
+       queue; an event is held only if it stays intact until its copy ends,
+       decided at acceptance.
+     - readout not built yet
+   * - 8
+     - An APB access cut by a reset of one domain has no defined outcome, and
+       the first access after a reset can see a stale acknowledge.
+     - medium
+     - Resets synchronized into the other domain, the core waits for an idle
+       request, the APB side for an idle acknowledge, PSLVERR while the core
+       is in reset, and a status bit for a cut access.
+     - not yet covered
+   * - 9
+     - Eighteen-bit tower sums need 576 readout words per event against 512,
+       and a 4096-word derandomizer throttles on every full record.
+     - medium
+     - Tower sums saturated to 16 bits in the readout and flagged; an
+       8192-word derandomizer.
+     - readout not built yet
+   * - 10
+     - The tower section cannot carry 2048 towers with four partials each at
+       P = 6, and nothing says what happens beyond.
+     - high
+     - Partials zero-suppressed, TC and tower records share the packet, a fifth
+       partial is dropped and flagged.
+     - towers not built yet
+   * - 11
+     - The latency budget omits the prp backlog: up to 74 clusters queued at
+       the last close are about 19 cycles of intake.
+     - medium
+     - Budget recomputed at about 113 cycles against 126; L_MIN is measured.
+     - not yet covered
+   * - 12
+     - One faulty lane in mid-row showing the next row cannot be told from a
+       legal lone record: accepting the pair closes the row and drops the good
+       lanes' cells, rejecting it drops a legal cell.
+     - high
+     - A three-row window with the pair chosen by lane counts, and rows closed
+       only by a majority of voting lanes on their slot 1 rows, so a lone
+       record is accepted without closing its row.
+     - not yet covered
+   * - 13
+     - At P = 6, N = 53, L = 126, L1A latency 512, a burst of four L1As
+       outlives the ring while throttle stays low, so a valid L1A gets a short
+       record.
+     - high
+     - The ring is sized for the L1A latency plus the longest copy queue the
+       derandomizer can reserve.
+     - readout not built yet
+   * - 14
+     - RESYNC has no defined effect; clearing the event counter makes the next
+       event share an out store entry with an event still being sent.
+     - high
+     - RESYNC clears only the L1A event counter; every per-event store is
+       indexed by the slot sequence number, which RESYNC does not clear.
+     - not yet covered
+   * - 15
+     - Keeping the eight lowest seed indices can drop the nearest seed, so a
+       cell joins a seed at squared distance 2 instead of 1.
+     - medium
+     - The eight nearest qualifying seeds are kept, ties to the lower ID, so
+       the cell always joins the nearest seed.
+     - not yet covered
