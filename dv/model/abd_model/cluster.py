@@ -1,0 +1,305 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .config import ROWS, PHI_BINS
+
+HIST_MAX = (1 << 20) - 1
+SEEDS_MAX = 128
+SEED_WINDOW = 32
+SEED_DELAY = 12
+Q_CAP = 40
+
+
+@dataclass
+class Cell:
+    slot: int           # 2 * lane + record slot
+    row: int
+    phi: int
+    layer: int
+    type: int
+    e: int              # raw energy
+    E: int = 0          # calibrated, weighted energy
+    H: int = 0          # histogram energy
+    region: int = 0
+
+
+@dataclass
+class TcCycle:
+    k: int              # word index in the packet, TC cycles start at 1
+    open_before: int
+    open_after: int
+    pair: int           # c of the pair {c, c+1}
+    cells: list = field(default_factory=list)
+
+
+@dataclass
+class Word:
+    k: int
+    pair: int
+    floor: int
+    release_row: int    # g
+    stored: bool
+    ready: int          # releasable cycle, relative to word 0
+    cells: list = field(default_factory=list)
+
+
+@dataclass
+class ClusterSums:
+    E: int = 0
+    Ex: int = 0
+    Ex2: int = 0
+    Ey: int = 0
+    Ey2: int = 0
+    El: int = 0
+    El2: int = 0
+    Er: list = field(default_factory=lambda: [0, 0, 0])
+    count: int = 0
+    first: int = 0
+    last: int = 0
+
+
+# HISTOGRAM AND SMOOTHING
+def histogram(cells, cfg):
+    hist = np.zeros((ROWS, PHI_BINS), dtype=np.int64)
+    for cell in cells:
+        if cell.row < cfg.rows and cell.phi < cfg.phi_bins:
+            hist[cell.row, cell.phi] += cell.H
+    return np.minimum(hist, HIST_MAX)
+
+
+def smooth(hist, cfg):
+    rows, phi_bins = cfg.rows, cfg.phi_bins
+    inside = np.zeros((ROWS, PHI_BINS), dtype=np.int64)
+    inside[:rows, :phi_bins] = hist[:rows, :phi_bins]
+
+    margin = 6
+    padded = np.zeros((ROWS, PHI_BINS + 2 * margin), dtype=np.int64)
+    padded[:, margin:margin + PHI_BINS] = inside
+    s1 = np.zeros((ROWS, PHI_BINS), dtype=np.int64)
+    for row in range(rows):
+        width = cfg.half_width[row]
+        for offset in range(-width, width + 1):
+            shifted = padded[row, margin + offset:margin + offset + PHI_BINS]
+            s1[row] += shifted >> abs(offset)
+    s1[:, phi_bins:] = 0
+
+    above = np.zeros_like(s1)
+    below = np.zeros_like(s1)
+    above[1:] = s1[:-1]
+    below[:-1] = s1[1:]
+    s2 = (above + 2 * s1 + below) >> 2
+    s2[rows:, :] = 0
+    s2[:, phi_bins:] = 0
+    return s2
+
+
+# SEEDS
+def local_maxima(smoothed, cfg):
+    rows, phi_bins = cfg.rows, cfg.phi_bins
+    padded = np.zeros((ROWS + 2, PHI_BINS + 2), dtype=np.int64)
+    padded[1:rows + 1, 1:phi_bins + 1] = smoothed[:rows, :phi_bins]
+    centre = padded[1:-1, 1:-1]
+
+    def neighbour(drow, dphi):
+        return padded[1 + drow:ROWS + 1 + drow, 1 + dphi:PHI_BINS + 1 + dphi]
+
+    mask = centre >= cfg.seed_threshold
+    for drow, dphi in ((-1, -1), (-1, 0), (-1, 1), (0, -1)):
+        mask &= centre > neighbour(drow, dphi)
+    for drow, dphi in ((0, 1), (1, -1), (1, 0), (1, 1)):
+        mask &= centre >= neighbour(drow, dphi)
+    mask[rows:, :] = False
+    mask[:, phi_bins:] = False
+    return mask
+
+
+def find_seeds(smoothed, cfg):
+    """Kept seeds (row, phi) in raster order, and the seed cap and window cap flags."""
+    mask = local_maxima(smoothed, cfg)
+    seeds = []
+    per_row = [0] * ROWS
+    seed_cap = False
+    window_cap = False
+    for row, phi in zip(*np.nonzero(mask)):
+        row, phi = int(row), int(phi)
+        in_window = sum(per_row[max(0, row - 7):row + 1])
+        over_total = len(seeds) >= SEEDS_MAX
+        over_window = in_window >= SEED_WINDOW
+        if over_total or over_window:
+            seed_cap |= over_total
+            window_cap |= over_window
+            continue
+        seeds.append((row, phi))
+        per_row[row] += 1
+    return seeds, seed_cap, window_cap
+
+
+# ASSIGNMENT
+def seed_window(seeds, pair):
+    """IDs of the kept seeds in rows pair-3 to pair+4."""
+    return [index for index, (row, _) in enumerate(seeds) if pair - 3 <= row <= pair + 4]
+
+
+def assign(cells_of_word, pair, seeds, cfg):
+    window = seed_window(seeds, pair)
+    assert len(window) <= SEED_WINDOW
+    ids = []
+    for cell in cells_of_word:
+        assert pair <= cell.row <= pair + 1
+        best = -1
+        best_distance = None
+        for index in window:
+            seed_row, seed_phi = seeds[index]
+            drow = cell.row - seed_row
+            dphi = cell.phi - seed_phi
+            if abs(drow) > 3 or abs(dphi) > 3:
+                continue
+            distance = drow * drow + dphi * dphi
+            if distance > cfg.r2[cell.layer]:
+                continue
+            if best_distance is None or distance < best_distance:
+                best, best_distance = index, distance
+        ids.append(best)
+    return ids
+
+
+def assign_eight(cells_of_word, pair, seeds, cfg):
+    """The literal eight-candidate search, kept to check that it equals assign."""
+    window = seed_window(seeds, pair)
+    ids = []
+    for cell in cells_of_word:
+        candidates = []
+        for index in window:
+            seed_row, seed_phi = seeds[index]
+            drow = cell.row - seed_row
+            dphi = cell.phi - seed_phi
+            distance = drow * drow + dphi * dphi
+            if abs(drow) <= 3 and abs(dphi) <= 3 and distance <= cfg.r2[cell.layer]:
+                candidates.append((distance, index))
+        kept = sorted(candidates)[:8]
+        ids.append(kept[0][1] if kept else -1)
+    return ids
+
+
+# ACCUMULATION
+def accumulate(cells, ids, n_seeds):
+    sums = [ClusterSums() for _ in range(n_seeds)]
+    for cell, index in zip(cells, ids):
+        if index < 0:
+            continue
+        total = sums[index]
+        energy = cell.E
+        total.E += energy
+        total.Ex += energy * cell.row
+        total.Ex2 += energy * cell.row * cell.row
+        total.Ey += energy * cell.phi
+        total.Ey2 += energy * cell.phi * cell.phi
+        total.El += energy * cell.layer
+        total.El2 += energy * cell.layer * cell.layer
+        if cell.region < 3:
+            total.Er[cell.region] += energy
+        if total.count == 0:
+            total.first = total.last = cell.layer
+        else:
+            total.first = min(total.first, cell.layer)
+            total.last = max(total.last, cell.layer)
+        total.count += 1
+    return sums
+
+
+# RELEASE AND STORAGE CAP
+def close_cycles(tc_cycles):
+    """close[x] for rows 0 to 63: the TC cycle at whose end the open row first exceeds x."""
+    t_max = tc_cycles[-1].k if tc_cycles else 0
+    close = [t_max] * ROWS
+    for cycle in tc_cycles:
+        for row in range(cycle.open_before, min(cycle.open_after, ROWS)):
+            close[row] = min(close[row], cycle.k)
+    return close
+
+
+def release(tc_cycles, cfg=None, S=SEED_DELAY, Q=Q_CAP):
+    """Stored flag, g, floor and releasable cycle of every word with cells; and the Q cap flag.
+
+    tc_cycles holds every TC cycle 1 to T_max of the event, in order.
+    """
+    t_max = tc_cycles[-1].k if tc_cycles else 0
+    close = close_cycles(tc_cycles)
+    words = []
+    release_row = -1
+    q_cap = False
+    for cycle in tc_cycles:
+        if not cycle.cells:
+            continue
+        # Cells of words that were not stored still raise the release row of later words
+        release_row = max([release_row] + [cell.row for cell in cycle.cells])
+        limit_row = release_row + 5
+        ready = (close[limit_row] if limit_row < ROWS else t_max) + S
+        # A word whose releasable cycle equals k counts as releasable at k
+        waiting = sum(1 for word in words if word.stored and word.ready > cycle.k)
+        stored = waiting < Q
+        q_cap |= not stored
+        words.append(Word(cycle.k, cycle.pair, cycle.open_before, release_row, stored, ready,
+                          list(cycle.cells)))
+    return words, q_cap
+
+
+def release_stream(events):
+    """Release cycles of every stored word of consecutive events sharing one FIFO.
+
+    events: list of (start_cycle, words); a word's cycles are relative to start_cycle.
+    Returns one list per event with the absolute release cycle of each word (None if not stored).
+    """
+    last = None
+    result = []
+    for start, words in events:
+        cycles = []
+        for word in words:
+            if not word.stored:
+                cycles.append(None)
+                continue
+            at = start + word.ready
+            if last is not None:
+                at = max(at, last + 1)
+            cycles.append(at)
+            last = at
+        result.append(cycles)
+    return result
+
+
+# WHOLE EVENT
+@dataclass
+class EventClusters:
+    seeds: list
+    seed_cap: bool
+    window_cap: bool
+    q_cap: bool
+    words: list
+    ids: list           # cluster ID per cell, in word order; -1 unclustered
+    cells: list         # every accepted cell, in word order
+    sums: list
+    unclustered: int
+    total: int
+
+
+def cluster_event(tc_cycles, cfg):
+    cells = [cell for cycle in tc_cycles for cell in cycle.cells]
+    smoothed = smooth(histogram(cells, cfg), cfg)
+    seeds, seed_cap, window_cap = find_seeds(smoothed, cfg)
+    words, q_cap = release(tc_cycles, cfg)
+
+    ordered = []
+    ids = []
+    for word in words:
+        ordered += word.cells
+        if word.stored:
+            ids += assign(word.cells, word.pair, seeds, cfg)
+        else:
+            ids += [-1] * len(word.cells)
+
+    sums = accumulate(ordered, ids, len(seeds))
+    unclustered = sum(cell.E for cell, index in zip(ordered, ids) if index < 0)
+    total = sum(cell.E for cell in ordered)
+    return EventClusters(seeds, seed_cap, window_cap, q_cap, words, ids, ordered, sums,
+                         unclustered, total)
