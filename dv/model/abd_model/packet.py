@@ -1,0 +1,211 @@
+import zlib
+from dataclasses import dataclass, field
+
+from . import frontend
+from .config import LANES
+
+HEADER_MARKER = 0xD5
+MASK64 = (1 << 64) - 1
+
+
+# RECORD AND WORD FORMATS
+def tc_record(layer, row, phi, kind, energy):
+    assert 0 <= layer < 64 and 0 <= row < 64 and 0 <= phi < 256
+    assert 0 <= kind < 4 and 0 <= energy < 1024
+    return (layer << 26) | (row << 20) | (phi << 12) | (kind << 10) | energy
+
+
+def tc_fields(record):
+    return {
+        "layer": (record >> 26) & 0x3F,
+        "row": (record >> 20) & 0x3F,
+        "phi": (record >> 12) & 0xFF,
+        "type": (record >> 10) & 0x3,
+        "e": record & 0x3FF,
+    }
+
+
+def padding_record(row):
+    return tc_record(0, row, 0, 0, 0)
+
+
+def tower_record(tower, energy, valid=1):
+    assert 0 <= tower < 2048 and 0 <= energy < 65536
+    return (valid << 31) | (tower << 16) | energy
+
+
+def tower_fields(record):
+    return {
+        "valid": (record >> 31) & 1,
+        "tower": (record >> 16) & 0x7FF,
+        "energy": record & 0xFFFF,
+    }
+
+
+def word(slot0, slot1):
+    return (slot0 & 0xFFFFFFFF) | ((slot1 & 0xFFFFFFFF) << 32)
+
+
+def header_word(bunch, tc_count, tower_count, bc0=None, marker=HEADER_MARKER):
+    bc0 = (bunch == 0) if bc0 is None else bc0
+    assert 0 <= tc_count < 256 and 0 <= tower_count < 256
+    return ((marker << 56) | (int(bool(bc0)) << 55) | ((bunch & 0xFFF) << 36)
+            | (tc_count << 8) | tower_count)
+
+
+def header_fields(value):
+    return {
+        "marker": (value >> 56) & 0xFF,
+        "bc0": (value >> 55) & 1,
+        "tag": (value >> 36) & 0xFFF,
+        "tc_count": (value >> 8) & 0xFF,
+        "tower_count": value & 0xFF,
+    }
+
+
+def crc32(words):
+    return zlib.crc32(b"".join((value & MASK64).to_bytes(8, "little") for value in words))
+
+
+def crc_word(words):
+    return crc32(words)
+
+
+def packet(p, bunch, tc_words, tower_words, bc0=None):
+    """The 9P words of one lane: header, TC and tower sections, idle words and the CRC word."""
+    length = 9 * p
+    assert 1 + len(tc_words) + len(tower_words) + 1 <= length
+    words = [header_word(bunch, len(tc_words), len(tower_words), bc0)]
+    words += list(tc_words) + list(tower_words)
+    words += [0] * (length - 1 - len(words))
+    words.append(crc32(words))
+    return words
+
+
+def idle_packet(p, bunch):
+    return packet(p, bunch, [], [])
+
+
+# REFERENCE SENDER
+class SenderError(Exception):
+    pass
+
+
+@dataclass
+class SentEvent:
+    lanes: list                     # 16 lists of 9P words
+    tc_counts: list
+    tower_counts: list
+    cycles: list = field(default_factory=list)   # per TC cycle, {lane: (record0, record1)}
+
+
+def _sorted_cells(cells):
+    return sorted(cells, key=lambda cell: cell.row)
+
+
+def plan_tc(cells, voting_at, t_max, p):
+    """Place the cells cycle by cycle; voting_at(k) gives the lanes voting on TC cycle k."""
+    remaining = _sorted_cells(cells)
+    open_row = 0
+    cycles = []
+    k = 0
+    while True:
+        k += 1
+        if t_max is None and not remaining:
+            break
+        if t_max is not None and k > t_max:
+            break
+        if k > 9 * p - 2:
+            raise SenderError("cells do not fit in the TC section")
+        voting = voting_at(k)
+        records = {}
+        if voting:
+            if remaining:
+                first = remaining[0].row
+                if first < open_row:
+                    raise SenderError("row %d already closed" % first)
+                pair = open_row if first == open_row else open_row + 1
+                taken = 0
+                while (taken < 2 * len(voting) and taken < len(remaining)
+                       and remaining[taken].row <= pair + 1):
+                    taken += 1
+                chosen = remaining[:taken]
+                del remaining[:taken]
+                pad_row = min(pair + 1, 63)
+            else:
+                chosen = []
+                pad_row = min(open_row + 2, 63)
+            flat = [tc_record(cell.layer, cell.row, cell.phi, cell.type, cell.e)
+                    for cell in chosen]
+            flat += [padding_record(pad_row)] * (2 * len(voting) - len(flat))
+            for index, lane in enumerate(voting):
+                records[lane] = (flat[2 * index], flat[2 * index + 1])
+
+        step = frontend.vote(open_row, records)
+        if step.disagree or any(not all(flags) for flags in step.accepted.values()):
+            raise SenderError("the vote rejects a record of cycle %d" % k)
+        open_row = step.open_after
+        if remaining and remaining[0].row < open_row:
+            raise SenderError("cycle %d closes row %d before its cells" % (k, remaining[0].row))
+        cycles.append(records)
+    if remaining:
+        raise SenderError("%d cells left after the TC section" % len(remaining))
+    return cycles
+
+
+def send_event(cells, p, bunch, lane_mask=0xFFFF, towers=(), tc_counts=None, cfg=None):
+    """Build the 16 lanes' packets of one event.
+
+    cells: objects with row, phi, layer, type and e (nonzero). towers: (tower, partial energy)
+    pairs in the order they are sent. tc_counts: per-lane T, or None to use the fewest TC
+    cycles on every active lane.
+    """
+    active = [lane for lane in range(LANES) if lane_mask >> lane & 1]
+    for cell in cells:
+        if cell.e == 0:
+            raise SenderError("a cell must have nonzero raw energy")
+    if cells and not active:
+        raise SenderError("no active lane")
+
+    if tc_counts is None:
+        cycles = plan_tc(cells, lambda k: active, None, p)
+        counts = [len(cycles) if lane in active else 0 for lane in range(LANES)]
+    else:
+        counts = list(tc_counts)
+        t_max = max([counts[lane] for lane in active] + [0])
+        cycles = plan_tc(cells, lambda k: [lane for lane in active if k <= counts[lane]],
+                         t_max, p)
+
+    slots = [[[], []] for _ in range(LANES)]
+    for tower, energy in towers:
+        lane = tower % 16
+        if lane not in active:
+            raise SenderError("tower %d travels on inactive lane %d" % (tower, lane))
+        slots[lane][(tower // 16) % 2].append(tower_record(tower, energy))
+
+    lanes = []
+    tower_counts = []
+    for lane in range(LANES):
+        tc_words = []
+        for k in range(counts[lane]):
+            record0, record1 = cycles[k].get(lane, (padding_record(0), padding_record(0)))
+            tc_words.append(word(record0, record1))
+        slot0, slot1 = slots[lane]
+        length = max(len(slot0), len(slot1))
+        tower_words = [word(slot0[i] if i < len(slot0) else 0, slot1[i] if i < len(slot1) else 0)
+                       for i in range(length)]
+        if 2 + len(tc_words) + len(tower_words) > 9 * p:
+            raise SenderError("lane %d packet overflows" % lane)
+        lanes.append(packet(p, bunch, tc_words, tower_words))
+        tower_counts.append(length)
+
+    result = frontend.process_event(lanes, p, bunch, lane_mask, aligned=lane_mask, cfg=cfg)
+    if result.flags & frontend.FLAGS_LANE_FAULTS:
+        raise SenderError("the chip would flag the sent event: 0x%x" % result.flags)
+    if sorted(_key(cell) for cell in result.cells) != sorted(_key(cell) for cell in cells):
+        raise SenderError("the vote did not accept every sent cell")
+    return SentEvent(lanes, counts, tower_counts, cycles)
+
+
+def _key(cell):
+    return (cell.row, cell.phi, cell.layer, cell.type, cell.e)
