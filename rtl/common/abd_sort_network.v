@@ -57,8 +57,7 @@ module abd_sort_network #(
     end
   endfunction
 
-  // Partner of a position on a level, or the position itself when it is not compared
-  function integer partner;
+  function integer lower_of_pair;
     input integer position_index;
     input integer level_index;
     integer span;
@@ -68,15 +67,28 @@ module abd_sort_network #(
       span = merge_span(level_index);
       distance = compare_distance(level_index);
       offset = distance % span;
-      partner = position_index;
-      if (position_index >= offset && (position_index - offset) % (2 * distance) < distance &&
-          position_index + distance < ENTRIES &&
-          position_index / (2 * span) == (position_index + distance) / (2 * span))
-        partner = position_index + distance;
-      else if (position_index - distance >= offset &&
-               (position_index - distance - offset) % (2 * distance) < distance &&
-               position_index / (2 * span) == (position_index - distance) / (2 * span))
-        partner = position_index - distance;
+      lower_of_pair = 0;
+      if (position_index >= offset && position_index + distance < ENTRIES) begin
+        if ((position_index - offset) % (2 * distance) < distance &&
+            position_index / (2 * span) == (position_index + distance) / (2 * span))
+          lower_of_pair = 1;
+      end
+    end
+  endfunction
+
+  // Partner of a position on a level, or the position itself when it is not compared
+  function integer partner;
+    input integer position_index;
+    input integer level_index;
+    integer distance;
+    begin
+      distance = compare_distance(level_index);
+      partner  = position_index;
+      if (lower_of_pair(position_index, level_index) != 0) partner = position_index + distance;
+      else if (position_index >= distance) begin
+        if (lower_of_pair(position_index - distance, level_index) != 0)
+          partner = position_index - distance;
+      end
     end
   endfunction
 

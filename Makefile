@@ -1,0 +1,140 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+# TOOLS
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+JOBS ?= $(shell nproc)
+SEED ?= 1
+TEST_TIMEOUT ?= 1800
+
+export PYTHONPATH := $(CURDIR)/dv/model$(if $(PYTHONPATH),:$(PYTHONPATH))
+
+# DESIGN
+TOP ?= abd_ctp
+TOP_F ?= rtl/abd_ctp.f
+MACROS_F := rtl/common/macros/abd_macros.f
+WAIVERS := rtl/lint_waivers.vlt
+BUILD := build
+INFRA := $(BUILD)/infra
+
+# VERILATOR TESTBENCH BUILD
+# A fragment in dv/unit/<name>/unit.mk, dv/tb/tb.mk or dv/model/model.mk registers its targets:
+#
+#   TESTS += test-<name>
+#   test-<name>:
+#   	$(call verilator_test,<name>,<tb top>,<sources and options>,<plusargs>)
+#
+# The testbench must print the line "PASS <tb top>" at the end of a clean run. The run fails on a
+# non-zero exit, a %Error or %Fatal line, a line starting with FAIL, or a missing PASS line.
+# verilator_build, sim_run and test_pass are the same steps for targets that need more than one
+# build or run, or a step of their own in between. SEED can be set per target.
+VERILATOR_TEST_FLAGS := --binary --timing --assert -Wall -O2 --x-initial unique --x-assign unique
+VERILATOR_TEST_FLAGS += -j 2 $(WAIVERS)
+SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+TESTS :=
+
+# $(call verilator_build,NAME,TOP,SOURCES) builds $(BUILD)/NAME/obj/TOP
+define verilator_build
+	@mkdir -p $(BUILD)/$(1)
+	@echo "BUILD $(1)"
+	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(2) --Mdir $(BUILD)/$(1)/obj -o $(2) \
+	  $(3) > $(BUILD)/$(1)/build.log 2>&1 || \
+	  { tail -n 30 $(BUILD)/$(1)/build.log; echo "FAIL $@: build of $(1), see $(BUILD)/$(1)/build.log"; exit 1; }
+endef
+
+# $(call sim_run,NAME,TOP,PLUSARGS,LOG) runs from the repository root into $(BUILD)/NAME/LOG.log
+define sim_run
+	@echo "RUN   $(1) $(3)"
+	@log=$(BUILD)/$(1)/$(or $(4),run).log; \
+	status=0; \
+	timeout $(TEST_TIMEOUT) $(BUILD)/$(1)/obj/$(2) $(SIM_FLAGS) $(3) > $$log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || ! grep -qx 'PASS $(2)' $$log || grep -qE '^(%Error|%Fatal|FAIL)' $$log; then \
+	  tail -n 30 $$log; echo "FAIL $@: exit status $$status, see $$log"; exit 1; \
+	fi
+endef
+
+define test_pass
+	@mkdir -p $(BUILD)/results
+	@touch $(BUILD)/results/$@
+	@echo "PASS  $@"
+endef
+
+define verilator_test
+$(call verilator_build,$(1),$(2),$(3))
+$(call sim_run,$(1),$(2),$(4))
+$(call test_pass)
+endef
+
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/tb/tb.mk
+-include dv/model/model.mk
+
+# TARGETS
+.PHONY: help lint elab test clean $(TESTS)
+
+help:
+	@echo "make lint   Verilator -Wall and slang on $(TOP_F), with and without RAM macros"
+	@echo "make test   every unit and top-level test, then a pass and fail count"
+	@echo "make elab   Yosys elaboration, failing on latches, loops, undriven or multiply driven nets"
+	@echo "make clean  remove $(BUILD)/"
+	@echo "Tests: $(TESTS)"
+	@echo "Variables: SEED=$(SEED) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON)"
+
+$(TOP_F):
+	@echo "$(TOP_F) does not exist, so the design cannot be checked"
+	@exit 1
+
+lint: $(TOP_F)
+	@mkdir -p $(INFRA)
+	@echo "LINT  verilator $(TOP)"
+	@$(VERILATOR) --lint-only -Wall +1364-2005ext+v $(WAIVERS) -f $(TOP_F) --top-module $(TOP) \
+	  > $(INFRA)/lint-verilator.log 2>&1 || { cat $(INFRA)/lint-verilator.log; exit 1; }
+	@echo "LINT  verilator $(TOP) with RAM macros"
+	@$(VERILATOR) --lint-only -Wall +1364-2005ext+v +define+ABD_RAM_MACROS $(WAIVERS) \
+	  -f $(TOP_F) -f $(MACROS_F) --top-module $(TOP) \
+	  > $(INFRA)/lint-verilator-macros.log 2>&1 || { cat $(INFRA)/lint-verilator-macros.log; exit 1; }
+	@echo "LINT  slang $(TOP)"
+	@$(SLANG) -q -Werror -f $(TOP_F) --top $(TOP) > $(INFRA)/lint-slang.log 2>&1 || \
+	  { cat $(INFRA)/lint-slang.log; exit 1; }
+	@echo "LINT  slang $(TOP) with RAM macros"
+	@$(SLANG) -q -Werror -DABD_RAM_MACROS -f $(TOP_F) -f $(MACROS_F) --top $(TOP) \
+	  > $(INFRA)/lint-slang-macros.log 2>&1 || { cat $(INFRA)/lint-slang-macros.log; exit 1; }
+	@echo "lint: clean with and without RAM macros"
+
+ELAB_SCRIPT := read_slang -f $(TOP_F) --top $(TOP);
+ELAB_SCRIPT += hierarchy -check -top $(TOP);
+ELAB_SCRIPT += proc;
+ELAB_SCRIPT += select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr;
+ELAB_SCRIPT += flatten;
+ELAB_SCRIPT += check -nolatches -assert;
+ELAB_SCRIPT += scc -expect 0
+
+elab: $(TOP_F)
+	@mkdir -p $(INFRA)
+	@echo "ELAB  yosys $(TOP)"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(INFRA)/elab.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1 || \
+	  { grep -iE -A8 '^(warning|error)' $(INFRA)/elab.log | tail -n 60; \
+	    echo "elab failed, see $(INFRA)/elab.log"; exit 1; }
+	@echo "elab: no latch, loop, undriven or multiply driven net in $(TOP)"
+
+# Every test runs even when another fails, so the count is complete.
+test:
+	@rm -rf $(BUILD)/results
+	@mkdir -p $(BUILD)/results
+	@$(if $(TESTS),,echo "no test is registered"; exit 1)
+	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) $(TESTS) || true
+	@passed=0; \
+	for name in $(TESTS); do \
+	  if [ -e $(BUILD)/results/$$name ]; then passed=$$((passed + 1)); else echo "failed: $$name"; fi; \
+	done; \
+	failed=$$(($(words $(TESTS)) - passed)); \
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test-summary.txt; \
+	[ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)
