@@ -594,7 +594,7 @@ intermediate values stay within these bounds:
    * - ``d``
      - ``-2^31 < d <= 2^30``
    * - ``R1``
-     - ``2^19 < R1 < 2^20``
+     - ``2^19 - 1 <= R1 < 2^20``
    * - ``A``
      - below ``2^25``
    * - ``Z``
