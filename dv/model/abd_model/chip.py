@@ -1,0 +1,347 @@
+from collections import deque
+from dataclasses import dataclass, field
+
+from . import cluster, frontend, output
+from .config import ADDR_COMMIT, ADDR_STAT_CLEAR, Config, LANES
+
+CYCLES_PER_BX = 9
+DESKEW_DEPTH = 32
+ARRIVE_MIN = 2
+SEQ_MASK = 0xFFFF
+EVENT_COUNT_MASK = 0xFFFFFF
+
+
+@dataclass
+class Stimulus:
+    cycles: int                                     # cycle 0 is the first with rst low
+    fc: dict = field(default_factory=dict)          # cycle -> (bc0, l1a, resync) with s_fc_valid
+    lanes: list = field(default_factory=lambda: [dict() for _ in range(LANES)])  # cycle -> word
+    apb: list = field(default_factory=list)         # (cycle sampled by the core, byte address, data)
+    resets: list = field(default_factory=list)      # (first, last) cycles with rst high
+
+
+@dataclass
+class Event:
+    seq: int
+    bunch: int
+    orbit: int
+    epoch: int
+    cfg: Config
+    start: int                                      # T(b), the read cycle of word 0
+    front: frontend.EventFrontend = None
+    result: frontend.FrontendResult = None
+    clusters: cluster.EventClusters = None
+    selection: output.Selection = None
+    header: output.FrameHeader = None
+    words: list = None
+
+    @property
+    def p(self):
+        return self.cfg.p
+
+    @property
+    def frame(self):
+        return self.start + 9 * self.cfg.p - 1 + self.cfg.latency
+
+    @property
+    def frame_end(self):
+        return self.frame + 9 * self.cfg.p - 1
+
+
+def is_bc0_header(value):
+    return (value >> 56) & 0xFF == frontend.HEADER_MARKER and (value >> 55) & 1
+
+
+class Lane:
+    """Deskew FIFO and alignment of one lane."""
+
+    def __init__(self):
+        self.fifo = deque()
+        self.aligned = False
+        self.holding = False
+
+    def flush(self):
+        # Words already queued are dropped on a loss; hunting looks only at later arrivals
+        self.fifo.clear()
+        self.aligned = False
+        self.holding = False
+
+    def arrive(self, cycle, value):
+        """Returns True when an aligned lane overflows."""
+        if self.aligned:
+            self.fifo.append((cycle, value))
+            return len(self.fifo) > DESKEW_DEPTH
+        if not self.holding:
+            if is_bc0_header(value):
+                self.fifo.append((cycle, value))
+                self.holding = True
+            return False
+        self.fifo.append((cycle, value))
+        if len(self.fifo) > DESKEW_DEPTH:
+            self.flush()
+        return False
+
+    def read(self, cycle):
+        # A word that arrived less than two cycles ago is not yet readable
+        if self.fifo and self.fifo[0][0] <= cycle - ARRIVE_MIN:
+            return self.fifo.popleft()[1]
+        return None
+
+    def try_align(self, cycle):
+        if self.holding and self.fifo[0][0] <= cycle - ARRIVE_MIN:
+            self.aligned = True
+            self.holding = False
+            return self.fifo.popleft()[1]
+        return None
+
+
+def transition_gap(old, new, old_length, last_end):
+    """Smallest g with 9 * (ORBIT_LENGTH_old - e + g + P_new) + L_new >= 9 * P_old + L_old."""
+    gap = 0
+    while 9 * (old_length - last_end + gap + new.p) + new.latency < 9 * old.p + old.latency:
+        gap += 1
+    return gap
+
+
+def slot_starts(orbit_length, p, gap=0):
+    starts = []
+    bunch = gap
+    while bunch + p <= orbit_length:
+        starts.append(bunch)
+        bunch += p
+    return starts
+
+
+@dataclass
+class Stats:
+    bc0_errors: int = 0
+    spacing_errors: int = 0
+    events: int = 0
+    seed_cap: int = 0
+    window_cap: int = 0
+    q_cap: int = 0
+    truncated: int = 0
+    tower_overflow: int = 0
+    header_errors: list = field(default_factory=lambda: [0] * LANES)
+    crc_errors: list = field(default_factory=lambda: [0] * LANES)
+    alignment_losses: list = field(default_factory=lambda: [0] * LANES)
+    dropped: list = field(default_factory=lambda: [0] * LANES)
+
+
+class Chip:
+    def __init__(self):
+        self.out = []           # (cycle, 256-bit word, sof)
+        self.events = []
+        self.apb_results = []   # (cycle, address, data, accepted)
+        self.orbits = []        # (orbit, cycle of bunch 0, gap, epoch)
+        self.reset()
+
+    def reset(self):
+        self.active = Config()
+        self.shadow = Config()
+        self.epoch = 0
+        self.pending = False
+        self.busy_until = -1
+        self.phase0 = None
+        self.locked = False
+        self.bunch = 0
+        self.orbit = 0
+        self.orbit_length = self.active.orbit_length
+        self.starts = set()
+        self.last_end = 0
+        self.seq = 0
+        self.event_count = 0
+        self.lanes = [Lane() for _ in range(LANES)]
+        self.reading = None
+        self.flight = []
+        self.stats = Stats()
+
+    # CONFIGURATION
+    def apb_write(self, cycle, addr, data):
+        addr &= 0xFFFC
+        accepted = True
+        blocked = self.pending or cycle <= self.busy_until
+        if addr == ADDR_COMMIT:
+            if blocked:
+                accepted = False
+            elif data & 1:
+                if self.locked:
+                    self.pending = True
+                else:
+                    self.active = self.shadow.copy()
+                    self.epoch ^= 1
+        elif addr == ADDR_STAT_CLEAR:
+            if data & 1:
+                self.stats = Stats()
+        elif self.shadow.is_banked(addr):
+            accepted = not blocked and self.shadow.write(addr, data)
+        else:
+            accepted = False
+        self.apb_results.append((cycle, addr, data, accepted))
+
+    # FAST CONTROL AND SCHEDULE
+    def start_orbit(self, cycle):
+        gap = 0
+        if self.pending:
+            old = self.active
+            new = self.shadow.copy()
+            gap = transition_gap(old, new, self.orbit_length, self.last_end)
+            self.active = new
+            self.epoch ^= 1
+            self.pending = False
+            self.busy_until = max([event.frame_end for event in self.flight] + [cycle])
+        self.orbit_length = self.active.orbit_length
+        starts = slot_starts(self.orbit_length, self.active.p, gap)
+        self.starts = set(starts)
+        self.last_end = starts[-1] + self.active.p if starts else gap
+        self.orbits.append((self.orbit, cycle, gap, self.epoch))
+
+    def crossing(self, cycle, valid, bc0, l1a, resync):
+        if not self.locked:
+            if not (valid and bc0):
+                return
+            self.locked = True
+            self.bunch = 0
+            self.orbit = 0
+            self.start_orbit(cycle)
+        else:
+            self.bunch += 1
+            if self.bunch == self.orbit_length:
+                self.bunch = 0
+                self.orbit += 1
+                self.start_orbit(cycle)
+            if bool(valid and bc0) != (self.bunch == 0):
+                self.stats.bc0_errors += 1
+
+        if valid and resync:
+            self.event_count = 0
+
+        if self.bunch in self.starts:
+            event = Event(self.seq, self.bunch, self.orbit, self.epoch, self.active, cycle)
+            event.front = frontend.EventFrontend(event.cfg, event.p, event.bunch)
+            self.seq = (self.seq + 1) & SEQ_MASK
+            self.reading = event
+            self.flight.append(event)
+            self.events.append(event)
+
+    # LANES
+    def read_lanes(self, cycle):
+        event = self.reading
+        index = None
+        if event is not None and 0 <= cycle - event.start < 9 * event.p:
+            index = cycle - event.start
+
+        reads = {}
+        for number, lane in enumerate(self.lanes):
+            if lane.aligned:
+                value = lane.read(cycle)
+                if value is None:
+                    lane.flush()
+                    self.stats.alignment_losses[number] += 1
+                if index is not None:
+                    reads[number] = value
+            elif index == 0 and event.bunch == 0:
+                value = lane.try_align(cycle)
+                if value is not None:
+                    reads[number] = value
+
+        if index is None:
+            return
+        for number in event.front.step(index, reads):
+            self.lanes[number].flush()
+            self.stats.alignment_losses[number] += 1
+        if index == 9 * event.p - 1:
+            self.reading = None
+            self.finish(event)
+
+    def finish(self, event):
+        cfg = event.cfg
+        result = event.front.result()
+        clusters = cluster.cluster_event(result.tc_cycles, cfg)
+        selection = output.select(clusters.sums, cfg)
+
+        flags = result.flags
+        flags |= frontend.FLAG_SEED_CAP if clusters.seed_cap else 0
+        flags |= frontend.FLAG_WINDOW_CAP if clusters.window_cap else 0
+        flags |= frontend.FLAG_Q_CAP if clusters.q_cap else 0
+        flags |= frontend.FLAG_OUT_TRUNC if selection.truncated else 0
+
+        header = output.FrameHeader(
+            epoch=event.epoch, p=cfg.p, bunch=event.bunch, seq=event.seq, n=selection.n,
+            flags=flags, orbit=event.orbit, clusters=len(clusters.seeds),
+            eligible=selection.eligible, sent=len(selection.sent), total=clusters.total,
+            unclustered=clusters.unclustered, not_sent=selection.not_sent,
+            usable=result.usable0, error_lanes=result.error_lanes)
+        words = output.frame_words(header, selection, clusters.sums, cfg)
+
+        event.result = result
+        event.clusters = clusters
+        event.selection = selection
+        event.header = header
+        event.words = words
+        for offset, value in enumerate(words):
+            self.out.append((event.frame + offset, value, offset == 0))
+
+        stats = self.stats
+        stats.events += 1
+        stats.seed_cap += clusters.seed_cap
+        stats.window_cap += clusters.window_cap
+        stats.q_cap += clusters.q_cap
+        stats.truncated += selection.truncated
+        stats.tower_overflow += result.tower_overflow
+        for number, lane in enumerate(result.lanes):
+            stats.header_errors[number] += lane.header_error
+            stats.crc_errors[number] += lane.crc_error
+            stats.dropped[number] += lane.dropped
+
+    # RUN
+    def run(self, stimulus):
+        apb = {}
+        for cycle, addr, data in stimulus.apb:
+            apb.setdefault(cycle, []).append((addr, data))
+        in_reset = set()
+        for first, last in stimulus.resets:
+            in_reset.update(range(first, last + 1))
+
+        for cycle in range(stimulus.cycles):
+            if cycle in in_reset:
+                if cycle - 1 not in in_reset:
+                    self.out = [item for item in self.out if item[0] < cycle]
+                    self.reset()
+                for addr, data in apb.get(cycle, []):
+                    self.apb_results.append((cycle, addr & 0xFFFC, data, False))
+                continue
+
+            for addr, data in apb.get(cycle, []):
+                self.apb_write(cycle, addr, data)
+            self.flight = [event for event in self.flight if event.frame_end >= cycle]
+
+            command = stimulus.fc.get(cycle)
+            valid = command is not None
+            bc0, l1a, resync = command if valid else (0, 0, 0)
+            if self.phase0 is None and valid:
+                self.phase0 = cycle
+            if self.phase0 is not None:
+                on_phase0 = (cycle - self.phase0) % CYCLES_PER_BX == 0
+                if valid != on_phase0:
+                    self.stats.spacing_errors += 1
+                if on_phase0:
+                    self.crossing(cycle, valid, bc0, l1a, resync)
+
+            if self.locked:
+                self.read_lanes(cycle)
+
+            for number, lane in enumerate(self.lanes):
+                value = stimulus.lanes[number].get(cycle)
+                if value is not None and lane.arrive(cycle, value):
+                    lane.flush()
+                    self.stats.alignment_losses[number] += 1
+
+        self.out = sorted(item for item in self.out if item[0] < stimulus.cycles)
+        return self.out
+
+
+def run(stimulus):
+    chip = Chip()
+    chip.run(stimulus)
+    return chip

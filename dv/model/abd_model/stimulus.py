@@ -1,0 +1,295 @@
+import random
+from dataclasses import dataclass, field
+
+from . import chip, packet
+from .cluster import Cell
+from .config import ADDR_COMMIT, Config, LANES
+
+ARRIVE_MIN = 2
+ARRIVE_MAX = 28
+
+
+@dataclass
+class Content:
+    cells: list = field(default_factory=list)
+    towers: list = field(default_factory=list)      # (tower, partial energy) in send order
+
+
+def make_cell(row, phi, layer, e, kind=0):
+    return Cell(0, row, phi, layer, kind, e)
+
+
+def _active_lanes(lane_mask):
+    return bin(lane_mask & 0xFFFF).count("1")
+
+
+# EVENT GENERATORS
+def empty(rng, cfg, **_):
+    return Content()
+
+
+def sparse(rng, cfg, per_row=1, **_):
+    cells = []
+    for row in range(cfg.rows):
+        for _ in range(per_row):
+            cells.append(make_cell(row, rng.randrange(cfg.phi_bins), rng.randrange(47),
+                                   rng.randint(1, 1023), rng.randrange(4)))
+    return Content(cells)
+
+
+def showers(rng, cfg, count=3, size=2, peak=1000, layers=4, **_):
+    """Cells confined to a few columns over a few rows, energy falling off from the centre."""
+    cells = []
+    for _ in range(count):
+        centre_row = rng.randrange(size, cfg.rows - size)
+        centre_phi = rng.randrange(size, cfg.phi_bins - size)
+        for drow in range(-size, size + 1):
+            for dphi in range(-size, size + 1):
+                energy = peak >> (abs(drow) + abs(dphi))
+                if energy == 0:
+                    continue
+                for layer in rng.sample(range(47), layers):
+                    cells.append(make_cell(centre_row + drow, centre_phi + dphi, layer,
+                                           max(1, energy - rng.randrange(energy // 4 + 1)),
+                                           rng.randrange(4)))
+    return Content(cells)
+
+
+def full(rng, cfg, tower_words=0, **_):
+    """Every slot of every active lane carries a cell on every TC cycle."""
+    lanes = _active_lanes(cfg.lane_mask)
+    cycles = 9 * cfg.p - 2 - tower_words
+    total = cycles * 2 * lanes
+    rows = min(cfg.rows, cycles)
+    cells = []
+    for index in range(total):
+        row = index * rows // total
+        cells.append(make_cell(row, rng.randrange(cfg.phi_bins), rng.randrange(47),
+                               rng.randint(1, 1023), rng.randrange(4)))
+    return Content(cells)
+
+
+def dense_last_rows(rng, cfg, first_row=None, rows=8, **_):
+    """Every slot filled from first_row on, in a band of rows, so the word FIFO hits the Q cap.
+
+    The band is the last rows of the geometry by default, which needs P of 12 or more to
+    reach the cap; a band starting at row 0 reaches it at P = 6.
+    """
+    lanes = _active_lanes(cfg.lane_mask)
+    first_row = cfg.rows - rows if first_row is None else first_row
+    cycles = 9 * cfg.p - 2 - (first_row + 1) // 2 - 1
+    cells = []
+    total = cycles * 2 * lanes
+    for index in range(total):
+        cells.append(make_cell(first_row + index * rows // total, rng.randrange(cfg.phi_bins),
+                               rng.randrange(47), rng.randint(1, 1023)))
+    return Content(cells)
+
+
+def _maxima(rows, per_row, spacing, rng, energy=600, offset=0):
+    cells = []
+    for row in rows:
+        for index in range(per_row):
+            cells.append(make_cell(row, offset + index * spacing, rng.randrange(47), energy))
+    return cells
+
+
+def many_maxima(rng, cfg, **_):
+    """256 isolated maxima, 32 in every 8 rows, so the 128 seed cap applies."""
+    return Content(_maxima(range(0, 64, 4), 16, 12, rng))
+
+
+def window_overflow(rng, cfg, **_):
+    """40 maxima in rows 10 and 13, so the 32-in-8-rows cap applies."""
+    return Content(_maxima((10, 13), 20, 9, rng))
+
+
+def seed_rows(rng, cfg, first=4, **_):
+    """32 seeds in each of rows s, s+8, s+16 and s+24, with cells around them."""
+    cells = _maxima((first, first + 8, first + 16, first + 24), 32, 6, rng)
+    for row in (first, first + 8, first + 16, first + 24):
+        for index in range(32):
+            for drow, dphi in ((1, 0), (-1, 1), (2, -1), (3, 0)):
+                cells.append(make_cell(row + drow, index * 6 + 2 + dphi, rng.randrange(47),
+                                       rng.randint(1, 40)))
+    return Content([cell for cell in cells if 0 <= cell.phi < cfg.phi_bins])
+
+
+def equidistant(rng, cfg, **_):
+    """Cells at equal squared distance from two seeds, in phi and in row."""
+    cells = [make_cell(20, 50, 3, 900), make_cell(20, 54, 3, 900), make_cell(20, 52, 3, 2)]
+    cells += [make_cell(30, 100, 5, 900), make_cell(32, 100, 5, 900), make_cell(31, 100, 5, 2)]
+    cells += [make_cell(40, 10, 7, 900), make_cell(42, 12, 7, 900), make_cell(41, 11, 7, 1)]
+    return Content(cells)
+
+
+def tower_section(rng, cfg, count=100, fifth=True, **_):
+    """Tower partials, up to four per tower, and a fifth on one tower."""
+    lanes = [lane for lane in range(LANES) if cfg.lane_mask >> lane & 1]
+    towers = []
+    chosen = [tower for tower in rng.sample(range(2048), count) if tower % 16 in lanes]
+    for tower in chosen:
+        for _ in range(rng.randint(1, 4)):
+            towers.append((tower, rng.randrange(65536)))
+    if fifth and chosen:
+        for _ in range(5):
+            towers.append((chosen[0], rng.randrange(65536)))
+    content = sparse(rng, cfg)
+    content.towers = towers
+    return content
+
+
+def mixed(rng, cfg, **_):
+    content = showers(rng, cfg, count=rng.randint(1, 6))
+    content.cells += sparse(rng, cfg).cells
+    return content
+
+
+GENERATORS = {
+    "empty": empty,
+    "sparse": sparse,
+    "showers": showers,
+    "full": full,
+    "dense_last_rows": dense_last_rows,
+    "many_maxima": many_maxima,
+    "window_overflow": window_overflow,
+    "seed_rows": seed_rows,
+    "equidistant": equidistant,
+    "towers": tower_section,
+    "mixed": mixed,
+}
+
+
+def make_event(spec, cfg):
+    spec = dict(spec)
+    kind = spec.pop("kind")
+    rng = random.Random(spec.pop("seed", 1))
+    return GENERATORS[kind](rng, cfg, **spec)
+
+
+# SCENARIO
+@dataclass
+class Scenario:
+    stimulus: chip.Stimulus
+    lock_cycle: int
+    contents: list
+    skew: list
+
+
+def _apb_writes(apb, cycle, writes):
+    for addr, data in writes:
+        apb.append((cycle, addr, data))
+        cycle += 32
+    apb.append((cycle, ADDR_COMMIT, 1))
+    return cycle + 32
+
+
+def _schedule(cycles, fc, apb):
+    return chip.run(chip.Stimulus(cycles, dict(fc), [dict() for _ in range(LANES)], list(apb)))
+
+
+def build(case):
+    """Stimulus from a case description (see the README for the keys)."""
+    cfg = Config.from_dict(case.get("config", {}))
+    apb = []
+    cycle = 16
+    if cfg.writes_from():
+        cycle = _apb_writes(apb, cycle, cfg.writes_from())
+    fc_start = cycle + 64
+    lock_cycle = fc_start + 9 * 4
+
+    shadow = cfg
+    for change in case.get("changes", []):
+        new = shadow.copy()
+        for name, value in change["config"].items():
+            current = getattr(new, name)
+            if isinstance(current, list) and isinstance(value, dict):
+                for index, item in value.items():
+                    current[int(index)] = item
+            else:
+                setattr(new, name, value)
+        new.check()
+        _apb_writes(apb, lock_cycle + 9 * change["crossing"] + 4, new.writes_from(shadow))
+        shadow = new
+
+    crossings = case.get("crossings", 200)
+    cycles = lock_cycle + 9 * crossings + 9 * 2 * 24 + 128 + 32
+    fc = {fc_start + 9 * index: (0, 0, 0) for index in range((cycles - fc_start + 8) // 9)}
+    fc[lock_cycle] = (1, 0, 0)
+    schedule = _schedule(cycles, fc, apb)
+    for _, start, _, _ in schedule.orbits:
+        fc[start] = (1, 0, 0)
+    for item in case.get("fc", []):
+        at = lock_cycle + 9 * item["crossing"] + item.get("offset", 0)
+        if item.get("drop"):
+            fc.pop(at, None)
+        else:
+            fc[at] = (item.get("bc0", 0), item.get("l1a", 0), item.get("resync", 0))
+
+    rng = random.Random(case.get("skew_seed", 7))
+    skew = case.get("skew") or [rng.randint(ARRIVE_MIN, ARRIVE_MAX) for _ in range(LANES)]
+
+    # Packets of every slot; slots past the listed events carry empty events
+    specs = case.get("events", [])
+    streams = [dict() for _ in range(LANES)]
+    contents = []
+    for index, event in enumerate(schedule.events):
+        if specs and case.get("repeat"):
+            spec = specs[index % len(specs)]
+        else:
+            spec = specs[index] if index < len(specs) else {"kind": "empty"}
+        content = make_event(spec, event.cfg)
+        contents.append(content)
+        sent = packet.send_event(content.cells, event.p, event.bunch, event.cfg.lane_mask,
+                                 content.towers, spec.get("tc_counts"), event.cfg)
+        for lane in range(LANES):
+            words = list(sent.lanes[lane])
+            _apply_word_faults(case, index, lane, words, event.p)
+            for j, value in enumerate(words):
+                streams[lane][event.start + j] = value
+
+    stimulus = chip.Stimulus(cycles, fc, [dict() for _ in range(LANES)], apb)
+    first_read = fc_start
+    for lane in range(LANES):
+        shift = 0
+        slips, downs = _stream_faults(case, schedule.events, lane)
+        for read in range(first_read, cycles + ARRIVE_MAX):
+            if read in slips:
+                shift += 1
+            if any(first <= read < last for first, last in downs):
+                continue
+            arrival = read - skew[lane] + shift
+            if arrival < cycles:
+                stimulus.lanes[lane][arrival] = streams[lane].get(read, 0)
+    return Scenario(stimulus, lock_cycle, contents, skew)
+
+
+def _apply_word_faults(case, index, lane, words, p):
+    for fault in case.get("faults", []):
+        if fault["event"] != index or fault["lane"] != lane:
+            continue
+        kind = fault["kind"]
+        if kind == "crc":
+            words[-1] ^= 1
+        elif kind == "header":
+            words[0] ^= 1 << 60
+        elif kind == "garbage":
+            # Records of row 63 from this word on, outside the pair of a low-row event
+            for j in range(fault["word"], min(len(words) - 1, fault["word"] + 8)):
+                words[j] = packet.word(packet.tc_record(1, 63, 5, 0, 100),
+                                       packet.tc_record(1, 63, 6, 0, 100))
+            words[-1] = packet.crc32(words[:-1])
+
+
+def _stream_faults(case, events, lane):
+    slips = set()
+    downs = []
+    for fault in case.get("faults", []):
+        if fault["lane"] != lane or fault["event"] >= len(events):
+            continue
+        at = events[fault["event"]].start + fault.get("word", 0)
+        if fault["kind"] == "slip":
+            slips.add(at)
+        elif fault["kind"] == "down":
+            downs.append((at, at + fault.get("cycles", 1)))
+    return slips, downs
