@@ -118,7 +118,7 @@ def seed_rows(rng, cfg, first=4, **_):
 def equidistant(rng, cfg, **_):
     """Cells at equal squared distance from two seeds, in phi and in row."""
     cells = [make_cell(20, 50, 3, 900), make_cell(20, 54, 3, 900), make_cell(20, 52, 3, 2)]
-    cells += [make_cell(30, 100, 5, 900), make_cell(32, 100, 5, 900), make_cell(31, 100, 5, 2)]
+    cells += [make_cell(30, 100, 5, 900), make_cell(34, 100, 5, 900), make_cell(32, 100, 5, 2)]
     cells += [make_cell(40, 10, 7, 900), make_cell(42, 12, 7, 900), make_cell(41, 11, 7, 1)]
     return Content(cells)
 
@@ -251,14 +251,11 @@ def build(case):
     stimulus = chip.Stimulus(cycles, fc, [dict() for _ in range(LANES)], apb)
     first_read = fc_start
     for lane in range(LANES):
-        shift = 0
-        slips, downs = _stream_faults(case, schedule.events, lane)
+        late, missing = _stream_faults(case, schedule.events, lane)
         for read in range(first_read, cycles + ARRIVE_MAX):
-            if read in slips:
-                shift += 1
-            if any(first <= read < last for first, last in downs):
+            if read in missing:
                 continue
-            arrival = read - skew[lane] + shift
+            arrival = read - skew[lane] + (read in late)
             if arrival < cycles:
                 stimulus.lanes[lane][arrival] = streams[lane].get(read, 0)
     return Scenario(stimulus, lock_cycle, contents, skew)
@@ -271,6 +268,11 @@ def _apply_word_faults(case, index, lane, words, p):
         kind = fault["kind"]
         if kind == "crc":
             words[-1] ^= 1
+        elif kind == "skip":
+            # Word j is lost and the rest of the packet moves up; a filler word keeps the
+            # next packet on time
+            del words[fault["word"]]
+            words.append(0)
         elif kind == "header":
             words[0] ^= 1 << 60
         elif kind == "garbage":
@@ -282,14 +284,23 @@ def _apply_word_faults(case, index, lane, words, p):
 
 
 def _stream_faults(case, events, lane):
-    slips = set()
-    downs = []
+    """Read cycles whose word arrives one cycle late, and read cycles whose word never comes.
+
+    A slip leaves s_lane_valid low for one cycle at word j and delays the rest of the packet by
+    one cycle; the CRC word is not sent, so the next packet is on time again. A link outage
+    loses its words.
+    """
+    late = set()
+    missing = set()
     for fault in case.get("faults", []):
         if fault["lane"] != lane or fault["event"] >= len(events):
             continue
-        at = events[fault["event"]].start + fault.get("word", 0)
+        event = events[fault["event"]]
+        at = event.start + fault.get("word", 0)
         if fault["kind"] == "slip":
-            slips.add(at)
+            end = event.start + 9 * event.p - 1
+            late.update(range(at, end))
+            missing.add(end)
         elif fault["kind"] == "down":
-            downs.append((at, at + fault.get("cycles", 1)))
-    return slips, downs
+            missing.update(range(at, at + fault.get("cycles", 1)))
+    return late, missing

@@ -1,0 +1,350 @@
+import os
+import random
+import sys
+import traceback
+import zlib
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
+
+from abd_model import chip, cluster, frontend, output, packet, props, run, stimulus  # noqa: E402
+from abd_model.config import Config, ADDR_LAYER, ADDR_ROW, ADDR_TM_PERIOD  # noqa: E402
+
+CHECKS = []
+
+
+def check(function):
+    CHECKS.append(function)
+    return function
+
+
+def random_cells(rng, count, cfg):
+    return [stimulus.make_cell(rng.randrange(cfg.rows), rng.randrange(cfg.phi_bins),
+                               rng.randrange(47), rng.randint(1, 1023), rng.randrange(4))
+            for _ in range(count)]
+
+
+def through_model(cells, cfg, towers=(), bunch=6):
+    sent = packet.send_event(cells, cfg.p, bunch, cfg.lane_mask, towers, None, cfg)
+    result = frontend.process_event(sent.lanes, cfg.p, bunch, cfg.lane_mask, cfg=cfg)
+    return sent, result, cluster.cluster_event(result.tc_cycles, cfg)
+
+
+def weighted(cells, cfg):
+    return sum(frontend.calibrate(stimulus.make_cell(c.row, c.phi, c.layer, c.e, c.type),
+                                  cfg).E for c in cells)
+
+
+def event_invariants(cells, cfg, result, clusters):
+    assert result.flags & frontend.FLAGS_LANE_FAULTS == 0, hex(result.flags)
+    assert len(result.cells) == len(cells)
+    assert clusters.total == weighted(cells, cfg) == result.total
+    assert sum(s.E for s in clusters.sums) + clusters.unclustered == clusters.total
+    assert len(clusters.ids) == len(clusters.cells)
+    assert sum(s.count for s in clusters.sums) == sum(1 for i in clusters.ids if i >= 0)
+    assert all(-1 <= i < len(clusters.seeds) for i in clusters.ids)
+    selection = output.select(clusters.sums, cfg)
+    header = output.FrameHeader(0, cfg.p, 6, 0, selection.n, 0, 0, len(clusters.seeds),
+                                selection.eligible, len(selection.sent), clusters.total,
+                                clusters.unclustered, selection.not_sent, 0xFFFF, 0)
+    words = output.frame_words(header, selection, clusters.sums, cfg)
+    parsed = output.parse_header(words[0])
+    sent_energy = sum(output.parse_record(w)["E"] for w in words[1:] if w)
+    assert sent_energy + parsed.not_sent + parsed.unclustered == parsed.total
+    return selection
+
+
+# RANDOM EVENTS THROUGH SENDER, FRONT END AND CLUSTERING
+@check
+def random_events():
+    rng = random.Random(101)
+    for trial in range(240):
+        p = rng.choice((6, 6, 9, 12, 24))
+        values = {"p": p, "lane_mask": rng.choice((0xFFFF, 0xFFFF, 0x7FFF, 0x00FF, 0x8421)),
+                  "seed_threshold": rng.choice((16, 64, 300)), "out_threshold": rng.choice((0, 500))}
+        cfg = Config.from_dict(values)
+        lanes = bin(cfg.lane_mask).count("1")
+        kind = rng.choice(("random", "random", "showers", "sparse", "full"))
+        if kind == "random":
+            cells = random_cells(rng, rng.randint(0, lanes * (9 * p - 2)), cfg)
+        else:
+            cells = stimulus.make_event({"kind": kind, "seed": trial}, cfg).cells
+        # Halve what does not fit in the packet, few lanes being the usual reason
+        while True:
+            try:
+                _, result, clusters = through_model(cells, cfg)
+                break
+            except packet.SenderError:
+                cells = cells[:len(cells) // 2]
+        event_invariants(cells, cfg, result, clusters)
+        assert cluster.assign_eight is not None
+        for word in clusters.words:
+            if word.stored:
+                assert cluster.assign(word.cells, word.pair, clusters.seeds, cfg) == \
+                    cluster.assign_eight(word.cells, word.pair, clusters.seeds, cfg)
+
+
+@check
+def full_occupancy_has_no_padding():
+    for p in (6, 12, 24):
+        cfg = Config.from_dict({"p": p})
+        cells = stimulus.make_event({"kind": "full", "seed": p}, cfg).cells
+        sent, result, clusters = through_model(cells, cfg)
+        assert sent.tc_counts[0] == 9 * p - 2
+        for records in sent.cycles:
+            assert all(r & 0x3FF for pair in records.values() for r in pair)
+        event_invariants(cells, cfg, result, clusters)
+
+
+# DIRECTED CLUSTERING CASES
+@check
+def equidistant_goes_to_lower_id():
+    cfg = Config()
+    cells = stimulus.make_event({"kind": "equidistant"}, cfg).cells
+    _, result, clusters = through_model(cells, cfg)
+    seeds = clusters.seeds
+    for cell, index in zip(clusters.cells, clusters.ids):
+        if cell.e <= 2:
+            distances = [(cell.row - r) ** 2 + (cell.phi - p) ** 2 for r, p in seeds]
+            best = min(distances)
+            ties = [i for i, d in enumerate(distances) if d == best]
+            assert len(ties) == 2, (cell, seeds)
+            assert index == ties[0]
+
+
+@check
+def seed_caps():
+    cfg = Config()
+    _, _, many = through_model(stimulus.make_event({"kind": "many_maxima"}, cfg).cells, cfg)
+    assert len(many.seeds) == 128 and many.seed_cap and not many.window_cap
+    _, _, window = through_model(stimulus.make_event({"kind": "window_overflow"}, cfg).cells, cfg)
+    assert len(window.seeds) == 32 and window.window_cap and not window.seed_cap
+    _, _, rows = through_model(stimulus.make_event({"kind": "seed_rows"}, cfg).cells, cfg)
+    assert len(rows.seeds) == 128 and not rows.seed_cap and not rows.window_cap
+    assert rows.seeds[32][0] == rows.seeds[0][0] + 8
+
+
+@check
+def q_cap():
+    for p, spec in ((6, {"kind": "dense_last_rows", "first_row": 0}),
+                    (12, {"kind": "dense_last_rows"})):
+        cfg = Config.from_dict({"p": p})
+        cells = stimulus.make_event(dict(spec, seed=p), cfg).cells
+        _, result, clusters = through_model(cells, cfg)
+        event_invariants(cells, cfg, result, clusters)
+        assert clusters.q_cap
+        stored = []
+        for word in clusters.words:
+            waiting = sum(1 for other in stored if other.ready > word.k)
+            assert word.stored == (waiting < cluster.Q_CAP)
+            if word.stored:
+                stored.append(word)
+        unstored = [c for w in clusters.words if not w.stored for c in w.cells]
+        assert all(clusters.ids[clusters.cells.index(c)] == -1 for c in unstored[:20])
+
+
+@check
+def release_stream_order():
+    cfg = Config()
+    rng = random.Random(7)
+    events = []
+    for index in range(6):
+        cells = random_cells(rng, 500, cfg)
+        _, _, clusters = through_model(cells, cfg)
+        events.append((index * 54, clusters.words))
+    cycles = [c for per_event in cluster.release_stream(events) for c in per_event if c is not None]
+    assert all(b > a for a, b in zip(cycles, cycles[1:]))
+    for (start, words), per_event in zip(events, cluster.release_stream(events)):
+        for word, at in zip(words, per_event):
+            assert at is None or at >= start + word.ready
+
+
+@check
+def histogram_saturates():
+    cfg = Config.from_dict({"prescale": {5: 255}, "gain": {0: 4095}})
+    cells = [frontend.calibrate(stimulus.make_cell(5, 9, 0, 1023, 0), cfg) for _ in range(100)]
+    hist = cluster.histogram(cells, cfg)
+    assert hist[5, 9] == (1 << 20) - 1
+    smoothed = cluster.smooth(hist, cfg)
+    assert smoothed.max() < 1 << 22
+
+
+# FORMATS
+@check
+def crc_round_trip():
+    rng = random.Random(3)
+    words = [rng.getrandbits(64) for _ in range(53)]
+    crc = packet.crc32(words)
+    data = b"".join(w.to_bytes(8, "little") for w in words)
+    assert crc == zlib.crc32(data)
+    lanes = packet.send_event(random_cells(rng, 300, Config()), 6, 12).lanes
+    for lane in lanes:
+        assert lane[-1] & 0xFFFFFFFF == packet.crc32(lane[:-1])
+    broken = [list(lane) for lane in lanes]
+    broken[4][7] ^= 1 << 40
+    result = frontend.process_event(broken, 6, 12)
+    assert result.flags & frontend.FLAG_CRC and result.lanes[4].crc_error
+
+
+@check
+def record_fields():
+    value = packet.tc_record(46, 63, 191, 3, 1023)
+    assert packet.tc_fields(value) == {"layer": 46, "row": 63, "phi": 191, "type": 3, "e": 1023}
+    header = packet.header_word(0, 52, 0)
+    assert packet.header_fields(header) == {"marker": 0xD5, "bc0": 1, "tag": 0,
+                                            "tc_count": 52, "tower_count": 0}
+    assert packet.tower_fields(packet.tower_record(2047, 65535)) == \
+        {"valid": 1, "tower": 2047, "energy": 65535}
+
+
+@check
+def registers():
+    cfg = Config()
+    assert cfg.write(ADDR_TM_PERIOD, 24) and cfg.p == 24
+    assert not cfg.write(ADDR_TM_PERIOD, 5) and cfg.p == 24
+    assert cfg.write(ADDR_LAYER + 4 * 46, 0x12_3FFF) and cfg.r2[46] == 18 and cfg.region[46] == 3
+    assert not cfg.write(ADDR_LAYER, 19 << 16)
+    assert not cfg.write(ADDR_ROW, 7 << 8)
+    for addr in cfg.addresses():
+        assert Config().read(addr) == Config().image()[addr]
+    copy = Config()
+    for addr, data in cfg.writes_from():
+        assert copy.write(addr, data)
+    assert copy == cfg
+
+
+@check
+def properties_within_tolerance():
+    rng = random.Random(5)
+    for _ in range(3000):
+        sums = cluster.ClusterSums()
+        cells = [stimulus.make_cell(rng.randrange(64), rng.randrange(192), rng.randrange(47),
+                                    rng.randint(1, 1023)) for _ in range(rng.randint(1, 30))]
+        for cell in cells:
+            frontend.calibrate(cell, Config())
+        sums = cluster.accumulate(cells, [0] * len(cells), 1)[0]
+        if sums.E == 0:
+            continue
+        exact, reference = props.properties(sums), props.reference(sums)
+        for name in props.FIELDS:
+            limit = 2 if name.startswith("width") else 1
+            assert abs(exact[name] - reference[name]) <= limit, (name, exact, reference)
+
+
+@check
+def tree_scores():
+    cfg = Config.from_dict({"tree_count": 2})
+    cfg.tree_feature[0][0] = 9
+    cfg.tree_threshold[0][0] = 100
+    cfg.tree_leaf[0][0] = 5          # left at every node
+    cfg.tree_leaf[0][8] = -7         # right from the root, then left three times
+    cfg.tree_leaf[1][0] = 2047
+    low = [0] * 9 + [100, 0, 0]
+    high = [0] * 9 + [101, 0, 0]
+    assert output.tree_score(low, cfg) == 5 + 2047
+    assert output.tree_score(high, cfg) == -7 + 2047
+    cfg.tree_count = 32
+    for tree in range(32):
+        cfg.tree_leaf[tree][0] = 2047
+        cfg.tree_leaf[tree][8] = 2047
+    assert output.tree_score(low, cfg) == 0x7FFF
+
+
+# WHOLE CHIP
+def frames_on_schedule(model):
+    out = {cycle: (value, sof) for cycle, value, sof in model.out}
+    for event in model.events:
+        if event.header is None or event.frame + event.selection.n > max(out):
+            continue
+        value, sof = out[event.frame]
+        assert sof
+        header = output.parse_header(value)
+        assert header.seq == event.seq and header.bunch == event.bunch and header.p == event.p
+        assert header.flags & frontend.FLAG_LATE == 0
+        records = [out[event.frame + i][0] for i in range(1, header.n + 1)]
+        sent = sum(output.parse_record(w)["E"] for w in records if w)
+        assert sent + header.not_sent + header.unclustered == header.total
+    frames = sorted((e.frame, e.frame_end) for e in model.events if e.header is not None)
+    assert all(a[1] < b[0] for a, b in zip(frames, frames[1:]))
+
+
+@check
+def chip_smoke():
+    scenario = stimulus.build(run.load_case("smoke"))
+    model = chip.run(scenario.stimulus)
+    frames_on_schedule(model)
+    assert model.events[0].start == scenario.lock_cycle
+    flags = [e.header.flags for e in model.events[:10]]
+    assert flags[0] == 0
+    assert flags[6] & frontend.FLAG_SEED_CAP and flags[7] & frontend.FLAG_WINDOW_CAP
+    assert flags[9] & frontend.FLAG_TOWER
+    assert all(f & frontend.FLAGS_LANE_FAULTS == 0 for f in flags)
+
+
+@check
+def chip_lane_faults():
+    model = chip.run(stimulus.build(run.load_case("lane_faults")).stimulus)
+    frames_on_schedule(model)
+    events = model.events
+    assert events[2].header.flags & frontend.FLAG_CRC and events[2].header.error_lanes == 1 << 3
+    assert events[3].header.flags & frontend.FLAG_HEADER and not events[3].header.usable >> 7 & 1
+    assert events[4].result.lanes[0].lost_at == 20
+    assert events[5].result.lanes[1].lost_at is not None
+    assert events[6].result.lanes[9].disagreements == frontend.DISAGREE_LIMIT
+    assert events[7].result.lanes[12].lost_at == 15
+    # Every lane is back after the next BC0
+    first = next(e for e in events if e.orbit == 1)
+    assert first.header.usable == 0xFFFF and first.header.error_lanes == 0
+
+
+@check
+def chip_mode_change():
+    model = chip.run(stimulus.build(run.load_case("mode_change")).stimulus)
+    frames_on_schedule(model)
+    assert [gap for _, _, gap, _ in model.orbits] == [0, 4, 0]
+    assert not [r for r in model.apb_results if not r[3]]
+    orbit1 = [e for e in model.events if e.orbit == 1]
+    assert orbit1[0].bunch == 4 and orbit1[0].p == 6 and orbit1[-1].bunch + 6 <= 1030
+
+
+@check
+def chip_orbit_wrap_and_fast_control():
+    case = {"config": {"orbit_length": 1024, "p": 7}, "crossings": 2100,
+            "events": [{"kind": "sparse", "seed": 1}],
+            "fc": [{"crossing": 1023, "l1a": 1}, {"crossing": 1500, "offset": 3},
+                   {"crossing": 1600, "drop": True}, {"crossing": 1700, "bc0": 1}]}
+    scenario = stimulus.build(case)
+    model = chip.run(scenario.stimulus)
+    frames_on_schedule(model)
+    orbit0 = [e for e in model.events if e.orbit == 0]
+    assert orbit0[-1].bunch == (1024 // 7 - 1) * 7
+    assert model.events[len(orbit0)].bunch == 0 and model.events[len(orbit0)].orbit == 1
+    assert model.stats.spacing_errors == 2 and model.stats.bc0_errors == 1
+    assert model.orbits[1][1] - model.orbits[0][1] == 9 * 1024
+
+
+@check
+def chip_core_reset():
+    scenario = stimulus.build(run.load_case("smoke"))
+    scenario.stimulus.resets.append((600, 620))
+    model = chip.run(scenario.stimulus)
+    assert not [item for item in model.out if 600 <= item[0]]
+    assert model.stats.events == 0
+
+
+def main():
+    passed = failed = 0
+    for function in CHECKS:
+        try:
+            function()
+            passed += 1
+            print("ok   %s" % function.__name__)
+        except Exception:
+            failed += 1
+            print("FAIL %s" % function.__name__)
+            traceback.print_exc()
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
