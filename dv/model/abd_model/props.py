@@ -52,7 +52,46 @@ def exact(sums):
     return result
 
 
+# BIT-EXACT ALGORITHM
+def _table_entry(index):
+    divisor = (1 << 15) + 128 * index + 64
+    return ((1 << 32) + divisor) // (2 * divisor)
+
+
+RECIPROCAL_TABLE = [_table_entry(index) for index in range(256)]
+
+
+def reciprocal(energy):
+    """Leading-one position n of E and R1, about 2^43 / M with M = E normalized to 24 bits."""
+    n = energy.bit_length() - 1
+    normalized = energy << (23 - n) if n <= 23 else energy >> (n - 23)
+    entry = RECIPROCAL_TABLE[(normalized >> 15) & 0xFF]
+    error = (1 << 39) - normalized * entry
+    return n, 16 * entry + ((entry * (error >> 16)) >> 19)
+
+
+def _scaled(value, shift):
+    return value << shift if shift >= 0 else value >> -shift
+
+
 def properties(sums):
     """The bit-exact property algorithm of the chip."""
-    # The integer algorithm is not specified yet; the rounded exact values stand in for it
-    return exact(sums)
+    if sums.E == 0:
+        return dict.fromkeys(FIELDS, 0)
+    n, r1 = reciprocal(sums.E)
+    result = {}
+    for name, first, second in (("row", sums.Ex, sums.Ex2), ("phi", sums.Ey, sums.Ey2),
+                                ("layer", sums.El, sums.El2)):
+        scaled = _scaled(first, 16 - n)
+        result["mean_" + name] = min(PROP_MAX, (scaled * r1 + (1 << 27)) >> 28)
+
+        numerator = sums.E * second - first * first
+        radicand = _scaled(numerator, 2 * (8 - n))
+        root = math.isqrt(radicand)
+        if radicand - root * root > root:
+            root += 1
+        result["width_" + name] = min(PROP_MAX, (root * r1 + (1 << 19)) >> 20)
+    for region in range(3):
+        scaled = _scaled(sums.Er[region], 23 - n)
+        result["frac%d" % region] = min(PROP_MAX, (scaled * r1 + (1 << 27)) >> 28)
+    return result

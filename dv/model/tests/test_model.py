@@ -231,6 +231,17 @@ def properties_within_tolerance():
 
 
 @check
+def reciprocal_bounds():
+    rng = random.Random(9)
+    for energy in [1, 2, 3, 255, 256, (1 << 29) - 1] + [rng.randrange(1, 1 << 29) for _ in range(20000)]:
+        n, r1 = props.reciprocal(energy)
+        normalized = energy << (23 - n) if n <= 23 else energy >> (n - 23)
+        assert (1 << 19) - 1 <= r1 < 1 << 20
+        assert r1 <= (1 << 43) / normalized
+        assert abs(r1 - (1 << 43) / normalized) < 5e-6 * (1 << 43) / normalized
+
+
+@check
 def tree_scores():
     cfg = Config.from_dict({"tree_count": 2})
     cfg.tree_feature[0][0] = 9
