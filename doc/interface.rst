@@ -474,7 +474,7 @@ first. ``S = 12`` is a design constant.
   its floor ``f`` (the open row at the start of its cycle) are recorded with it.
   Words without cells are not stored.
 * The release row ``g`` of a word is the largest cell row of that word and of
-  every earlier word of its event. The word becomes releasable at cycle
+  every earlier word of its event, stored or not. The word becomes releasable at cycle
   ``close(g + 5) + S``, rows above 63 closing at ``T_max``.
 * Words are released in arrival order, one per cycle, as soon as they are
   releasable and every earlier word (including those of the previous event) has
