@@ -68,6 +68,7 @@ class Lane:
 
     def arrive(self, cycle, value):
         """Returns True when an aligned lane overflows."""
+        # Overflow is more than 32 words queued after this cycle's read and arrival
         if self.aligned:
             self.fifo.append((cycle, value))
             return len(self.fifo) > DESKEW_DEPTH
@@ -82,7 +83,8 @@ class Lane:
         return False
 
     def read(self, cycle):
-        # A word that arrived less than two cycles ago is not yet readable
+        # A word that arrived less than two cycles ago is not yet readable. A valid-low cycle
+        # only shortens the queue, so a slip shows as an empty read only at a skew of 2.
         if self.fifo and self.fifo[0][0] <= cycle - ARRIVE_MIN:
             return self.fifo.popleft()[1]
         return None
@@ -95,6 +97,8 @@ class Lane:
         return None
 
 
+# The old orbit's last slot end is counted from its own gap, which equals the spec's e when
+# that orbit started at bunch 0
 def transition_gap(old, new, old_length, last_end):
     """Smallest g with 9 * (ORBIT_LENGTH_old - e + g + P_new) + L_new >= 9 * P_old + L_old."""
     gap = 0
@@ -200,6 +204,7 @@ class Chip:
         if not self.locked:
             if not (valid and bc0):
                 return
+            # The locking crossing is bunch 0 of orbit 0 and starts the first slot
             self.locked = True
             self.bunch = 0
             self.orbit = 0
@@ -231,6 +236,9 @@ class Chip:
         if event is not None and 0 <= cycle - event.start < 9 * event.p:
             index = cycle - event.start
 
+        # Alignment runs on every lane whatever LANE_MASK says; the event ignores inactive lanes.
+        # An aligned lane pops a word on every cycle, gaps included, and a loss outside a packet
+        # flags no event.
         reads = {}
         for number, lane in enumerate(self.lanes):
             if lane.aligned:
@@ -306,12 +314,14 @@ class Chip:
         for cycle in range(stimulus.cycles):
             if cycle in in_reset:
                 if cycle - 1 not in in_reset:
+                    # Frame words already sent stand; the rest of every frame is lost
                     self.out = [item for item in self.out if item[0] < cycle]
                     self.reset()
                 for addr, data in apb.get(cycle, []):
                     self.apb_results.append((cycle, addr & 0xFFFC, data, False))
                 continue
 
+            # A commit sampled on the cycle of a bunch-0 crossing applies at that crossing
             for addr, data in apb.get(cycle, []):
                 self.apb_write(cycle, addr, data)
             self.flight = [event for event in self.flight if event.frame_end >= cycle]

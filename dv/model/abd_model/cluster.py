@@ -284,6 +284,7 @@ class EventClusters:
 
 
 def cluster_event(tc_cycles, cfg):
+    # Cells of words that are not stored still fill the histogram
     cells = [cell for cycle in tc_cycles for cell in cycle.cells]
     smoothed = smooth(histogram(cells, cfg), cfg)
     seeds, seed_cap, window_cap = find_seeds(smoothed, cfg)

@@ -215,6 +215,8 @@ class EventFrontend:
                 if not record >> 31:
                     continue
                 tower = (record >> 16) & 0x7FF
+                # A misplaced partial counts as a dropped record of its lane; a fifth partial
+                # sets only the tower flag
                 if tower % 16 != lane or (tower // 16) % 2 != slot:
                     self._drop(lane)
                     continue

@@ -32,6 +32,7 @@ def select(sums, cfg):
 
 
 # TREES
+# Feature numbers follow the order of the list in the spec; comparisons are unsigned
 def features(record_fields, sums):
     return [
         record_fields["mean_row"], record_fields["mean_phi"], record_fields["mean_layer"],
