@@ -112,7 +112,7 @@ def seed_rows(rng, cfg, first=4, **_):
             for drow, dphi in ((1, 0), (-1, 1), (2, -1), (3, 0)):
                 cells.append(make_cell(row + drow, index * 6 + 2 + dphi, rng.randrange(47),
                                        rng.randint(1, 40)))
-    return Content([cell for cell in cells if 0 <= cell.phi < cfg.phi_bins])
+    return Content([cell for cell in cells if 0 <= cell.phi < cfg.phi_bins and cell.row < cfg.rows])
 
 
 def equidistant(rng, cfg, **_):
