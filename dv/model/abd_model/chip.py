@@ -172,6 +172,7 @@ class Chip:
                 if self.locked:
                     self.pending = True
                 else:
+                    # An immediate commit swaps the banks like one at an orbit boundary
                     self.active = self.shadow.copy()
                     self.epoch ^= 1
         elif addr == ADDR_STAT_CLEAR:
