@@ -28,6 +28,7 @@ class Event:
     epoch: int
     cfg: Config
     start: int                                      # T(b), the read cycle of word 0
+    crossing: int = 0                               # crossings since the lock
     front: frontend.EventFrontend = None
     result: frontend.FrontendResult = None
     clusters: cluster.EventClusters = None
@@ -154,6 +155,7 @@ class Chip:
         self.starts = set()
         self.last_end = 0
         self.seq = 0
+        self.crossings = 0
         self.event_count = 0
         self.lanes = [Lane() for _ in range(LANES)]
         self.reading = None
@@ -209,9 +211,11 @@ class Chip:
             self.locked = True
             self.bunch = 0
             self.orbit = 0
+            self.crossings = 0
             self.start_orbit(cycle)
         else:
             self.bunch += 1
+            self.crossings += 1
             if self.bunch == self.orbit_length:
                 self.bunch = 0
                 self.orbit += 1
@@ -223,7 +227,8 @@ class Chip:
             self.event_count = 0
 
         if self.bunch in self.starts:
-            event = Event(self.seq, self.bunch, self.orbit, self.epoch, self.active, cycle)
+            event = Event(self.seq, self.bunch, self.orbit, self.epoch, self.active, cycle,
+                          self.crossings)
             event.front = frontend.EventFrontend(event.cfg, event.p, event.bunch)
             self.seq = (self.seq + 1) & SEQ_MASK
             self.reading = event

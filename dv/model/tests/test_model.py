@@ -6,7 +6,7 @@ import zlib
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 
-from abd_model import chip, cluster, frontend, output, packet, props, run, stimulus  # noqa: E402
+from abd_model import chip, cluster, frontend, output, packet, props, readout, run, stimulus  # noqa: E402,E501
 from abd_model.config import Config, ADDR_LAYER, ADDR_ROW, ADDR_TM_PERIOD  # noqa: E402
 
 CHECKS = []
@@ -331,6 +331,19 @@ def chip_orbit_wrap_and_fast_control():
     assert model.events[len(orbit0)].bunch == 0 and model.events[len(orbit0)].orbit == 1
     assert model.stats.spacing_errors == 2 and model.stats.bc0_errors == 1
     assert model.orbits[1][1] - model.orbits[0][1] == 9 * 1024
+
+
+@check
+def readout_packets():
+    model = chip.run(stimulus.build(run.load_case("smoke")).stimulus)
+    event = model.events[9]
+    assert readout.find_event(model.events, event.crossing + 500 + 3, 500) is event
+    words = readout.packet_words(event, 7, event.bunch, event.orbit, event.seq, True)
+    assert words[-1] == zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words[:-1]))
+    assert words[0] & 0xFFF == 4 + 4 * len(event.selection.sent) + 512 == len(words) - 3
+    assert words[0] >> 53 & 1 == any(total > 0xFFFF for total in event.result.towers)
+    short = readout.packet_words(event, 8, event.bunch, event.orbit, event.seq, False)
+    assert len(short) == 3 and short[0] >> 54 & 3 == 1
 
 
 @check
