@@ -16,7 +16,7 @@ class Stimulus:
     cycles: int                                     # cycle 0 is the first with rst low
     fc: dict = field(default_factory=dict)          # cycle -> (bc0, l1a, resync) with s_fc_valid
     lanes: list = field(default_factory=lambda: [dict() for _ in range(LANES)])  # cycle -> word
-    apb: list = field(default_factory=list)         # (cycle sampled by the core, byte address, data)
+    apb: list = field(default_factory=list)         # (core cycle, byte address, data)
     resets: list = field(default_factory=list)      # (first, last) cycles with rst high
 
 

@@ -6,7 +6,8 @@ import zlib
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 
-from abd_model import chip, cluster, frontend, output, packet, props, readout, run, stimulus  # noqa: E402,E501
+from abd_model import (chip, cluster, frontend, output, packet, props, readout,  # noqa: E402
+                       run, stimulus)
 from abd_model.config import Config, ADDR_LAYER, ADDR_ROW, ADDR_TM_PERIOD  # noqa: E402
 
 CHECKS = []
@@ -60,7 +61,8 @@ def random_events():
     for trial in range(240):
         p = rng.choice((6, 6, 9, 12, 24))
         values = {"p": p, "lane_mask": rng.choice((0xFFFF, 0xFFFF, 0x7FFF, 0x00FF, 0x8421)),
-                  "seed_threshold": rng.choice((16, 64, 300)), "out_threshold": rng.choice((0, 500))}
+                  "seed_threshold": rng.choice((16, 64, 300)),
+                  "out_threshold": rng.choice((0, 500))}
         cfg = Config.from_dict(values)
         lanes = bin(cfg.lane_mask).count("1")
         kind = rng.choice(("random", "random", "showers", "sparse", "full"))
@@ -233,7 +235,9 @@ def properties_within_tolerance():
 @check
 def reciprocal_bounds():
     rng = random.Random(9)
-    for energy in [1, 2, 3, 255, 256, (1 << 29) - 1] + [rng.randrange(1, 1 << 29) for _ in range(20000)]:
+    energies = [1, 2, 3, 255, 256, (1 << 29) - 1]
+    energies += [rng.randrange(1, 1 << 29) for _ in range(20000)]
+    for energy in energies:
         n, r1 = props.reciprocal(energy)
         normalized = energy << (23 - n) if n <= 23 else energy >> (n - 23)
         assert (1 << 19) - 1 <= r1 < 1 << 20
