@@ -1,0 +1,102 @@
+`include "abd_ctp_defs.vh"
+
+module abd_unp_checker (
+    input logic clk,
+    input logic rst,
+    input logic [15:0] m_unp_lane_misaligned,
+    input logic m_unp_valid,
+    input logic m_unp_first,
+    input logic m_unp_last,
+    input logic m_unp_tc,
+    input logic m_unp_tc_end,
+    input logic [6:0] m_unp_open_row,
+    input logic [6:0] m_unp_open_next,
+    input logic [5:0] m_unp_pair,
+    input logic [31:0] m_unp_cell_valid,
+    input logic [32*`ABD_CELL_WIDTH-1:0] m_unp_cell,
+    input logic [31:0] m_unp_tower_valid,
+    input logic m_unp_event_valid,
+    input logic cfg_valid,
+    input logic cfg_hit,
+    input logic [31:0] cfg_rdata
+);
+
+  // Word markers
+  first_valid :
+  assert property (@(posedge clk) disable iff (rst) m_unp_first |-> m_unp_valid);
+  last_valid :
+  assert property (@(posedge clk) disable iff (rst) m_unp_last |-> m_unp_valid);
+  event_on_last :
+  assert property (@(posedge clk) disable iff (rst) m_unp_event_valid == m_unp_last);
+  tc_valid :
+  assert property (@(posedge clk) disable iff (rst) (m_unp_tc || m_unp_tc_end) |-> m_unp_valid);
+
+  // Open row moves up by at most two rows, or closes at the end of the TC section
+  open_start :
+  assert property (@(posedge clk) disable iff (rst) m_unp_first |-> m_unp_open_row == 7'd0);
+  open_step :
+  assert property (@(posedge clk) disable iff (rst)
+      m_unp_valid && !m_unp_tc_end |->
+      m_unp_open_next >= m_unp_open_row && m_unp_open_next <= m_unp_open_row + 7'd2);
+  open_closed :
+  assert property (@(posedge clk) disable iff (rst) m_unp_tc_end |-> m_unp_open_next == 7'd64);
+  open_chain :
+  assert property (@(posedge clk) disable iff (rst)
+      m_unp_valid ##1 m_unp_valid && !m_unp_first |->
+      m_unp_open_row == $past(m_unp_open_next));
+  pair_in_window :
+  assert property (@(posedge clk) disable iff (rst)
+      m_unp_tc |-> {1'b0, m_unp_pair} == m_unp_open_row ||
+                   {1'b0, m_unp_pair} == m_unp_open_row + 7'd1);
+
+  // Cells only on TC cycles, in the pair, and towers never on a TC lane slot of the same cycle
+  cells_on_tc :
+  assert property (@(posedge clk) disable iff (rst) |m_unp_cell_valid |-> m_unp_tc);
+  for (genvar slot = 0; slot < 32; slot++) begin : g_slot
+    wire [5:0] row = m_unp_cell[slot*`ABD_CELL_WIDTH+:6];
+    cell_in_pair :
+    assert property (@(posedge clk) disable iff (rst)
+        m_unp_cell_valid[slot] |-> row == m_unp_pair || row == m_unp_pair + 6'd1);
+    empty_cell_zero :
+    assert property (@(posedge clk) disable iff (rst)
+        !m_unp_cell_valid[slot] |-> m_unp_cell[slot*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH] == '0);
+    cell_or_tower :
+    assert property (@(posedge clk) disable iff (rst)
+        !(m_unp_cell_valid[slot] && m_unp_tower_valid[slot]));
+  end
+
+  // Misalignment is reported once per lane per event
+  for (genvar lane = 0; lane < 16; lane++) begin : g_lane
+    misaligned_once :
+    assert property (@(posedge clk) disable iff (rst)
+        m_unp_lane_misaligned[lane] |=> !m_unp_lane_misaligned[lane]);
+  end
+
+  // Configuration answers come one cycle after the request and are zero otherwise
+  cfg_answer :
+  assert property (@(posedge clk) disable iff (rst) cfg_hit |-> $past(cfg_valid));
+  cfg_quiet :
+  assert property (@(posedge clk) disable iff (rst) !cfg_hit |-> cfg_rdata == 32'd0);
+
+endmodule
+
+bind abd_unp abd_unp_checker u_checker (
+    .clk(clk),
+    .rst(rst),
+    .m_unp_lane_misaligned(m_unp_lane_misaligned),
+    .m_unp_valid(m_unp_valid),
+    .m_unp_first(m_unp_first),
+    .m_unp_last(m_unp_last),
+    .m_unp_tc(m_unp_tc),
+    .m_unp_tc_end(m_unp_tc_end),
+    .m_unp_open_row(m_unp_open_row),
+    .m_unp_open_next(m_unp_open_next),
+    .m_unp_pair(m_unp_pair),
+    .m_unp_cell_valid(m_unp_cell_valid),
+    .m_unp_cell(m_unp_cell),
+    .m_unp_tower_valid(m_unp_tower_valid),
+    .m_unp_event_valid(m_unp_event_valid),
+    .cfg_valid(cfg_valid),
+    .cfg_hit(cfg_hit),
+    .cfg_rdata(cfg_rdata)
+);

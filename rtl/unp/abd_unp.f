@@ -1,0 +1,3 @@
+rtl/unp/abd_unp_vote.v
+rtl/unp/abd_unp_tables.v
+rtl/unp/abd_unp.v
