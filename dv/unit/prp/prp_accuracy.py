@@ -1,0 +1,129 @@
+"""Accuracy of the property algorithm against double precision on random and edge clusters."""
+
+import sys
+
+import numpy as np
+
+import prp_model
+
+ROWS, PHIS, LAYERS = 64, 192, 47
+CELL_E_MAX = (1 << 16) - 1
+CELLS_MAX = (1 << 13) - 1
+
+
+def sums_of(cells):
+    x, y, l, e = (cells[:, k].astype(object) for k in range(4))
+    region = cells[:, 4]
+    return dict(
+        e=int(e.sum()), ex=int((e * x).sum()), ex2=int((e * x * x).sum()),
+        ey=int((e * y).sum()), ey2=int((e * y * y).sum()),
+        el=int((e * l).sum()), el2=int((e * l * l).sum()),
+        er=[int(e[region == k].sum()) for k in range(3)],
+    )
+
+
+def reference(cells):
+    e = cells[:, 3].astype(np.float64)
+    total = e.sum()
+    result = {}
+    for name, column in (("row", 0), ("phi", 1), ("layer", 2)):
+        value = cells[:, column].astype(np.float64)
+        mean = (e * value).sum() / total
+        variance = (e * (value - mean) ** 2).sum() / total
+        result["mean_" + name] = np.floor(256.0 * mean + 0.5)
+        result["width_" + name] = np.floor(256.0 * np.sqrt(variance) + 0.5)
+    result["frac"] = [np.floor(32768.0 * e[cells[:, 4] == k].sum() / total + 0.5) for k in range(3)]
+    return result
+
+
+def cluster(rng, count, energy, spread):
+    cells = np.zeros((count, 5), dtype=np.int64)
+    if spread == "window":
+        row = rng.integers(0, ROWS)
+        phi = rng.integers(0, PHIS)
+        cells[:, 0] = np.clip(row + rng.integers(-3, 4, count), 0, ROWS - 1)
+        cells[:, 1] = np.clip(phi + rng.integers(-3, 4, count), 0, PHIS - 1)
+    elif spread == "corners":
+        cells[:, 0] = rng.choice([0, ROWS - 1], count)
+        cells[:, 1] = rng.choice([0, PHIS - 1], count)
+    elif spread == "high":
+        cells[:, 0] = ROWS - 1 - rng.integers(0, 2, count)
+        cells[:, 1] = PHIS - 1 - rng.integers(0, 2, count)
+    else:
+        cells[:, 0] = rng.integers(0, ROWS, count)
+        cells[:, 1] = rng.integers(0, PHIS, count)
+    cells[:, 2] = rng.integers(0, LAYERS, count) if rng.random() < 0.7 else rng.choice([0, LAYERS - 1], count)
+    if energy == "equal":
+        cells[:, 3] = rng.integers(1, CELL_E_MAX + 1)
+    elif energy == "max":
+        cells[:, 3] = CELL_E_MAX
+    elif energy == "low":
+        cells[:, 3] = rng.integers(1, 4, count)
+    else:
+        cells[:, 3] = rng.integers(1, CELL_E_MAX + 1, count) >> rng.integers(0, 16, count)
+        cells[:, 3] = np.maximum(cells[:, 3], 1)
+    cells[:, 4] = rng.integers(0, 4, count)
+    return cells
+
+
+def edge_clusters(rng):
+    for row in (0, 1, 31, 60, ROWS - 1):
+        for phi in (0, 95, PHIS - 1):
+            for layer in (0, 23, LAYERS - 1):
+                for e in (1, 2, 255, 256, 32767, 32768, CELL_E_MAX):
+                    for count in (1, CELLS_MAX):
+                        cells = np.tile(np.array([[row, phi, layer, e, layer % 4]]), (count, 1))
+                        yield cells
+    for count in (2, 3, 100, CELLS_MAX):
+        for energy in ("equal", "max"):
+            for spread in ("window", "corners", "high", "free"):
+                yield cluster(rng, count, energy, spread)
+
+
+def random_clusters(rng, total):
+    for _ in range(total):
+        count = int(rng.choice([1, 2, 3, 5, 10, 49, 300, CELLS_MAX]))
+        count = int(rng.integers(1, count + 1))
+        energy = str(rng.choice(["random", "equal", "max", "low"]))
+        spread = str(rng.choice(["window", "window", "free", "corners", "high"]))
+        yield cluster(rng, count, energy, spread)
+
+
+def main():
+    total = int(sys.argv[1]) if len(sys.argv) > 1 else 20000
+    rng = np.random.default_rng(20261220)
+    worst = {}
+    checked = 0
+    for cells in list(edge_clusters(rng)) + list(random_clusters(rng, total)):
+        got = prp_model.properties(sums_of(cells))
+        want = reference(cells)
+        for name in ("mean_row", "mean_phi", "mean_layer", "width_row", "width_phi", "width_layer"):
+            error = int(got[name]) - int(want[name])
+            if abs(error) > abs(worst.get(name, (0,))[0]):
+                worst[name] = (error, cells.shape[0])
+            worst.setdefault(name, (0, 0))
+        for k in range(3):
+            error = int(got["frac"][k]) - int(want["frac"][k])
+            key = "frac%d" % k
+            if abs(error) > abs(worst.get(key, (0,))[0]):
+                worst[key] = (error, cells.shape[0])
+            worst.setdefault(key, (0, 0))
+        if cells.shape[0] > 0 and (cells[:, :3] == cells[0, :3]).all():
+            assert got["width_row"] == got["width_phi"] == got["width_layer"] == 0, cells[0]
+        checked += 1
+    failed = False
+    for name in sorted(worst):
+        limit = 2 if name.startswith("width") else 1
+        error, count = worst[name]
+        status = "ok" if abs(error) <= limit else "FAIL"
+        failed |= status == "FAIL"
+        print("%-12s worst error %+d LSB (limit %d, cluster of %d cells) %s" % (name, error, limit, count, status))
+    print("%d clusters checked" % checked)
+    if failed:
+        print("FAIL accuracy")
+        sys.exit(1)
+    print("PASS accuracy")
+
+
+if __name__ == "__main__":
+    main()
