@@ -22,3 +22,20 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp.v" -match "*'product*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp.v" -match "*'scalars'*"
 // Reserved register bits are ignored on write
 lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp_tables.v" -match "*'cfg_wdata'*"
+
+// clu reads one field of each cell or seed word inside its loops
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu*.v" -match "*'cell_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu*.v" -match "*'energy_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu*.v" -match "*'seed_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s1_cell'*"
+
+// clu stores only the R2 field of LAYER[l]; gain and region of the same address live in unp
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'cfg_wdata'*"
+
+// clu releases on the close of raw rows; rows finished, the final count and the cap flags are for acc
+// and for the bound checker, which holds sed to its timing
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s_sed_rows_done'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s_sed_event_end'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s_sed_seed_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s_sed_seed_cap'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s_sed_window_cap'*"

@@ -1,0 +1,306 @@
+module abd_clu_checker (
+    input logic                                               clk,
+    input logic                                               rst,
+    input logic                                               s_unp_valid,
+    input logic [15:0]                                        s_unp_seq,
+    input logic                                               s_unp_tc,
+    input logic                                               s_unp_tc_end,
+    input logic [6:0]                                         s_unp_open_row,
+    input logic [6:0]                                         s_unp_open_next,
+    input logic [5:0]                                         s_unp_pair,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]                  s_unp_cell_valid,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0]  s_unp_cell,
+    input logic                                               s_sed_valid,
+    input logic [15:0]                                        s_sed_seq,
+    input logic [`ABD_SEED_WINDOW-1:0]                        s_sed_seed_valid,
+    input logic [7:0]                                         s_sed_first_id,
+    input logic [6:0]                                         s_sed_rows_done,
+    input logic                                               s_sed_event_end,
+    input logic [7:0]                                         s_sed_seed_count,
+    input logic                                               cfg_valid,
+    input logic                                               cfg_hit,
+    input logic                                               store_valid,
+    input logic [6:0]                                         store_address,
+    input logic                                               send_valid,
+    input logic [6:0]                                         send_address,
+    input logic [15:0]                                        send_seq,
+    input logic                                               end_valid,
+    input logic [15:0]                                        end_seq,
+    input logic                                               s3_valid_reg,
+    input logic [15:0]                                        s3_seq_reg,
+    input logic [`ABD_SEED_ID_WIDTH-1:0]                      window_base,
+    input logic [`ABD_SEED_WINDOW-1:0]                        window_seed_valid,
+    input logic                                               m_clu_valid,
+    input logic [15:0]                                        m_clu_seq,
+    input logic                                               m_clu_event_end,
+    input logic [15:0]                                        m_clu_event_seq
+);
+
+  localparam int DEPTH = `ABD_CLU_FIFO_DEPTH;
+  localparam int S = `ABD_SEED_DELAY;
+  localparam int CELLS = `ABD_RECORDS_PER_CYCLE;
+  localparam int LEVEL_DONE = 127;
+
+  // HANDSHAKES
+  no_x_after_reset :
+  assert property (@(posedge clk) disable iff (rst)
+    !$isunknown({m_clu_valid, m_clu_event_end, store_valid, send_valid, end_valid}));
+
+  cfg_answer_next_cycle :
+  assert property (@(posedge clk) disable iff (rst) cfg_hit |-> $past(cfg_valid));
+
+  no_read_of_word_being_written :
+  assert property (@(posedge clk) disable iff (rst)
+    send_valid && store_valid |-> send_address != store_address);
+
+  window_follows_send :
+  assert property (@(posedge clk) disable iff (rst) send_valid |-> ##3 s3_valid_reg);
+
+  output_follows_send :
+  assert property (@(posedge clk) disable iff (rst) send_valid |-> ##6 m_clu_valid);
+
+  event_end_follows_end :
+  assert property (@(posedge clk) disable iff (rst) end_valid |-> ##6 m_clu_event_end);
+
+  tc_end_needs_valid :
+  assert property (@(posedge clk) disable iff (rst) s_unp_tc_end |-> s_unp_valid);
+
+  open_row_never_falls :
+  assert property (@(posedge clk) disable iff (rst)
+    s_unp_valid && s_unp_tc |-> s_unp_open_next >= s_unp_open_row);
+
+  // SCOREBOARD STATE
+  int fifo_seq[$];
+  int fifo_row[$];
+  int events_open[$];  // arrived and not yet ended, which holds a slot
+  int events_to_end[$];  // arrived and not yet seen ending at the output
+  int write_address;
+  int read_address;
+  int max_occupancy;
+  int arrival_seq;
+  bit arrival_active;
+  int release_row;
+  int delayed_level[int];
+  int level_history_seq[$];
+  int level_history_value[$];
+  int seed_count[int];
+  int sed_rows_done[int];
+  bit sed_done[int];
+  bit ended[int];
+
+  function automatic int cell_row(int c);
+    return int'(s_unp_cell[c*`ABD_CELL_WIDTH+:`ABD_ROW_WIDTH]);
+  endfunction
+
+  function automatic int word_high_row();
+    int high;
+    high = -1;
+    for (int c = 0; c < CELLS; c++) begin
+      if (s_unp_cell_valid[c] && cell_row(c) > high) high = cell_row(c);
+    end
+    return high;
+  endfunction
+
+  function automatic int ones(logic [`ABD_SEED_WINDOW-1:0] mask);
+    int count = 0;
+    for (int i = 0; i < `ABD_SEED_WINDOW; i++) count += int'(mask[i]);
+    return count;
+  endfunction
+
+  // The scoreboard runs as a loop so that its bookkeeping can use blocking assignments
+  initial begin
+    forever begin
+      @(posedge clk);
+      scoreboard_cycle();
+    end
+  end
+
+  task automatic scoreboard_cycle();
+    int row;
+    int seq;
+    int level;
+
+    if (rst) begin
+      fifo_seq.delete();
+      fifo_row.delete();
+      events_open.delete();
+      events_to_end.delete();
+      write_address = 0;
+      read_address = 0;
+      arrival_active = 1'b0;
+      release_row = 0;
+      delayed_level.delete();
+      level_history_seq.delete();
+      level_history_value.delete();
+      seed_count.delete();
+      sed_rows_done.delete();
+      sed_done.delete();
+      ended.delete();
+    end else begin
+
+      // Release of the head word, against levels and seeds known up to the previous cycle
+      if (send_valid) begin
+        assert (fifo_seq.size() > 0)
+        else $error("clu FIFO underflow");
+        if (fifo_seq.size() > 0) begin
+          assert (send_seq == 16'(fifo_seq[0]) && int'(send_address) == read_address)
+          else $error("clu FIFO order: sent %0d at %0d, head is %0d at %0d", send_seq,
+                      send_address, fifo_seq[0], read_address);
+          level = delayed_level.exists(fifo_seq[0]) ? delayed_level[fifo_seq[0]] : 0;
+          assert (level > fifo_row[0] + 5)
+          else $error("clu released a word of event %0d with g %0d at level %0d", fifo_seq[0],
+                      fifo_row[0], level);
+          assert (sed_done.exists(fifo_seq[0]) ||
+                  (sed_rows_done.exists(fifo_seq[0]) && sed_rows_done[fifo_seq[0]] > fifo_row[0] + 3))
+          else $error("sed late for event %0d: g %0d released before its seeds", fifo_seq[0],
+                      fifo_row[0]);
+          void'(fifo_seq.pop_front());
+          void'(fifo_row.pop_front());
+          read_address = (read_address + 1) % DEPTH;
+        end
+      end
+
+      // Arrival of words and events
+      if (s_unp_valid) begin
+        seq = int'(s_unp_seq);
+        if (!arrival_active || seq != arrival_seq) begin
+          assert (events_open.size() < 2)
+          else $error("clu event %0d arrives while two events are still open", seq);
+          events_open.push_back(seq);
+          events_to_end.push_back(seq);
+          arrival_seq = seq;
+          arrival_active = 1'b1;
+          release_row = 0;
+          delayed_level[seq] = 0;
+        end
+        if (s_unp_tc && s_unp_cell_valid != 0) begin
+          for (int c = 0; c < CELLS; c++) begin
+            if (!s_unp_cell_valid[c]) continue;
+            row = cell_row(c);
+            assert (row == int'(s_unp_pair) || row == int'(s_unp_pair) + 1)
+            else $error("unp record of row %0d outside pair %0d", row, s_unp_pair);
+          end
+          if (word_high_row() > release_row) release_row = word_high_row();
+        end
+      end
+      if (store_valid) begin
+        assert (fifo_seq.size() < DEPTH)
+        else $error("clu FIFO overflow");
+        assert (int'(store_address) == write_address)
+        else $error("clu FIFO write address %0d, expected %0d", store_address, write_address);
+        fifo_seq.push_back(int'(s_unp_seq));
+        fifo_row.push_back(release_row);
+        write_address = (write_address + 1) % DEPTH;
+        if (fifo_seq.size() > max_occupancy) max_occupancy = fifo_seq.size();
+      end
+
+      // Row levels become visible S cycles later
+      level_history_seq.push_back(s_unp_valid && (s_unp_tc || s_unp_tc_end) ? int'(s_unp_seq) : -1);
+      level_history_value.push_back(s_unp_tc_end ? LEVEL_DONE : int'(s_unp_open_next));
+      if (level_history_seq.size() == S) begin
+        if (level_history_seq[0] >= 0) delayed_level[level_history_seq[0]] = level_history_value[0];
+        void'(level_history_seq.pop_front());
+        void'(level_history_value.pop_front());
+      end
+
+      // Seeds, rows finished and the final count
+      if (s_sed_valid) begin
+        seq = int'(s_sed_seq);
+        if (!seed_count.exists(seq)) begin
+          seed_count[seq] = 0;
+          foreach (events_open[i]) begin
+            assert (events_open[i] % 2 != seq % 2 || events_open[i] == seq)
+            else $error("sed stream of event %0d while event %0d holds its seed table", seq,
+                        events_open[i]);
+          end
+        end
+        if (s_sed_seed_valid != 0) begin
+          assert (int'(s_sed_first_id) == seed_count[seq])
+          else $error("sed first ID %0d, expected %0d", s_sed_first_id, seed_count[seq]);
+          assert ((s_sed_seed_valid & (s_sed_seed_valid + 1'b1)) == 0)
+          else $error("sed seed mask %08x is not a prefix", s_sed_seed_valid);
+          seed_count[seq] = int'(s_sed_first_id) + ones(s_sed_seed_valid);
+        end
+        sed_rows_done[seq] = int'(s_sed_rows_done);
+        if (s_sed_event_end) begin
+          sed_done[seq] = 1'b1;
+          assert (int'(s_sed_seed_count) == seed_count[seq])
+          else $error("sed count %0d, %0d seeds received", s_sed_seed_count, seed_count[seq]);
+        end
+      end
+
+      // Window IDs stay below the seed count of the word's own event
+      if (s3_valid_reg) begin
+        for (int j = 0; j < `ABD_SEED_WINDOW; j++) begin
+          if (!window_seed_valid[j]) continue;
+          assert (seed_count.exists(int'(s3_seq_reg)) &&
+                  int'(window_base) + j < seed_count[int'(s3_seq_reg)])
+          else $error("clu window seed %0d of event %0d beyond the count", int'(window_base) + j,
+                      s3_seq_reg);
+        end
+      end
+
+      // Output order and one end per event
+      if (m_clu_valid) begin
+        assert (!ended.exists(int'(m_clu_seq)))
+        else $error("clu word of event %0d after its end", m_clu_seq);
+      end
+      if (end_valid) begin
+        assert (events_open.size() > 0 && int'(end_seq) == events_open[0])
+        else $error("clu ends event %0d out of order", end_seq);
+        if (events_open.size() > 0) void'(events_open.pop_front());
+      end
+      if (m_clu_event_end) begin
+        assert (events_to_end.size() > 0 && int'(m_clu_event_seq) == events_to_end[0])
+        else $error("clu event end %0d out of order", m_clu_event_seq);
+        assert (!ended.exists(int'(m_clu_event_seq)))
+        else $error("clu event %0d ended twice", m_clu_event_seq);
+        ended[int'(m_clu_event_seq)] = 1'b1;
+        if (events_to_end.size() > 0) void'(events_to_end.pop_front());
+      end
+    end
+  endtask
+
+  final begin
+    $display("clu FIFO: worst occupancy %0d of %0d words", max_occupancy, DEPTH);
+  end
+
+endmodule
+
+bind abd_clu abd_clu_checker u_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_unp_valid(s_unp_valid),
+    .s_unp_seq(s_unp_seq),
+    .s_unp_tc(s_unp_tc),
+    .s_unp_tc_end(s_unp_tc_end),
+    .s_unp_open_row(s_unp_open_row),
+    .s_unp_open_next(s_unp_open_next),
+    .s_unp_pair(s_unp_pair),
+    .s_unp_cell_valid(s_unp_cell_valid),
+    .s_unp_cell(s_unp_cell),
+    .s_sed_valid(s_sed_valid),
+    .s_sed_seq(s_sed_seq),
+    .s_sed_seed_valid(s_sed_seed_valid),
+    .s_sed_first_id(s_sed_first_id),
+    .s_sed_rows_done(s_sed_rows_done),
+    .s_sed_event_end(s_sed_event_end),
+    .s_sed_seed_count(s_sed_seed_count),
+    .cfg_valid(cfg_valid),
+    .cfg_hit(cfg_hit),
+    .store_valid(store_valid),
+    .store_address(store_address),
+    .send_valid(send_valid),
+    .send_address(send_address),
+    .send_seq(send_seq),
+    .end_valid(end_valid),
+    .end_seq(end_seq),
+    .s3_valid_reg(s3_valid_reg),
+    .s3_seq_reg(s3_seq_reg),
+    .window_base(window_base),
+    .window_seed_valid(window_seed_valid),
+    .m_clu_valid(m_clu_valid),
+    .m_clu_seq(m_clu_seq),
+    .m_clu_event_end(m_clu_event_end),
+    .m_clu_event_seq(m_clu_event_seq)
+);

@@ -1,0 +1,436 @@
+#!/usr/bin/env python3
+"""Stimulus and expected results of the clu unit test, from the reference model."""
+
+import argparse
+import os
+import random
+
+from abd_model.cluster import (Cell, TcCycle, assign, assign_eight, close_cycles, release,
+                               release_stream, SEED_DELAY, SEEDS_MAX, SEED_WINDOW)
+from abd_model.config import LAYERS, ROWS, PHI_BINS
+
+S = SEED_DELAY
+OUT_DELAY = 6          # release cycle to m_clu, the documented pipeline delay
+CELLS = 32
+DRAIN = 300
+
+# BUS LAYOUTS (most significant field first)
+UNP_FIELDS = [("valid", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
+              ("open_row", 7), ("open_next", 7), ("pair", 6), ("cell_valid", 32),
+              ("cells", 32 * 54)]
+SED_FIELDS = [("valid", 1), ("seq", 16), ("seed_valid", 32), ("seed_pos", 32 * 14),
+              ("first_id", 8), ("rows_done", 7), ("event_end", 1), ("seed_count", 8),
+              ("seed_cap", 1), ("window_cap", 1)]
+WORD_FIELDS = [("cycle", 32), ("seq", 16), ("floor", 7), ("cell_valid", 32), ("cells", 32 * 54),
+               ("clustered", 32), ("ids", 32 * 7)]
+END_FIELDS = [("cycle", 32), ("seq", 16), ("dropped", 32), ("q_cap", 1), ("epoch", 1),
+              ("cells", 16), ("seed_count", 8)]
+SEED_FIELDS = [("seq", 16), ("id", 7), ("pos", 14)]
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), (name, value)
+        word = (word << width) | value
+    return word
+
+
+def hex_line(fields, values):
+    width = sum(w for _, w in fields)
+    return "%0*x" % ((width + 3) // 4, pack(fields, values))
+
+
+def cell_bits(cell):
+    return (cell.row | (cell.phi << 6) | (cell.layer << 14) | (cell.E << 20) | (cell.H << 36)
+            | (cell.region << 52))
+
+
+class Event:
+    def __init__(self, p, epoch, tc_cycles, t_max, seeds, sed_mode, gap=0):
+        self.p = p
+        self.epoch = epoch
+        self.tc_cycles = tc_cycles
+        self.t_max = t_max
+        self.seeds = seeds
+        self.sed_mode = sed_mode
+        self.gap = gap
+        self.seq = 0
+        self.start = 0
+
+
+# CELLS AND ROWS
+def make_cell(rng, slot, row, phi=None, layer=None):
+    phi = rng.randrange(PHI_BINS) if phi is None else phi
+    layer = rng.randrange(LAYERS) if layer is None else layer
+    energy = rng.choice([rng.randrange(1, 64), rng.randrange(1, 1 << 16), (1 << 16) - 1])
+    return Cell(slot=slot, row=row, phi=min(max(phi, 0), PHI_BINS - 1), layer=layer, type=0, e=1,
+                E=energy, H=rng.randrange(1 << 16), region=rng.randrange(4))
+
+
+def word_cells(rng, pair, count, seeds, focus=0.7):
+    """count cells in rows pair and pair + 1, many of them near seeds of those rows."""
+    slots = sorted(rng.sample(range(CELLS), count))
+    rows = [pair] if pair == ROWS - 1 else [pair, pair + 1]
+    near = [seed for seed in seeds if pair - 3 <= seed[0] <= pair + 4]
+    cells = []
+    for slot in slots:
+        row = rng.choice(rows)
+        phi = None
+        if near and rng.random() < focus:
+            phi = rng.choice(near)[1] + rng.randint(-3, 3)
+        cells.append(make_cell(rng, slot, row, phi))
+    return cells
+
+
+def row_schedule(rng, t_max, advance=0.5, stall_row=None):
+    """(open_before, open_after, pair) of TC words 1 to t_max, following the row vote rules."""
+    schedule = []
+    open_row = 0
+    for k in range(1, t_max + 1):
+        if stall_row is not None and open_row >= stall_row:
+            pair = open_row
+            after = open_row
+        else:
+            pair = min(open_row + (1 if rng.random() < advance else 0), ROWS - 1)
+            top = min(pair + 1, ROWS - 1)
+            after = open_row if rng.random() > advance else rng.randint(open_row, top)
+        if k == t_max:
+            after = ROWS
+        schedule.append((open_row, after, pair))
+        open_row = min(after, ROWS - 1)
+    return schedule
+
+
+def make_seeds(rng, count, rows_used=ROWS):
+    """Random seeds in raster order under the 128 and 32-in-8-rows caps."""
+    bins = sorted({(rng.randrange(rows_used), rng.randrange(PHI_BINS)) for _ in range(count)})
+    return cap_seeds(bins)
+
+
+def cap_seeds(bins):
+    kept = []
+    per_row = [0] * ROWS
+    for row, phi in sorted(bins):
+        if len(kept) >= SEEDS_MAX or sum(per_row[max(0, row - 7):row + 1]) >= SEED_WINDOW:
+            continue
+        kept.append((row, phi))
+        per_row[row] += 1
+    return kept
+
+
+def build_event(rng, p, schedule, seeds, density, epoch=0, sed_mode="latest", gap=0, focus=0.7):
+    cycles = []
+    for k, (before, after, pair) in enumerate(schedule, start=1):
+        count = density(k, pair) if callable(density) else density
+        cells = word_cells(rng, pair, count, seeds, focus) if count else []
+        cycles.append(TcCycle(k, before, after, pair, cells))
+    return Event(p, epoch, cycles, len(schedule), seeds, sed_mode, gap)
+
+
+# DIRECTED EVENTS
+def directed_events(rng):
+    events = []
+
+    # Equidistant seeds: the lower ID wins, in a row and diagonally
+    seeds = [(10, 50), (10, 54), (11, 80), (13, 82)]
+    schedule = row_schedule(rng, 40, advance=0.6)
+    event = build_event(rng, 6, schedule, seeds, 0, epoch=1)
+    for cycle in event.tc_cycles:
+        if cycle.pair in (9, 10) and not cycle.cells:
+            cycle.cells = [make_cell(rng, 3, 10, 52, 18), make_cell(rng, 17, 10, 52, 40)]
+        if cycle.pair in (11, 12) and len(cycle.cells) < 2:
+            cycle.cells = [make_cell(rng, 5, 12, 81, 18), make_cell(rng, 30, 12, 81, 5)]
+    events.append(event)
+
+    # Eleven seeds within reach of one cell, the nearest having the highest ID
+    centre = (20, 100)
+    around = [(17, 99), (17, 101), (18, 98), (18, 100), (18, 102), (19, 97), (19, 103),
+              (20, 97), (20, 103), (21, 99)]
+    seeds = cap_seeds(around + [(21, 101)])
+    schedule = row_schedule(rng, 52, advance=0.7)
+    event = build_event(rng, 6, schedule, seeds, 0, epoch=1)
+    placed = 0
+    for cycle in event.tc_cycles:
+        if cycle.pair <= centre[0] <= cycle.pair + 1 and placed < 3:
+            cycle.cells = [make_cell(rng, 7 + placed, centre[0], centre[1] + placed, 18)]
+            placed += 1
+    events.append(event)
+
+    # Rows advancing two per word; the only candidate seed lies three rows ahead
+    schedule = []
+    open_row = 0
+    for k in range(1, 33):
+        pair = open_row + 1
+        after = min(open_row + 2, ROWS - 1) if k < 32 else ROWS
+        schedule.append((open_row, after, pair))
+        open_row = min(after, ROWS - 1)
+    seeds = [(14, 60), (30, 120), (44, 20)]
+    event = build_event(rng, 6, schedule, seeds, 0, epoch=1)
+    for cycle in event.tc_cycles:
+        if cycle.pair == 11:
+            cycle.cells = [make_cell(rng, 0, 11, 60, 18), make_cell(rng, 31, 11, 61, 18)]
+        if cycle.pair in (26, 27):
+            cycle.cells = [make_cell(rng, 12, 27, 120, 18)]
+        if cycle.pair in (40, 41):
+            cycle.cells = [make_cell(rng, 9, 41, 20, 18)]
+    events.append(event)
+
+    # Dense last rows reach the Q cap, then a fast event overlaps the residual
+    def dense(k, pair):
+        return CELLS if pair >= 58 else 4
+    schedule = []
+    open_row = 0
+    for k in range(1, 53):
+        if open_row < 58:
+            pair = open_row + 1
+            after = min(open_row + 2, 58)
+        else:
+            pair, after = 58, 58
+        if k == 52:
+            after = ROWS
+        schedule.append((open_row, after, pair))
+        open_row = min(after, ROWS - 1)
+    seeds = make_seeds(rng, 80)
+    events.append(build_event(rng, 6, schedule, seeds, dense, epoch=0))
+    schedule = row_schedule(rng, 52, advance=0.9)
+    events.append(build_event(rng, 6, schedule, make_seeds(rng, 60), 12, epoch=0))
+
+    # Full occupancy at P = 6, 12 and 24
+    for p in (6, 12, 24):
+        t_max = 9 * p - 2
+        schedule = row_schedule(rng, t_max, advance=min(1.0, 80.0 / t_max))
+        events.append(build_event(rng, p, schedule, make_seeds(rng, 300), CELLS,
+                                  epoch=p % 2, sed_mode="latest"))
+
+    # Empty event, and an event whose TC section ends at word 0
+    events.append(build_event(rng, 6, row_schedule(rng, 20), [], 0))
+    events.append(Event(6, 0, [], 0, [], "latest"))
+    return events
+
+
+def random_events(rng, count):
+    events = []
+    for _ in range(count):
+        p = rng.choice([6, 6, 6, 8, 12, 24])
+        t_max = rng.choice([rng.randrange(1, 9 * p - 1), 9 * p - 2, rng.randrange(1, 12)])
+        advance = rng.choice([0.2, 0.5, 0.8, 1.0])
+        stall = rng.choice([None, None, rng.randrange(40, 64)])
+        schedule = row_schedule(rng, t_max, advance, stall)
+        # A short event has few cells and so few local maxima
+        seeds = make_seeds(rng, min(rng.choice([0, 10, 60, 200, 400]), 8 * t_max))
+        fill = rng.choice([0, 1, 8, 20, 32])
+        density = (lambda k, pair, fill=fill: rng.randint(0, fill))
+        mode = rng.choice(["latest", "early"])
+        gap = rng.choice([0, 0, 0, 1, 9, 40])
+        events.append(build_event(rng, p, schedule, seeds, density, epoch=rng.randrange(2),
+                                  sed_mode=mode, gap=gap, focus=rng.choice([0.3, 0.8, 1.0])))
+    return events
+
+
+# SEED STREAM
+def sed_cycles(rng, event, not_before):
+    """Per-cycle sed bus values of one event; the latest times the contract allows or earlier."""
+    close = close_cycles(event.tc_cycles)
+    start = event.start
+
+    def closed_at(row):
+        return close[row] if row < ROWS else event.t_max
+
+    end_cycle = start + event.t_max + S - 1
+    latest = [start + closed_at(row + 2) + S - 1 for row, _ in event.seeds]
+    deadlines = []
+    for deadline in latest:
+        if event.sed_mode == "early":
+            deadline -= rng.randrange(0, 12)
+        deadlines.append(max(deadline, not_before))
+    if event.sed_mode == "early":
+        end_cycle -= rng.randrange(0, 4)
+    end_cycle = max([end_cycle, not_before] + deadlines)
+
+    # Pack backwards so that each cycle carries at most 32 seeds, in ID order
+    at = [0] * len(event.seeds)
+    per_cycle = {}
+    limit = end_cycle
+    for index in range(len(event.seeds) - 1, -1, -1):
+        cycle = min(deadlines[index], limit)
+        while per_cycle.get(cycle, 0) >= SEED_WINDOW:
+            cycle -= 1
+        at[index] = cycle
+        per_cycle[cycle] = per_cycle.get(cycle, 0) + 1
+        limit = cycle
+    # Seeds crowded against the previous stream move forward again, within the contract
+    if at and at[0] < not_before:
+        per_cycle = {}
+        floor = not_before
+        for index in range(len(event.seeds)):
+            cycle = max(at[index], floor)
+            while per_cycle.get(cycle, 0) >= SEED_WINDOW:
+                cycle += 1
+            assert cycle <= latest[index], "seed stream cannot meet its deadline"
+            at[index] = cycle
+            per_cycle[cycle] = per_cycle.get(cycle, 0) + 1
+            floor = cycle
+    first = min([end_cycle, not_before] + at)
+
+    rows_deadline = [start + closed_at(x) + S - 1 for x in range(ROWS + 2)]
+    lines = {}
+    for cycle in range(first, end_cycle + 1):
+        ids = [i for i in range(len(event.seeds)) if at[i] == cycle]
+        done = max([0] + [x - 1 for x in range(ROWS + 2) if rows_deadline[x] <= cycle])
+        values = {"valid": 1, "seq": event.seq, "rows_done": min(done, ROWS),
+                  "first_id": ids[0] if ids else 0}
+        mask = 0
+        pos = 0
+        for lane, index in enumerate(ids):
+            mask |= 1 << lane
+            row, phi = event.seeds[index]
+            pos |= ((row << 8) | phi) << (14 * lane)
+        values["seed_valid"] = mask
+        values["seed_pos"] = pos
+        if cycle == end_cycle:
+            values["event_end"] = 1
+            values["rows_done"] = ROWS
+            values["seed_count"] = len(event.seeds)
+        lines[cycle] = values
+    return lines, end_cycle
+
+
+# EXPECTED RESULTS
+def expect(events, r2_banks):
+    stream = []
+    per_event = []
+    for event in events:
+        words, q_cap = release(event.tc_cycles)
+        per_event.append((words, q_cap))
+        stream.append((event.start, words))
+    cycles = release_stream(stream)
+
+    out_words = []
+    out_ends = []
+    previous_end = None
+    for event, (words, q_cap), released in zip(events, per_event, cycles):
+        sent = [c for c in released if c is not None]
+        end = event.start + event.t_max + S
+        if sent:
+            end = max(end, sent[-1] + 1)
+            # A word never leaves before the previous event has ended
+            assert previous_end is None or sent[0] >= previous_end, "three events in the FIFO"
+        if previous_end is not None:
+            end = max(end, previous_end + 1)
+        previous_end = end
+
+        class Bank:
+            r2 = r2_banks[event.epoch]
+        dropped = 0
+        stored_cells = 0
+        for word, at in zip(words, released):
+            if not word.stored:
+                dropped += sum(cell.E for cell in word.cells)
+                continue
+            ids = assign(word.cells, word.pair, event.seeds, Bank)
+            assert ids == assign_eight(word.cells, word.pair, event.seeds, Bank)
+            stored_cells += len(word.cells)
+            mask = cells = clustered = id_bits = 0
+            for cell, index in zip(word.cells, ids):
+                mask |= 1 << cell.slot
+                cells |= cell_bits(cell) << (54 * cell.slot)
+                if index >= 0:
+                    clustered |= 1 << cell.slot
+                    id_bits |= index << (7 * cell.slot)
+            out_words.append({"cycle": at + OUT_DELAY, "seq": event.seq, "floor": word.floor,
+                              "cell_valid": mask, "cells": cells, "clustered": clustered,
+                              "ids": id_bits})
+        out_ends.append({"cycle": end + OUT_DELAY, "seq": event.seq, "dropped": dropped,
+                         "q_cap": int(q_cap), "epoch": event.epoch, "cells": stored_cells,
+                         "seed_count": len(event.seeds)})
+    return out_words, out_ends
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--events", type=int, default=150)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    # R2 from 0 to 18 over the layers in bank 0, random in bank 1
+    r2_banks = [[layer % 19 for layer in range(LAYERS)],
+                [rng.randrange(19) for _ in range(LAYERS)]]
+    for layer in (18, 40, 5):
+        r2_banks[1][layer] = 18
+
+    events = directed_events(rng) + random_events(rng, args.events)
+
+    # Timeline: packets back to back, with occasional idle gaps
+    cycle = 4
+    for seq, event in enumerate(events, start=1):
+        cycle += event.gap
+        event.seq = seq
+        event.start = cycle
+        cycle += 9 * event.p
+    total = cycle + DRAIN
+
+    unp = [{} for _ in range(total)]
+    for event in events:
+        by_word = {c.k: c for c in event.tc_cycles}
+        open_row = 0
+        for j in range(9 * event.p):
+            values = {"valid": 1, "seq": event.seq, "epoch": event.epoch,
+                      "open_row": open_row, "open_next": open_row}
+            if j in by_word:
+                word = by_word[j]
+                values.update({"tc": 1, "open_row": word.open_before,
+                               "open_next": word.open_after, "pair": word.pair})
+                mask = bits = 0
+                for cell in word.cells:
+                    mask |= 1 << cell.slot
+                    bits |= cell_bits(cell) << (54 * cell.slot)
+                values["cell_valid"] = mask
+                values["cells"] = bits
+                open_row = word.open_after
+            if j == event.t_max:
+                values["tc_end"] = 1
+                values["open_next"] = ROWS
+                open_row = ROWS
+            unp[event.start + j] = values
+
+    sed = [{} for _ in range(total)]
+    not_before = 0
+    for event in events:
+        lines, last = sed_cycles(rng, event, max(not_before, event.start + 1))
+        for at, values in lines.items():
+            assert not sed[at], "sed streams overlap"
+            sed[at] = values
+        not_before = last + 1
+
+    words, ends = expect(events, r2_banks)
+
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "unp.hex"), "w") as f:
+        f.writelines(hex_line(UNP_FIELDS, v) + "\n" for v in unp)
+    with open(os.path.join(args.out, "sed.hex"), "w") as f:
+        f.writelines(hex_line(SED_FIELDS, v) + "\n" for v in sed)
+    with open(os.path.join(args.out, "words.hex"), "w") as f:
+        f.writelines(hex_line(WORD_FIELDS, v) + "\n" for v in words)
+    with open(os.path.join(args.out, "ends.hex"), "w") as f:
+        f.writelines(hex_line(END_FIELDS, v) + "\n" for v in ends)
+    with open(os.path.join(args.out, "seeds.hex"), "w") as f:
+        for event in events:
+            for index, (row, phi) in enumerate(event.seeds):
+                f.write(hex_line(SEED_FIELDS, {"seq": event.seq, "id": index,
+                                               "pos": (row << 8) | phi}) + "\n")
+    with open(os.path.join(args.out, "r2.hex"), "w") as f:
+        f.writelines("%02x\n" % value for bank in r2_banks for value in bank)
+
+    q_cap_events = sum(end["q_cap"] for end in ends)
+    with open(os.path.join(args.out, "counts.txt"), "w") as f:
+        f.write("%d %d %d %d\n" % (total, len(words), len(ends), q_cap_events))
+    print("clu cases: %d events, %d cycles, %d words, %d Q cap events"
+          % (len(events), total, len(words), q_cap_events))
+
+
+if __name__ == "__main__":
+    main()

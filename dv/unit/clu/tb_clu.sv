@@ -1,0 +1,443 @@
+`include "abd_ctp_defs.vh"
+
+module tb_clu;
+
+  localparam int CELLS = `ABD_RECORDS_PER_CYCLE;
+  localparam int CELL_W = `ABD_CELL_WIDTH;
+  localparam int SEED_W = `ABD_SEED_POS_WIDTH;
+  localparam int LAYERS = `ABD_LAYERS;
+  localparam int UNP_W = 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + 32 + CELLS * CELL_W;
+  localparam int SED_W = 1 + 16 + 32 + 32 * SEED_W + 8 + 7 + 1 + 8 + 1 + 1;
+  localparam int WORD_W = 32 + 16 + 7 + 32 + CELLS * CELL_W + 32 + CELLS * 7;
+  localparam int END_W = 32 + 16 + 32 + 1 + 1 + 16 + 8;
+  localparam int SEED_LINE_W = 16 + 7 + SEED_W;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam logic [13:0] Q_CAP_STAT_ADDR = `ABD_ADDR_CHIP_STAT_BASE + `ABD_CSTAT_Q_CAP;
+
+  logic clk;
+  logic rst;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // DUT
+  logic                          s_unp_valid;
+  logic [15:0]                   s_unp_seq;
+  logic                          s_unp_epoch;
+  logic                          s_unp_tc;
+  logic                          s_unp_tc_end;
+  logic [6:0]                    s_unp_open_row;
+  logic [6:0]                    s_unp_open_next;
+  logic [5:0]                    s_unp_pair;
+  logic [CELLS-1:0]              s_unp_cell_valid;
+  logic [CELLS*CELL_W-1:0]       s_unp_cell;
+  logic                          s_sed_valid;
+  logic [15:0]                   s_sed_seq;
+  logic [31:0]                   s_sed_seed_valid;
+  logic [32*SEED_W-1:0]          s_sed_seed_pos;
+  logic [7:0]                    s_sed_first_id;
+  logic [6:0]                    s_sed_rows_done;
+  logic                          s_sed_event_end;
+  logic [7:0]                    s_sed_seed_count;
+  logic                          s_sed_seed_cap;
+  logic                          s_sed_window_cap;
+  logic                          cfg_valid;
+  logic                          cfg_write;
+  logic [13:0]                   cfg_addr;
+  logic [31:0]                   cfg_wdata;
+  logic                          cfg_bank;
+  logic                          cfg_copy;
+  logic                          stat_clear;
+  logic [31:0]                   cfg_rdata;
+  logic                          cfg_hit;
+  logic                          m_clu_valid;
+  logic [15:0]                   m_clu_seq;
+  logic [CELLS-1:0]              m_clu_cell_valid;
+  logic [CELLS*CELL_W-1:0]       m_clu_cell;
+  logic [CELLS-1:0]              m_clu_cell_clustered;
+  logic [CELLS*7-1:0]            m_clu_cell_id;
+  logic [6:0]                    m_clu_floor;
+  logic                          m_clu_event_end;
+  logic [15:0]                   m_clu_event_seq;
+  logic [31:0]                   m_clu_dropped_energy;
+  logic                          m_clu_q_cap;
+
+  abd_clu dut (
+      .clk(clk),
+      .rst(rst),
+      .s_unp_valid(s_unp_valid),
+      .s_unp_seq(s_unp_seq),
+      .s_unp_epoch(s_unp_epoch),
+      .s_unp_tc(s_unp_tc),
+      .s_unp_tc_end(s_unp_tc_end),
+      .s_unp_open_row(s_unp_open_row),
+      .s_unp_open_next(s_unp_open_next),
+      .s_unp_pair(s_unp_pair),
+      .s_unp_cell_valid(s_unp_cell_valid),
+      .s_unp_cell(s_unp_cell),
+      .s_sed_valid(s_sed_valid),
+      .s_sed_seq(s_sed_seq),
+      .s_sed_seed_valid(s_sed_seed_valid),
+      .s_sed_seed_pos(s_sed_seed_pos),
+      .s_sed_first_id(s_sed_first_id),
+      .s_sed_rows_done(s_sed_rows_done),
+      .s_sed_event_end(s_sed_event_end),
+      .s_sed_seed_count(s_sed_seed_count),
+      .s_sed_seed_cap(s_sed_seed_cap),
+      .s_sed_window_cap(s_sed_window_cap),
+      .cfg_valid(cfg_valid),
+      .cfg_write(cfg_write),
+      .cfg_addr(cfg_addr),
+      .cfg_wdata(cfg_wdata),
+      .cfg_bank(cfg_bank),
+      .cfg_copy(cfg_copy),
+      .stat_clear(stat_clear),
+      .cfg_rdata(cfg_rdata),
+      .cfg_hit(cfg_hit),
+      .m_clu_valid(m_clu_valid),
+      .m_clu_seq(m_clu_seq),
+      .m_clu_cell_valid(m_clu_cell_valid),
+      .m_clu_cell(m_clu_cell),
+      .m_clu_cell_clustered(m_clu_cell_clustered),
+      .m_clu_cell_id(m_clu_cell_id),
+      .m_clu_floor(m_clu_floor),
+      .m_clu_event_end(m_clu_event_end),
+      .m_clu_event_seq(m_clu_event_seq),
+      .m_clu_dropped_energy(m_clu_dropped_energy),
+      .m_clu_q_cap(m_clu_q_cap)
+  );
+
+  // CASE FILES
+  string cases;
+  int total_cycles;
+  int word_count;
+  int end_count;
+  int q_cap_events;
+  logic [UNP_W-1:0] unp_lines[$];
+  logic [SED_W-1:0] sed_lines[$];
+  logic [WORD_W-1:0] word_lines[$];
+  logic [END_W-1:0] end_lines[$];
+  logic [4:0] r2_table[2][LAYERS];
+  logic [SEED_W-1:0] seed_table[int];  // keyed by seq * 128 + ID
+  int event_epoch[int];
+  int event_cells[int];
+  int event_seeds[int];
+  int cells_seen[int];
+
+  task automatic load_cases();
+    int file;
+    int status;
+    logic [UNP_W-1:0] unp_line;
+    logic [SED_W-1:0] sed_line;
+    logic [WORD_W-1:0] word_line;
+    logic [END_W-1:0] end_line;
+    logic [SEED_LINE_W-1:0] seed_line;
+    logic [7:0] value;
+
+    file = $fopen({cases, "/counts.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/counts.txt", cases);
+    status = $fscanf(file, "%d %d %d %d", total_cycles, word_count, end_count, q_cap_events);
+    if (status != 4) $fatal(1, "cannot read %s/counts.txt", cases);
+    $fclose(file);
+
+    file = $fopen({cases, "/unp.hex"}, "r");
+    while ($fscanf(file, "%h", unp_line) == 1) unp_lines.push_back(unp_line);
+    $fclose(file);
+    file = $fopen({cases, "/sed.hex"}, "r");
+    while ($fscanf(file, "%h", sed_line) == 1) sed_lines.push_back(sed_line);
+    $fclose(file);
+    file = $fopen({cases, "/words.hex"}, "r");
+    while ($fscanf(file, "%h", word_line) == 1) word_lines.push_back(word_line);
+    $fclose(file);
+    file = $fopen({cases, "/ends.hex"}, "r");
+    while ($fscanf(file, "%h", end_line) == 1) begin
+      end_lines.push_back(end_line);
+      event_epoch[int'(end_line[73:58])] = int'(end_line[24]);
+      event_cells[int'(end_line[73:58])] = int'(end_line[23:8]);
+      event_seeds[int'(end_line[73:58])] = int'(end_line[7:0]);
+    end
+    $fclose(file);
+    file = $fopen({cases, "/seeds.hex"}, "r");
+    while ($fscanf(file, "%h", seed_line) == 1) begin
+      seed_table[int'(seed_line[36:21])*128+int'(seed_line[20:14])] = seed_line[13:0];
+    end
+    $fclose(file);
+    file = $fopen({cases, "/r2.hex"}, "r");
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        status = $fscanf(file, "%h", value);
+        if (status != 1 || value > 18) $fatal(1, "bad R2 table in %s", cases);
+        r2_table[bank][layer] = value[4:0];
+      end
+    end
+    $fclose(file);
+
+    if (unp_lines.size() != total_cycles || sed_lines.size() != total_cycles ||
+        word_lines.size() != word_count || end_lines.size() != end_count) begin
+      $fatal(1, "case files in %s are incomplete", cases);
+    end
+  endtask
+
+  // DRIVERS
+  task automatic idle_inputs();
+    s_unp_valid = 1'b0;
+    s_unp_seq = '0;
+    s_unp_epoch = 1'b0;
+    s_unp_tc = 1'b0;
+    s_unp_tc_end = 1'b0;
+    s_unp_open_row = '0;
+    s_unp_open_next = '0;
+    s_unp_pair = '0;
+    s_unp_cell_valid = '0;
+    s_unp_cell = '0;
+    s_sed_valid = 1'b0;
+    s_sed_seq = '0;
+    s_sed_seed_valid = '0;
+    s_sed_seed_pos = '0;
+    s_sed_first_id = '0;
+    s_sed_rows_done = '0;
+    s_sed_event_end = 1'b0;
+    s_sed_seed_count = '0;
+    s_sed_seed_cap = 1'b0;
+    s_sed_window_cap = 1'b0;
+  endtask
+
+  task automatic drive_cycle(int index);
+    {s_unp_valid, s_unp_seq, s_unp_epoch, s_unp_tc, s_unp_tc_end, s_unp_open_row,
+     s_unp_open_next, s_unp_pair, s_unp_cell_valid, s_unp_cell} = unp_lines[index];
+    {s_sed_valid, s_sed_seq, s_sed_seed_valid, s_sed_seed_pos, s_sed_first_id, s_sed_rows_done,
+     s_sed_event_end, s_sed_seed_count, s_sed_seed_cap, s_sed_window_cap} = sed_lines[index];
+  endtask
+
+  int errors = 0;
+
+  task automatic cfg_access(input logic write, input logic [13:0] address, input logic bank,
+                            input logic [31:0] data, input logic [31:0] expected,
+                            input logic expect_hit);
+    @(negedge clk);
+    cfg_valid = 1'b1;
+    cfg_write = write;
+    cfg_addr = address;
+    cfg_bank = bank;
+    cfg_wdata = data;
+    @(negedge clk);
+    cfg_valid = 1'b0;
+    cfg_write = 1'b0;
+    if (cfg_hit !== expect_hit || (!write && cfg_rdata !== expected)) begin
+      $display("FAIL cfg %s 0x%04x bank %0d: hit %0b rdata 0x%08x, expected hit %0b rdata 0x%08x",
+               write ? "write" : "read", address, bank, cfg_hit, cfg_rdata, expect_hit, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic cfg_pulse_copy(input logic bank);
+    @(negedge clk);
+    cfg_copy = 1'b1;
+    cfg_bank = bank;
+    @(negedge clk);
+    cfg_copy = 1'b0;
+  endtask
+
+  // Gain and region bits ride along and must be ignored by clu
+  function automatic logic [31:0] layer_word(logic [4:0] r2, int layer);
+    return {11'h0, r2, 2'b00, 2'(layer), 12'(layer * 37)};
+  endfunction
+
+  task automatic program_r2();
+    logic [13:0] address;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      address = 14'(`ABD_ADDR_LAYER_BASE + layer);
+      cfg_access(1'b0, address, 1'b0, 32'h0, 32'(8 << 16), 1'b1);
+      cfg_access(1'b1, address, 1'b0, layer_word(r2_table[0][layer], layer), 32'h0, 1'b1);
+    end
+    cfg_pulse_copy(1'b1);
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      address = 14'(`ABD_ADDR_LAYER_BASE + layer);
+      cfg_access(1'b0, address, 1'b1, 32'h0, 32'(r2_table[0][layer]) << 16, 1'b1);
+      cfg_access(1'b1, address, 1'b1, layer_word(r2_table[1][layer], layer), 32'h0, 1'b1);
+      cfg_access(1'b0, address, 1'b1, 32'h0, 32'(r2_table[1][layer]) << 16, 1'b1);
+      cfg_access(1'b0, address, 1'b0, 32'h0, 32'(r2_table[0][layer]) << 16, 1'b1);
+    end
+    cfg_access(1'b0, 14'(`ABD_ADDR_LAYER_BASE + LAYERS), 1'b0, 32'h0, 32'h0, 1'b0);
+    cfg_access(1'b0, Q_CAP_STAT_ADDR, 1'b0, 32'h0, 32'h0, 1'b1);
+  endtask
+
+  // MONITOR
+  int cycle;
+  int words_checked = 0;
+  int ends_checked = 0;
+  int cells_clustered = 0;
+  bit running = 1'b0;
+
+  function automatic void check_word();
+    logic [WORD_W-1:0] line;
+    int expected_cycle;
+    logic [15:0] seq;
+    logic [6:0] floor;
+    logic [31:0] mask;
+    logic [CELLS*CELL_W-1:0] cells;
+    logic [31:0] clustered;
+    logic [CELLS*7-1:0] ids;
+    logic [CELL_W-1:0] record;
+    logic [SEED_W-1:0] seed;
+    int id;
+    int drow;
+    int dphi;
+
+    if (word_lines.size() == 0) begin
+      $display("FAIL cycle %0d: word of event %0d beyond the expected ones", cycle, m_clu_seq);
+      errors++;
+      return;
+    end
+    line = word_lines.pop_front();
+    {expected_cycle, seq, floor, mask, cells, clustered, ids} = line;
+    if (cycle != expected_cycle || m_clu_seq !== seq || m_clu_floor !== floor ||
+        m_clu_cell_valid !== mask || m_clu_cell_clustered !== clustered) begin
+      $display("FAIL cycle %0d: word seq %0d floor %0d valid %08x clustered %08x, expected cycle %0d seq %0d floor %0d valid %08x clustered %08x",
+               cycle, m_clu_seq, m_clu_floor, m_clu_cell_valid, m_clu_cell_clustered,
+               expected_cycle, seq, floor, mask, clustered);
+      errors++;
+    end
+    for (int c = 0; c < CELLS; c++) begin
+      if (!mask[c]) continue;
+      record = m_clu_cell[c*CELL_W+:CELL_W];
+      if (record !== cells[c*CELL_W+:CELL_W]) begin
+        $display("FAIL cycle %0d: seq %0d slot %0d record %014x, expected %014x", cycle, seq, c, record,
+                 cells[c*CELL_W+:CELL_W]);
+        errors++;
+      end
+      if (clustered[c] && m_clu_cell_id[c*7+:7] !== ids[c*7+:7]) begin
+        $display("FAIL cycle %0d: seq %0d slot %0d ID %0d, expected %0d", cycle, seq, c,
+                 m_clu_cell_id[c*7+:7], ids[c*7+:7]);
+        errors++;
+      end
+    end
+
+    // Invariants on what the DUT produced: joined seeds exist, are counted and lie within radius
+    for (int c = 0; c < CELLS; c++) begin
+      if (!m_clu_cell_valid[c]) continue;
+      cells_seen[int'(m_clu_seq)] = cells_seen[int'(m_clu_seq)] + 1;
+      if (!m_clu_cell_clustered[c]) continue;
+      cells_clustered++;
+      record = m_clu_cell[c*CELL_W+:CELL_W];
+      id = int'(m_clu_cell_id[c*7+:7]);
+      if (id >= event_seeds[int'(m_clu_seq)] || !seed_table.exists(int'(m_clu_seq) * 128 + id)) begin
+        $display("FAIL cycle %0d: seq %0d slot %0d joins seed %0d beyond the count %0d", cycle,
+                 m_clu_seq, c, id, event_seeds[int'(m_clu_seq)]);
+        errors++;
+        continue;
+      end
+      seed = seed_table[int'(m_clu_seq)*128+id];
+      drow = int'(record[`ABD_CELL_ROW]) - int'(seed[`ABD_SEED_ROW]);
+      dphi = int'(record[`ABD_CELL_PHI]) - int'(seed[`ABD_SEED_PHI]);
+      if (drow < -3 || drow > 3 || dphi < -3 || dphi > 3 ||
+          drow * drow + dphi * dphi > int'(r2_table[event_epoch[int'(m_clu_seq)]][record[`ABD_CELL_LAYER]])) begin
+        $display("FAIL cycle %0d: seq %0d slot %0d joins seed %0d outside its radius", cycle,
+                 m_clu_seq, c, id);
+        errors++;
+      end
+    end
+    words_checked++;
+  endfunction
+
+  function automatic void check_end();
+    logic [END_W-1:0] line;
+    int expected_cycle;
+    logic [15:0] seq;
+    logic [31:0] dropped;
+    logic q_cap;
+    logic epoch;
+    logic [15:0] stored_cells;
+    logic [7:0] seeds;
+
+    if (end_lines.size() == 0) begin
+      $display("FAIL cycle %0d: event end %0d beyond the expected ones", cycle, m_clu_event_seq);
+      errors++;
+      return;
+    end
+    line = end_lines.pop_front();
+    {expected_cycle, seq, dropped, q_cap, epoch, stored_cells, seeds} = line;
+    if (seeds != 8'(event_seeds[int'(seq)]) || epoch != 1'(event_epoch[int'(seq)])) begin
+      $display("FAIL event %0d: case tables disagree", seq);
+      errors++;
+    end
+    if (cycle != expected_cycle || m_clu_event_seq !== seq || m_clu_dropped_energy !== dropped ||
+        m_clu_q_cap !== q_cap) begin
+      $display("FAIL cycle %0d: end seq %0d dropped %0d q_cap %0b, expected cycle %0d seq %0d dropped %0d q_cap %0b",
+               cycle, m_clu_event_seq, m_clu_dropped_energy, m_clu_q_cap, expected_cycle, seq,
+               dropped, q_cap);
+      errors++;
+    end
+    // Every stored record has appeared exactly once
+    if (cells_seen[int'(seq)] != int'(stored_cells)) begin
+      $display("FAIL event %0d: %0d cells released, %0d stored", seq, cells_seen[int'(seq)],
+               stored_cells);
+      errors++;
+    end
+    ends_checked++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (running) begin
+      cycle <= cycle + 1;
+      if (m_clu_valid) check_word();
+      if (m_clu_event_end) check_end();
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    cycle = 0;
+    if (!$value$plusargs("cases=%s", cases)) cases = "build/clu";
+    load_cases();
+    idle_inputs();
+    cfg_valid = 1'b0;
+    cfg_write = 1'b0;
+    cfg_addr = '0;
+    cfg_wdata = '0;
+    cfg_bank = 1'b0;
+    cfg_copy = 1'b0;
+    stat_clear = 1'b0;
+    rst = 1'b1;
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    program_r2();
+
+    @(negedge clk);
+    running = 1'b1;
+    for (int index = 0; index < total_cycles; index++) begin
+      drive_cycle(index);
+      @(negedge clk);
+    end
+    idle_inputs();
+    running = 1'b0;
+
+    if (word_lines.size() != 0 || end_lines.size() != 0) begin
+      $display("FAIL %0d words and %0d event ends never appeared", word_lines.size(),
+               end_lines.size());
+      errors++;
+    end
+    cfg_access(1'b0, Q_CAP_STAT_ADDR, 1'b0, 32'h0, 32'(q_cap_events), 1'b1);
+    cfg_access(1'b1, Q_CAP_STAT_ADDR, 1'b0, 32'h5, 32'h0, 1'b1);
+    @(negedge clk);
+    stat_clear = 1'b1;
+    @(negedge clk);
+    stat_clear = 1'b0;
+    cfg_access(1'b0, Q_CAP_STAT_ADDR, 1'b0, 32'h0, 32'h0, 1'b1);
+
+    $display("clu: %0d words, %0d event ends, %0d clustered cells, %0d Q cap events checked",
+             words_checked, ends_checked, cells_clustered, q_cap_events);
+    if (errors != 0) $display("FAIL tb_clu: %0d errors", errors);
+    else $display("PASS tb_clu");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL tb_clu: watchdog");
+    $finish;
+  end
+
+endmodule

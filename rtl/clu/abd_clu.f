@@ -1,0 +1,4 @@
+rtl/clu/abd_clu_control.v
+rtl/clu/abd_clu_seeds.v
+rtl/clu/abd_clu_assign.v
+rtl/clu/abd_clu.v

@@ -1,0 +1,453 @@
+// Cell release and nearest-seed assignment, 32 cells per cycle.
+`include "abd_ctp_defs.vh"
+
+module abd_clu (
+    input  wire                                                 clk,
+    input  wire                                                 rst,
+    input  wire                                                 s_unp_valid,
+    input  wire [                           `ABD_SEQ_WIDTH-1:0] s_unp_seq,
+    input  wire                                                 s_unp_epoch,
+    input  wire                                                 s_unp_tc,
+    input  wire                                                 s_unp_tc_end,
+    input  wire [                                          6:0] s_unp_open_row,
+    input  wire [                                          6:0] s_unp_open_next,
+    input  wire [                           `ABD_ROW_WIDTH-1:0] s_unp_pair,
+    input  wire [                   `ABD_RECORDS_PER_CYCLE-1:0] s_unp_cell_valid,
+    input  wire [   `ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
+    input  wire                                                 s_sed_valid,
+    input  wire [                           `ABD_SEQ_WIDTH-1:0] s_sed_seq,
+    input  wire [                         `ABD_SEED_WINDOW-1:0] s_sed_seed_valid,
+    input  wire [     `ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input  wire [                                          7:0] s_sed_first_id,
+    input  wire [                                          6:0] s_sed_rows_done,
+    input  wire                                                 s_sed_event_end,
+    input  wire [                                          7:0] s_sed_seed_count,
+    input  wire                                                 s_sed_seed_cap,
+    input  wire                                                 s_sed_window_cap,
+    input  wire                                                 cfg_valid,
+    input  wire                                                 cfg_write,
+    input  wire [                      `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input  wire [                      `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input  wire                                                 cfg_bank,
+    input  wire                                                 cfg_copy,
+    input  wire                                                 stat_clear,
+    output reg  [                      `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output reg                                                  cfg_hit,
+    output reg                                                  m_clu_valid,
+    output reg  [                           `ABD_SEQ_WIDTH-1:0] m_clu_seq,
+    output reg  [                   `ABD_RECORDS_PER_CYCLE-1:0] m_clu_cell_valid,
+    output reg  [   `ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] m_clu_cell,
+    output reg  [                   `ABD_RECORDS_PER_CYCLE-1:0] m_clu_cell_clustered,
+    output reg  [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_id,
+    output reg  [                                          6:0] m_clu_floor,
+    output reg                                                  m_clu_event_end,
+    output reg  [                           `ABD_SEQ_WIDTH-1:0] m_clu_event_seq,
+    output reg  [                       `ABD_EVENT_E_WIDTH-1:0] m_clu_dropped_energy,
+    output reg                                                  m_clu_q_cap
+);
+
+  localparam CELLS = `ABD_RECORDS_PER_CYCLE;
+  localparam POSITION_WIDTH = `ABD_ROW_WIDTH + `ABD_PHI_WIDTH + `ABD_LAYER_WIDTH;
+  localparam PAYLOAD_WIDTH = `ABD_CELL_WIDTH - POSITION_WIDTH;
+  localparam INDEX_WIDTH = 5;
+  localparam ID_WIDTH = `ABD_SEED_ID_WIDTH;
+  localparam ADDR_WIDTH = 7;
+  localparam FLOOR_WIDTH = 7;
+  localparam WORD_WIDTH = CELLS * POSITION_WIDTH + CELLS + `ABD_ROW_WIDTH + FLOOR_WIDTH;
+  localparam PAYLOAD_WORD_WIDTH = CELLS * PAYLOAD_WIDTH;
+  localparam LAYERS = `ABD_LAYERS;
+  localparam [`ABD_R2_WIDTH-1:0] R2_RESET = 5'd8;
+  localparam [`ABD_CFG_ADDR_WIDTH-1:0] Q_CAP_STAT_ADDR = `ABD_ADDR_CHIP_STAT_BASE + `ABD_CSTAT_Q_CAP;
+  localparam [`ABD_CFG_DATA_WIDTH-1:0] STAT_MAX = {`ABD_CFG_DATA_WIDTH{1'b1}};
+
+  localparam END_STAGES = 4;  // event end from stage 1 to the output register
+
+  integer                          c;
+  integer                          layer;
+
+  // ADMISSION AND RELEASE
+  wire                             store_valid;
+  wire    [        ADDR_WIDTH-1:0] store_address;
+  wire                             send_valid;
+  wire    [        ADDR_WIDTH-1:0] send_address;
+  wire                             send_slot;
+  wire    [    `ABD_SEQ_WIDTH-1:0] send_seq;
+  wire                             send_epoch;
+  wire                             end_valid;
+  wire    [    `ABD_SEQ_WIDTH-1:0] end_seq;
+  wire    [`ABD_EVENT_E_WIDTH-1:0] end_dropped_energy;
+  wire                             end_q_cap;
+
+  abd_clu_control u_control (
+      .clk(clk),
+      .rst(rst),
+      .s_unp_valid(s_unp_valid),
+      .s_unp_seq(s_unp_seq),
+      .s_unp_epoch(s_unp_epoch),
+      .s_unp_tc(s_unp_tc),
+      .s_unp_tc_end(s_unp_tc_end),
+      .s_unp_open_next(s_unp_open_next),
+      .s_unp_pair(s_unp_pair),
+      .s_unp_cell_valid(s_unp_cell_valid),
+      .s_unp_cell(s_unp_cell),
+      .store_valid(store_valid),
+      .store_address(store_address),
+      .send_valid(send_valid),
+      .send_address(send_address),
+      .send_slot(send_slot),
+      .send_seq(send_seq),
+      .send_epoch(send_epoch),
+      .end_valid(end_valid),
+      .end_seq(end_seq),
+      .end_dropped_energy(end_dropped_energy),
+      .end_q_cap(end_q_cap)
+  );
+
+  // WORD RAMS
+  // Positions go in one RAM and the rest of each cell in another, so the wide payload is not
+  // carried through the search pipeline.
+  reg  [CELLS*POSITION_WIDTH-1:0] store_position;
+  reg  [  PAYLOAD_WORD_WIDTH-1:0] store_payload;
+  wire [          WORD_WIDTH-1:0] word_read;
+  wire [  PAYLOAD_WORD_WIDTH-1:0] payload_read;
+
+  always @* begin
+    for (c = 0; c < CELLS; c = c + 1) begin
+      store_position[c*POSITION_WIDTH+:POSITION_WIDTH] =
+          s_unp_cell[c*`ABD_CELL_WIDTH+:POSITION_WIDTH];
+      store_payload[c*PAYLOAD_WIDTH+:PAYLOAD_WIDTH] =
+          s_unp_cell[c*`ABD_CELL_WIDTH+POSITION_WIDTH+:PAYLOAD_WIDTH];
+    end
+  end
+
+  abd_ram_1r1w #(
+      .WIDTH(WORD_WIDTH),
+      .DEPTH(`ABD_CLU_FIFO_DEPTH),
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_word_ram (
+      .clk(clk),
+      .write_enable(store_valid),
+      .write_address(store_address),
+      .write_data({s_unp_open_row, s_unp_pair, s_unp_cell_valid, store_position}),
+      .read_enable(send_valid),
+      .read_address(send_address),
+      .read_data(word_read)
+  );
+
+  // STAGE 1: WINDOW BASE AND RADII
+  reg                          s1_valid_reg;
+  reg                          s1_slot_reg;
+  reg [    `ABD_SEQ_WIDTH-1:0] s1_seq_reg;
+  reg                          s1_epoch_reg;
+  reg [        ADDR_WIDTH-1:0] s1_address_reg;
+  reg                          s1_end_reg;
+  reg [    `ABD_SEQ_WIDTH-1:0] s1_end_seq_reg;
+  reg [`ABD_EVENT_E_WIDTH-1:0] s1_end_energy_reg;
+  reg                          s1_end_q_cap_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_valid_reg <= 1'b0;
+      s1_end_reg   <= 1'b0;
+    end else begin
+      s1_valid_reg <= send_valid;
+      s1_end_reg   <= end_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_slot_reg <= send_slot;
+    s1_seq_reg <= send_seq;
+    s1_epoch_reg <= send_epoch;
+    s1_address_reg <= send_address;
+    s1_end_seq_reg <= end_seq;
+    s1_end_energy_reg <= end_dropped_energy;
+    s1_end_q_cap_reg <= end_q_cap;
+  end
+
+  wire [CELLS*POSITION_WIDTH-1:0] s1_position = word_read[CELLS*POSITION_WIDTH-1:0];
+  wire [CELLS-1:0] s1_cell_valid = word_read[CELLS*POSITION_WIDTH+:CELLS];
+  wire [`ABD_ROW_WIDTH-1:0] s1_pair = word_read[CELLS*POSITION_WIDTH+CELLS+:`ABD_ROW_WIDTH];
+  wire [FLOOR_WIDTH-1:0] s1_floor = word_read[WORD_WIDTH-1-:FLOOR_WIDTH];
+
+  // R2 TABLE
+  reg [`ABD_R2_WIDTH-1:0] r2_bank0_reg[0:LAYERS-1];
+  reg [`ABD_R2_WIDTH-1:0] r2_bank1_reg[0:LAYERS-1];
+  reg [`ABD_R2_WIDTH-1:0] s1_r2[0:CELLS-1];
+  reg [POSITION_WIDTH-1:0] s1_cell;
+
+  always @* begin
+    for (c = 0; c < CELLS; c = c + 1) begin
+      s1_cell  = s1_position[c*POSITION_WIDTH+:POSITION_WIDTH];
+      s1_r2[c] = {`ABD_R2_WIDTH{1'b0}};
+      for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+        if (s1_cell[`ABD_CELL_LAYER] == layer[`ABD_LAYER_WIDTH-1:0]) begin
+          s1_r2[c] = s1_epoch_reg ? r2_bank1_reg[layer] : r2_bank0_reg[layer];
+        end
+      end
+    end
+  end
+
+  // SEED WINDOW
+  wire [                            ID_WIDTH-1:0] window_base;
+  wire [                    `ABD_SEED_WINDOW-1:0] window_seed_valid;
+  wire [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] window_seed_pos;
+
+  abd_clu_seeds u_seeds (
+      .clk(clk),
+      .rst(rst),
+      .s_sed_valid(s_sed_valid),
+      .s_sed_seq(s_sed_seq),
+      .s_sed_seed_valid(s_sed_seed_valid),
+      .s_sed_seed_pos(s_sed_seed_pos),
+      .s_sed_first_id(s_sed_first_id),
+      .lookup_slot(s1_slot_reg),
+      .lookup_seq(s1_seq_reg),
+      .lookup_pair(s1_pair),
+      .window_base_reg(window_base),
+      .window_seed_valid_reg(window_seed_valid),
+      .window_seed_pos_reg(window_seed_pos)
+  );
+
+  // STAGES 2 AND 3: WINDOW READ
+  reg                            s2_valid_reg;
+  reg                            s3_valid_reg;
+  reg [      `ABD_SEQ_WIDTH-1:0] s2_seq_reg;
+  reg [      `ABD_SEQ_WIDTH-1:0] s3_seq_reg;
+  reg [               CELLS-1:0] s2_cell_valid_reg;
+  reg [               CELLS-1:0] s3_cell_valid_reg;
+  reg [CELLS*POSITION_WIDTH-1:0] s2_position_reg;
+  reg [CELLS*POSITION_WIDTH-1:0] s3_position_reg;
+  reg [ CELLS*`ABD_R2_WIDTH-1:0] s2_r2_reg;
+  reg [ CELLS*`ABD_R2_WIDTH-1:0] s3_r2_reg;
+  reg [         FLOOR_WIDTH-1:0] s2_floor_reg;
+  reg [         FLOOR_WIDTH-1:0] s3_floor_reg;
+  reg [          ADDR_WIDTH-1:0] s2_address_reg;
+  reg [          ADDR_WIDTH-1:0] s3_address_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_seq_reg <= s1_seq_reg;
+    s2_cell_valid_reg <= s1_cell_valid;
+    s2_position_reg <= s1_position;
+    for (c = 0; c < CELLS; c = c + 1) s2_r2_reg[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH] <= s1_r2[c];
+    s2_floor_reg <= s1_floor;
+    s2_address_reg <= s1_address_reg;
+    s3_seq_reg <= s2_seq_reg;
+    s3_cell_valid_reg <= s2_cell_valid_reg;
+    s3_position_reg <= s2_position_reg;
+    s3_r2_reg <= s2_r2_reg;
+    s3_floor_reg <= s2_floor_reg;
+    s3_address_reg <= s2_address_reg;
+  end
+
+  // STAGES 3 TO 5: NEAREST SEED
+  wire [            CELLS-1:0] match_found;
+  wire [CELLS*INDEX_WIDTH-1:0] match_index;
+
+  abd_clu_assign #(
+      .POSITION_WIDTH(POSITION_WIDTH),
+      .INDEX_WIDTH(INDEX_WIDTH)
+  ) u_assign (
+      .clk(clk),
+      .cell_position(s3_position_reg),
+      .cell_r2(s3_r2_reg),
+      .seed_valid(window_seed_valid),
+      .seed_pos(window_seed_pos),
+      .match_found(match_found),
+      .match_index(match_index)
+  );
+
+  reg                            s4_valid_reg;
+  reg                            s5_valid_reg;
+  reg [      `ABD_SEQ_WIDTH-1:0] s4_seq_reg;
+  reg [      `ABD_SEQ_WIDTH-1:0] s5_seq_reg;
+  reg [               CELLS-1:0] s4_cell_valid_reg;
+  reg [               CELLS-1:0] s5_cell_valid_reg;
+  reg [CELLS*POSITION_WIDTH-1:0] s4_position_reg;
+  reg [CELLS*POSITION_WIDTH-1:0] s5_position_reg;
+  reg [         FLOOR_WIDTH-1:0] s4_floor_reg;
+  reg [         FLOOR_WIDTH-1:0] s5_floor_reg;
+  reg [            ID_WIDTH-1:0] s4_base_reg;
+  reg [            ID_WIDTH-1:0] s5_base_reg;
+  reg [          ADDR_WIDTH-1:0] s4_address_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s4_valid_reg <= 1'b0;
+      s5_valid_reg <= 1'b0;
+    end else begin
+      s4_valid_reg <= s3_valid_reg;
+      s5_valid_reg <= s4_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_seq_reg <= s3_seq_reg;
+    s4_cell_valid_reg <= s3_cell_valid_reg;
+    s4_position_reg <= s3_position_reg;
+    s4_floor_reg <= s3_floor_reg;
+    s4_base_reg <= window_base;
+    s4_address_reg <= s3_address_reg;
+    s5_seq_reg <= s4_seq_reg;
+    s5_cell_valid_reg <= s4_cell_valid_reg;
+    s5_position_reg <= s4_position_reg;
+    s5_floor_reg <= s4_floor_reg;
+    s5_base_reg <= s4_base_reg;
+  end
+
+  abd_ram_1r1w #(
+      .WIDTH(PAYLOAD_WORD_WIDTH),
+      .DEPTH(`ABD_CLU_FIFO_DEPTH),
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_payload_ram (
+      .clk(clk),
+      .write_enable(store_valid),
+      .write_address(store_address),
+      .write_data(store_payload),
+      .read_enable(s4_valid_reg),
+      .read_address(s4_address_reg),
+      .read_data(payload_read)
+  );
+
+  // EVENT END CARRY
+  reg [END_STAGES-1:0] end_pipe_reg;
+  reg [`ABD_SEQ_WIDTH-1:0] end_seq_pipe_reg[0:END_STAGES-1];
+  reg [`ABD_EVENT_E_WIDTH-1:0] end_energy_pipe_reg[0:END_STAGES-1];
+  reg [END_STAGES-1:0] end_q_cap_pipe_reg;
+
+  integer stage;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      end_pipe_reg <= {END_STAGES{1'b0}};
+    end else begin
+      end_pipe_reg <= {end_pipe_reg[END_STAGES-2:0], s1_end_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    end_seq_pipe_reg[0] <= s1_end_seq_reg;
+    end_energy_pipe_reg[0] <= s1_end_energy_reg;
+    end_q_cap_pipe_reg <= {end_q_cap_pipe_reg[END_STAGES-2:0], s1_end_q_cap_reg};
+    for (stage = 1; stage < END_STAGES; stage = stage + 1) begin
+      end_seq_pipe_reg[stage] <= end_seq_pipe_reg[stage-1];
+      end_energy_pipe_reg[stage] <= end_energy_pipe_reg[stage-1];
+    end
+  end
+
+  // OUTPUT
+  reg [CELLS*`ABD_CELL_WIDTH-1:0] out_cell;
+  reg [CELLS*ID_WIDTH-1:0] out_id;
+
+  always @* begin
+    for (c = 0; c < CELLS; c = c + 1) begin
+      out_cell[c*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH] = {
+        payload_read[c*PAYLOAD_WIDTH+:PAYLOAD_WIDTH],
+        s5_position_reg[c*POSITION_WIDTH+:POSITION_WIDTH]
+      };
+      out_id[c*ID_WIDTH+:ID_WIDTH] = match_found[c] ?
+          s5_base_reg + {{(ID_WIDTH - INDEX_WIDTH) {1'b0}}, match_index[c*INDEX_WIDTH+:INDEX_WIDTH]} :
+          {ID_WIDTH{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_clu_valid <= 1'b0;
+      m_clu_event_end <= 1'b0;
+    end else begin
+      m_clu_valid <= s5_valid_reg;
+      m_clu_event_end <= end_pipe_reg[END_STAGES-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    m_clu_seq <= s5_seq_reg;
+    m_clu_cell_valid <= s5_cell_valid_reg;
+    m_clu_cell <= out_cell;
+    m_clu_cell_clustered <= match_found & s5_cell_valid_reg;
+    m_clu_cell_id <= out_id;
+    m_clu_floor <= s5_floor_reg;
+    m_clu_event_seq <= end_seq_pipe_reg[END_STAGES-1];
+    m_clu_dropped_energy <= end_energy_pipe_reg[END_STAGES-1];
+    m_clu_q_cap <= end_q_cap_pipe_reg[END_STAGES-1];
+  end
+
+  // CONFIGURATION
+  wire layer_hit = cfg_addr >= `ABD_ADDR_LAYER_BASE && cfg_addr < `ABD_ADDR_LAYER_BASE + LAYERS;
+  wire [`ABD_CFG_ADDR_WIDTH-1:0] layer_offset = cfg_addr - `ABD_ADDR_LAYER_BASE;
+  wire stat_hit = cfg_addr == Q_CAP_STAT_ADDR;
+  wire layer_write = cfg_valid && cfg_write && layer_hit;
+
+  // A copy and a write on one cycle leave the written entry with the new value
+  always @(posedge clk) begin
+    if (rst) begin
+      for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+        r2_bank0_reg[layer] <= R2_RESET;
+        r2_bank1_reg[layer] <= R2_RESET;
+      end
+    end else begin
+      for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+        if (layer_write && !cfg_bank && layer_offset == layer[`ABD_CFG_ADDR_WIDTH-1:0]) begin
+          r2_bank0_reg[layer] <= cfg_wdata[`ABD_LAYER_R2];
+        end else if (cfg_copy && !cfg_bank) begin
+          r2_bank0_reg[layer] <= r2_bank1_reg[layer];
+        end
+        if (layer_write && cfg_bank && layer_offset == layer[`ABD_CFG_ADDR_WIDTH-1:0]) begin
+          r2_bank1_reg[layer] <= cfg_wdata[`ABD_LAYER_R2];
+        end else if (cfg_copy && cfg_bank) begin
+          r2_bank1_reg[layer] <= r2_bank0_reg[layer];
+        end
+      end
+    end
+  end
+
+  // Q CAP STATISTIC
+  reg [`ABD_CFG_DATA_WIDTH-1:0] q_cap_events_reg;
+  wire q_cap_event = end_pipe_reg[END_STAGES-1] && end_q_cap_pipe_reg[END_STAGES-1];
+
+  always @(posedge clk) begin
+    if (rst || stat_clear) begin
+      q_cap_events_reg <= {`ABD_CFG_DATA_WIDTH{1'b0}};
+    end else if (q_cap_event && q_cap_events_reg != STAT_MAX) begin
+      q_cap_events_reg <= q_cap_events_reg + 1'b1;
+    end
+  end
+
+  // READ PORT
+  reg [`ABD_CFG_DATA_WIDTH-1:0] read_value;
+  reg [`ABD_R2_WIDTH-1:0] read_r2;
+
+  always @* begin
+    read_r2 = {`ABD_R2_WIDTH{1'b0}};
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin
+      if (layer_offset == layer[`ABD_CFG_ADDR_WIDTH-1:0]) begin
+        read_r2 = cfg_bank ? r2_bank1_reg[layer] : r2_bank0_reg[layer];
+      end
+    end
+    read_value = {`ABD_CFG_DATA_WIDTH{1'b0}};
+    if (layer_hit) read_value[`ABD_LAYER_R2] = read_r2;
+    if (stat_hit) read_value = q_cap_events_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cfg_rdata <= {`ABD_CFG_DATA_WIDTH{1'b0}};
+      cfg_hit   <= 1'b0;
+    end else begin
+      cfg_rdata <= cfg_valid && !cfg_write ? read_value : {`ABD_CFG_DATA_WIDTH{1'b0}};
+      cfg_hit   <= cfg_valid && (layer_hit || stat_hit);
+    end
+  end
+
+endmodule

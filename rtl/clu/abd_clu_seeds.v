@@ -1,0 +1,252 @@
+// Seed tables and row prefix tables of two events, and the 32-seed window of a released word.
+`include "abd_ctp_defs.vh"
+
+module abd_clu_seeds (
+    input  wire                                            clk,
+    input  wire                                            rst,
+    input  wire                                            s_sed_valid,
+    input  wire [                      `ABD_SEQ_WIDTH-1:0] s_sed_seq,
+    input  wire [                    `ABD_SEED_WINDOW-1:0] s_sed_seed_valid,
+    input  wire [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input  wire [                                     7:0] s_sed_first_id,
+    input  wire                                            lookup_slot,
+    input  wire [                      `ABD_SEQ_WIDTH-1:0] lookup_seq,
+    input  wire [                      `ABD_ROW_WIDTH-1:0] lookup_pair,
+    output reg  [                  `ABD_SEED_ID_WIDTH-1:0] window_base_reg,
+    output reg  [                    `ABD_SEED_WINDOW-1:0] window_seed_valid_reg,
+    output reg  [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] window_seed_pos_reg
+);
+
+  localparam WINDOW = `ABD_SEED_WINDOW;
+  localparam POS_WIDTH = `ABD_SEED_POS_WIDTH;
+  localparam ID_WIDTH = `ABD_SEED_ID_WIDTH;
+  localparam SEEDS = `ABD_SEEDS_MAX;
+  localparam ROWS = `ABD_ROWS;
+  localparam SLOTS = 2;
+  localparam COUNT_WIDTH = 8;
+  localparam LANE_WIDTH = 5;
+  localparam [`ABD_ROW_WIDTH-1:0] REACH = 3;  // seed rows c-3 to c+4 cover a word of rows c, c+1
+
+  integer                        lane;
+  integer                        entry;
+  integer                        slot;
+  integer                        row;
+  integer                        level;
+  integer                        seed;
+
+  // SED CAPTURE
+  reg                            sed_valid_reg;
+  reg     [  `ABD_SEQ_WIDTH-1:0] sed_seq_reg;
+  reg     [          WINDOW-1:0] seed_valid_reg;
+  reg     [WINDOW*POS_WIDTH-1:0] seed_pos_reg;
+  reg     [                 7:0] first_id_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sed_valid_reg <= 1'b0;
+    end else begin
+      sed_valid_reg <= s_sed_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_sed_valid) begin
+      sed_seq_reg <= s_sed_seq;
+      seed_valid_reg <= s_sed_seed_valid;
+      seed_pos_reg <= s_sed_seed_pos;
+      first_id_reg <= s_sed_first_id;
+    end
+  end
+
+  // TABLE STATE
+  reg table_active_reg[0:SLOTS-1];
+  reg table_active_next[0:SLOTS-1];
+  reg [`ABD_SEQ_WIDTH-1:0] table_seq_reg[0:SLOTS-1];
+  reg [`ABD_SEQ_WIDTH-1:0] table_seq_next[0:SLOTS-1];
+  reg [COUNT_WIDTH-1:0] count_reg[0:SLOTS-1];
+  reg [COUNT_WIDTH-1:0] count_next[0:SLOTS-1];
+  reg [POS_WIDTH-1:0] seed_table_reg[0:SLOTS*SEEDS-1];
+  reg [ROWS-1:0] prefix_set_reg[0:SLOTS-1];
+  reg [ROWS-1:0] prefix_set_next[0:SLOTS-1];
+  reg [ID_WIDTH-1:0] prefix_id_reg[0:SLOTS*ROWS-1];  // first ID at or above the row
+
+  wire sed_slot = sed_seq_reg[0];
+  wire                        restart = sed_valid_reg &&
+      (!table_active_reg[sed_slot] || table_seq_reg[sed_slot] != sed_seq_reg);
+
+  // SEED COUNT
+  // The valid mask is a prefix, so its population count is its thermometer code in binary: bit b is
+  // the parity of every 2^b-th mask bit.
+  reg [LANE_WIDTH:0] seed_count;
+
+  always @* begin
+    for (level = 0; level <= LANE_WIDTH; level = level + 1) begin
+      seed_count[level] = 1'b0;
+      for (lane = (1 << level) - 1; lane < WINDOW; lane = lane + (1 << level)) begin
+        seed_count[level] = seed_count[level] ^ seed_valid_reg[lane];
+      end
+    end
+  end
+
+  // SEED TABLE WRITE
+  // Seed i has ID first + i, so it lands in lane (first + i) mod 32 of block (first + i) / 32.
+  reg [   WINDOW*POS_WIDTH-1:0] rotated_pos;
+  reg [             WINDOW-1:0] rotated_valid;
+  reg [ID_WIDTH-LANE_WIDTH-1:0] lane_block    [0:WINDOW-1];
+  reg [        SLOTS*SEEDS-1:0] table_write;
+
+  always @* begin
+    rotated_pos   = seed_pos_reg;
+    rotated_valid = seed_valid_reg;
+    for (level = 0; level < LANE_WIDTH; level = level + 1) begin
+      if (first_id_reg[level]) begin
+        rotated_pos = (rotated_pos << ((1 << level) * POS_WIDTH)) |
+            (rotated_pos >> ((WINDOW - (1 << level)) * POS_WIDTH));
+        rotated_valid = (rotated_valid << (1 << level)) | (rotated_valid >> (WINDOW - (1 << level)));
+      end
+    end
+  end
+
+  always @* begin
+    for (lane = 0; lane < WINDOW; lane = lane + 1) begin
+      lane_block[lane] = first_id_reg[ID_WIDTH-1:LANE_WIDTH] +
+          {1'b0, lane[LANE_WIDTH-1:0] < first_id_reg[LANE_WIDTH-1:0]};
+    end
+    for (entry = 0; entry < SLOTS * SEEDS; entry = entry + 1) begin
+      table_write[entry] = sed_valid_reg && sed_slot == entry[ID_WIDTH] &&
+          rotated_valid[entry%WINDOW] &&
+          lane_block[entry%WINDOW] == entry[ID_WIDTH-1:LANE_WIDTH];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < SLOTS * SEEDS; entry = entry + 1) begin
+      if (table_write[entry]) begin
+        seed_table_reg[entry] <= rotated_pos[(entry%WINDOW)*POS_WIDTH+:POS_WIDTH];
+      end
+    end
+  end
+
+  // PREFIX TABLE WRITE
+  reg [    WINDOW-1:0] at_or_above;
+  reg [    WINDOW-1:0] first_above;
+  reg [LANE_WIDTH-1:0] first_lane;
+  reg [      ROWS-1:0] row_found;
+  reg [  ID_WIDTH-1:0] row_first_id[0:ROWS-1];
+  reg [ POS_WIDTH-1:0] seed_word;
+
+  always @* begin
+    for (row = 0; row < ROWS; row = row + 1) begin
+      for (seed = 0; seed < WINDOW; seed = seed + 1) begin
+        seed_word = seed_pos_reg[seed*POS_WIDTH+:POS_WIDTH];
+        at_or_above[seed] = seed_valid_reg[seed] && seed_word[`ABD_SEED_ROW] >= row[5:0];
+      end
+      first_above = at_or_above & ~{at_or_above[WINDOW-2:0], 1'b0};
+      first_lane  = {LANE_WIDTH{1'b0}};
+      for (seed = 0; seed < WINDOW; seed = seed + 1) begin
+        if (first_above[seed]) first_lane = first_lane | seed[LANE_WIDTH-1:0];
+      end
+      row_found[row] = |at_or_above;
+      row_first_id[row] = first_id_reg[ID_WIDTH-1:0] + {{(ID_WIDTH - LANE_WIDTH) {1'b0}}, first_lane};
+    end
+  end
+
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      table_active_next[slot] = table_active_reg[slot];
+      table_seq_next[slot] = table_seq_reg[slot];
+      count_next[slot] = count_reg[slot];
+      prefix_set_next[slot] = prefix_set_reg[slot];
+      if (sed_valid_reg && sed_slot == slot[0]) begin
+        if (restart) begin
+          table_active_next[slot] = 1'b1;
+          table_seq_next[slot] = sed_seq_reg;
+          count_next[slot] = {COUNT_WIDTH{1'b0}};
+          prefix_set_next[slot] = {ROWS{1'b0}};
+        end
+        if (seed_valid_reg[0]) begin
+          count_next[slot] = first_id_reg + {{(COUNT_WIDTH - LANE_WIDTH - 1) {1'b0}}, seed_count};
+        end
+        prefix_set_next[slot] = prefix_set_next[slot] | row_found;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        table_active_reg[slot] <= 1'b0;
+        count_reg[slot] <= {COUNT_WIDTH{1'b0}};
+        prefix_set_reg[slot] <= {ROWS{1'b0}};
+      end
+    end else begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        table_active_reg[slot] <= table_active_next[slot];
+        count_reg[slot] <= count_next[slot];
+        prefix_set_reg[slot] <= prefix_set_next[slot];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      table_seq_reg[slot] <= table_seq_next[slot];
+      for (row = 0; row < ROWS; row = row + 1) begin
+        if (sed_valid_reg && sed_slot == slot[0] && row_found[row] &&
+            (restart || !prefix_set_reg[slot][row])) begin
+          prefix_id_reg[slot*ROWS+row] <= row_first_id[row];
+        end
+      end
+    end
+  end
+
+  // WINDOW BASE
+  // An unset prefix entry means no seed at or above the row has arrived, so the base is the count.
+  wire [`ABD_ROW_WIDTH-1:0] lookup_row = lookup_pair >= REACH ? lookup_pair - REACH :
+      {`ABD_ROW_WIDTH{1'b0}};
+  wire lookup_match = table_active_reg[lookup_slot] && table_seq_reg[lookup_slot] == lookup_seq;
+  wire [COUNT_WIDTH-1:0] lookup_count = count_reg[lookup_slot];
+  wire [COUNT_WIDTH-1:0] lookup_base = prefix_set_reg[lookup_slot][lookup_row] ?
+      {1'b0, prefix_id_reg[{lookup_slot, lookup_row}]} : lookup_count;
+
+  reg base_slot_reg;
+  reg [ID_WIDTH-1:0] base_reg;
+  reg [COUNT_WIDTH-1:0] available_reg;
+
+  always @(posedge clk) begin
+    base_slot_reg <= lookup_slot;
+    base_reg <= lookup_base[ID_WIDTH-1:0];
+    available_reg <= lookup_match ? lookup_count - lookup_base : {COUNT_WIDTH{1'b0}};
+  end
+
+  // WINDOW READ
+  reg [SEEDS*POS_WIDTH-1:0] window_table;
+  reg [         WINDOW-1:0] window_seed_valid;
+
+  always @* begin
+    for (entry = 0; entry < SEEDS; entry = entry + 1) begin
+      window_table[entry*POS_WIDTH+:POS_WIDTH] = seed_table_reg[{
+        base_slot_reg, entry[ID_WIDTH-1:0]
+      }];
+    end
+    for (level = 0; level < ID_WIDTH; level = level + 1) begin
+      if (base_reg[level]) begin
+        window_table = (window_table >> ((1 << level) * POS_WIDTH)) |
+            (window_table << ((SEEDS - (1 << level)) * POS_WIDTH));
+      end
+    end
+  end
+
+  always @* begin
+    for (lane = 0; lane < WINDOW; lane = lane + 1) begin
+      window_seed_valid[lane] = lane[COUNT_WIDTH-1:0] < available_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    window_base_reg <= base_reg;
+    window_seed_valid_reg <= window_seed_valid;
+    window_seed_pos_reg <= window_table[WINDOW*POS_WIDTH-1:0];
+  end
+
+endmodule
