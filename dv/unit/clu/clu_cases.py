@@ -13,6 +13,9 @@ S = SEED_DELAY
 OUT_DELAY = 6          # release cycle to m_clu, the documented pipeline delay
 CELLS = 32
 DRAIN = 300
+RESET_CYCLES = 4
+AFTER_RESET_SEQ = 0x8000
+R2_RESET = 8
 
 # BUS LAYOUTS (most significant field first)
 UNP_FIELDS = [("valid", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
@@ -26,6 +29,7 @@ WORD_FIELDS = [("cycle", 32), ("seq", 16), ("floor", 7), ("cell_valid", 32), ("c
 END_FIELDS = [("cycle", 32), ("seq", 16), ("dropped", 32), ("q_cap", 1), ("epoch", 1),
               ("cells", 16), ("seed_count", 8)]
 SEED_FIELDS = [("seq", 16), ("id", 7), ("pos", 14)]
+EVENT_FIELDS = [("seq", 16), ("epoch", 1), ("seed_count", 8)]
 
 
 def pack(fields, values):
@@ -130,6 +134,12 @@ def build_event(rng, p, schedule, seeds, density, epoch=0, sed_mode="latest", ga
 
 
 # DIRECTED EVENTS
+def stalled_event(rng):
+    """Full words that never leave row 0 until the TC end, which reaches the Q cap."""
+    schedule = [(0, 0, 0)] * 51 + [(0, ROWS, 0)]
+    return build_event(rng, 6, schedule, make_seeds(rng, 40, 8), CELLS, epoch=0)
+
+
 def directed_events(rng):
     events = []
 
@@ -182,20 +192,22 @@ def directed_events(rng):
         return CELLS if pair >= 58 else 4
     schedule = []
     open_row = 0
-    for k in range(1, 53):
+    for k in range(1, 107):
         if open_row < 58:
             pair = open_row + 1
             after = min(open_row + 2, 58)
         else:
             pair, after = 58, 58
-        if k == 52:
+        if k == 106:
             after = ROWS
         schedule.append((open_row, after, pair))
         open_row = min(after, ROWS - 1)
     seeds = make_seeds(rng, 80)
-    events.append(build_event(rng, 6, schedule, seeds, dense, epoch=0))
+    events.append(build_event(rng, 12, schedule, seeds, dense, epoch=0))
     schedule = row_schedule(rng, 52, advance=0.9)
     events.append(build_event(rng, 6, schedule, make_seeds(rng, 60), 12, epoch=0))
+    events.append(build_event(rng, 6, schedule, make_seeds(rng, 80), dense, epoch=1))
+    events.append(stalled_event(rng))
 
     # Full occupancy at P = 6, 12 and 24
     for p in (6, 12, 24):
@@ -348,6 +360,68 @@ def expect(events, r2_banks):
     return out_words, out_ends
 
 
+def check_directed(events, r2_banks):
+    """The directed events test what they claim, according to the model."""
+    def ids_of(event, row, phi):
+        class Bank:
+            r2 = r2_banks[event.epoch]
+        words, _ = release(event.tc_cycles)
+        found = []
+        for word in words:
+            if not word.stored:
+                continue
+            ids = assign(word.cells, word.pair, event.seeds, Bank)
+            found += [i for cell, i in zip(word.cells, ids) if (cell.row, cell.phi) == (row, phi)]
+        assert found, (row, phi)
+        return found
+
+    # Equidistant pairs go to the lower ID
+    assert set(ids_of(events[0], 10, 52)) == {0}
+    assert set(ids_of(events[0], 12, 81)) == {2}
+
+    # Eleven seeds qualify and the nearest, with the highest IDs, wins
+    event = events[1]
+    qualifying = [i for i, (row, phi) in enumerate(event.seeds)
+                  if (row - 20) ** 2 + (phi - 100) ** 2 <= 18 and abs(phi - 100) <= 3]
+    assert len(qualifying) > 8
+    assert set(ids_of(event, 20, 100)) == {event.seeds.index((21, 99))}
+
+    # The only candidate three rows ahead is found at the latest seed time
+    assert set(ids_of(events[2], 11, 60)) == {0}
+
+    # The Q cap is reached, and the next events arrive while its residual waits
+    words, q_cap = release(events[3].tc_cycles)
+    assert q_cap and sum(1 for word in words if not word.stored) > 0
+    last_ready = events[3].start + max(word.ready for word in words if word.stored)
+    assert events[4].start < last_ready
+
+
+def unp_cycles(event):
+    lines = []
+    by_word = {c.k: c for c in event.tc_cycles}
+    open_row = 0
+    for j in range(9 * event.p):
+        values = {"valid": 1, "seq": event.seq, "epoch": event.epoch,
+                  "open_row": open_row, "open_next": open_row}
+        if j in by_word:
+            word = by_word[j]
+            values.update({"tc": 1, "open_row": word.open_before,
+                           "open_next": word.open_after, "pair": word.pair})
+            mask = bits = 0
+            for cell in word.cells:
+                mask |= 1 << cell.slot
+                bits |= cell_bits(cell) << (54 * cell.slot)
+            values["cell_valid"] = mask
+            values["cells"] = bits
+            open_row = word.open_after
+        if j == event.t_max:
+            values["tc_end"] = 1
+            values["open_next"] = ROWS
+            open_row = ROWS
+        lines.append(values)
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -362,11 +436,22 @@ def main():
     for layer in (18, 40, 5):
         r2_banks[1][layer] = 18
 
-    events = directed_events(rng) + random_events(rng, args.events)
+    # The main run, then a few events cut by a reset in mid-traffic, then events after the reset,
+    # when both R2 banks are back at their reset value
+    main_events = directed_events(rng) + random_events(rng, args.events)
+    cut_events = random_events(rng, 4)
+    after_events = random_events(rng, 4) + [stalled_event(rng)] + random_events(rng, 8)
+    events = main_events + cut_events + after_events
 
-    # Timeline: packets back to back, with occasional idle gaps
     cycle = 4
-    for seq, event in enumerate(events, start=1):
+    for seq, event in enumerate(main_events + cut_events, start=1):
+        cycle += event.gap
+        event.seq = seq
+        event.start = cycle
+        cycle += 9 * event.p
+    reset_cycle = cut_events[2].start + 20
+    cycle = reset_cycle + RESET_CYCLES + 3
+    for seq, event in enumerate(after_events, start=AFTER_RESET_SEQ):
         cycle += event.gap
         event.seq = seq
         event.start = cycle
@@ -375,38 +460,30 @@ def main():
 
     unp = [{} for _ in range(total)]
     for event in events:
-        by_word = {c.k: c for c in event.tc_cycles}
-        open_row = 0
-        for j in range(9 * event.p):
-            values = {"valid": 1, "seq": event.seq, "epoch": event.epoch,
-                      "open_row": open_row, "open_next": open_row}
-            if j in by_word:
-                word = by_word[j]
-                values.update({"tc": 1, "open_row": word.open_before,
-                               "open_next": word.open_after, "pair": word.pair})
-                mask = bits = 0
-                for cell in word.cells:
-                    mask |= 1 << cell.slot
-                    bits |= cell_bits(cell) << (54 * cell.slot)
-                values["cell_valid"] = mask
-                values["cells"] = bits
-                open_row = word.open_after
-            if j == event.t_max:
-                values["tc_end"] = 1
-                values["open_next"] = ROWS
-                open_row = ROWS
+        for j, values in enumerate(unp_cycles(event)):
+            if event.seq < AFTER_RESET_SEQ and event.start + j >= reset_cycle:
+                break
             unp[event.start + j] = values
 
     sed = [{} for _ in range(total)]
-    not_before = 0
-    for event in events:
-        lines, last = sed_cycles(rng, event, max(not_before, event.start + 1))
-        for at, values in lines.items():
-            assert not sed[at], "sed streams overlap"
-            sed[at] = values
-        not_before = last + 1
+    for segment in (main_events + cut_events, after_events):
+        not_before = 0
+        for event in segment:
+            lines, last = sed_cycles(rng, event, max(not_before, event.start + 1))
+            for at, values in lines.items():
+                if event.seq < AFTER_RESET_SEQ and at >= reset_cycle:
+                    continue
+                assert not sed[at], "sed streams overlap"
+                sed[at] = values
+            not_before = last + 1
 
-    words, ends = expect(events, r2_banks)
+    check_directed(events, r2_banks)
+    words, ends = expect(main_events + cut_events, r2_banks)
+    words = [word for word in words if word["cycle"] <= reset_cycle]
+    ends = [end for end in ends if end["cycle"] <= reset_cycle]
+    after_words, after_ends = expect(after_events, [[R2_RESET] * LAYERS] * 2)
+    words += after_words
+    ends += after_ends
 
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "unp.hex"), "w") as f:
@@ -422,12 +499,18 @@ def main():
             for index, (row, phi) in enumerate(event.seeds):
                 f.write(hex_line(SEED_FIELDS, {"seq": event.seq, "id": index,
                                                "pos": (row << 8) | phi}) + "\n")
+    with open(os.path.join(args.out, "events.hex"), "w") as f:
+        f.writelines(hex_line(EVENT_FIELDS, {"seq": event.seq, "epoch": event.epoch,
+                                             "seed_count": len(event.seeds)}) + "\n"
+                     for event in events)
     with open(os.path.join(args.out, "r2.hex"), "w") as f:
         f.writelines("%02x\n" % value for bank in r2_banks for value in bank)
 
-    q_cap_events = sum(end["q_cap"] for end in ends)
+    # The reset clears the statistic
+    q_cap_events = sum(end["q_cap"] for end in after_ends)
     with open(os.path.join(args.out, "counts.txt"), "w") as f:
-        f.write("%d %d %d %d\n" % (total, len(words), len(ends), q_cap_events))
+        f.write("%d %d %d %d %d %d\n" % (total, len(words), len(ends), q_cap_events, reset_cycle,
+                                       RESET_CYCLES))
     print("clu cases: %d events, %d cycles, %d words, %d Q cap events"
           % (len(events), total, len(words), q_cap_events))
 

@@ -12,6 +12,8 @@ module tb_clu;
   localparam int END_W = 32 + 16 + 32 + 1 + 1 + 16 + 8;
   localparam int SEED_LINE_W = 16 + 7 + SEED_W;
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam int R2_RESET = 8;
+  localparam int AFTER_RESET_SEQ = 'h8000;
   localparam logic [13:0] Q_CAP_STAT_ADDR = `ABD_ADDR_CHIP_STAT_BASE + `ABD_CSTAT_Q_CAP;
 
   logic clk;
@@ -115,6 +117,8 @@ module tb_clu;
   int word_count;
   int end_count;
   int q_cap_events;
+  int reset_cycle;
+  int reset_cycles;
   logic [UNP_W-1:0] unp_lines[$];
   logic [SED_W-1:0] sed_lines[$];
   logic [WORD_W-1:0] word_lines[$];
@@ -122,7 +126,6 @@ module tb_clu;
   logic [4:0] r2_table[2][LAYERS];
   logic [SEED_W-1:0] seed_table[int];  // keyed by seq * 128 + ID
   int event_epoch[int];
-  int event_cells[int];
   int event_seeds[int];
   int cells_seen[int];
 
@@ -134,12 +137,14 @@ module tb_clu;
     logic [WORD_W-1:0] word_line;
     logic [END_W-1:0] end_line;
     logic [SEED_LINE_W-1:0] seed_line;
+    logic [24:0] event_line;
     logic [7:0] value;
 
     file = $fopen({cases, "/counts.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/counts.txt", cases);
-    status = $fscanf(file, "%d %d %d %d", total_cycles, word_count, end_count, q_cap_events);
-    if (status != 4) $fatal(1, "cannot read %s/counts.txt", cases);
+    status = $fscanf(file, "%d %d %d %d %d %d", total_cycles, word_count, end_count, q_cap_events,
+                     reset_cycle, reset_cycles);
+    if (status != 6) $fatal(1, "cannot read %s/counts.txt", cases);
     $fclose(file);
 
     file = $fopen({cases, "/unp.hex"}, "r");
@@ -154,9 +159,12 @@ module tb_clu;
     file = $fopen({cases, "/ends.hex"}, "r");
     while ($fscanf(file, "%h", end_line) == 1) begin
       end_lines.push_back(end_line);
-      event_epoch[int'(end_line[73:58])] = int'(end_line[24]);
-      event_cells[int'(end_line[73:58])] = int'(end_line[23:8]);
-      event_seeds[int'(end_line[73:58])] = int'(end_line[7:0]);
+    end
+    $fclose(file);
+    file = $fopen({cases, "/events.hex"}, "r");
+    while ($fscanf(file, "%h", event_line) == 1) begin
+      event_epoch[int'(event_line[24:9])] = int'(event_line[8]);
+      event_seeds[int'(event_line[24:9])] = int'(event_line[7:0]);
     end
     $fclose(file);
     file = $fopen({cases, "/seeds.hex"}, "r");
@@ -271,6 +279,12 @@ module tb_clu;
   int cells_clustered = 0;
   bit running = 1'b0;
 
+  // Events after the reset see both R2 banks at their reset value
+  function automatic int radius(int seq, logic [5:0] layer);
+    if (seq >= AFTER_RESET_SEQ) return R2_RESET;
+    return int'(r2_table[event_epoch[seq]][layer]);
+  endfunction
+
   function automatic void check_word();
     logic [WORD_W-1:0] line;
     int expected_cycle;
@@ -333,7 +347,7 @@ module tb_clu;
       drow = int'(record[`ABD_CELL_ROW]) - int'(seed[`ABD_SEED_ROW]);
       dphi = int'(record[`ABD_CELL_PHI]) - int'(seed[`ABD_SEED_PHI]);
       if (drow < -3 || drow > 3 || dphi < -3 || dphi > 3 ||
-          drow * drow + dphi * dphi > int'(r2_table[event_epoch[int'(m_clu_seq)]][record[`ABD_CELL_LAYER]])) begin
+          drow * drow + dphi * dphi > radius(int'(m_clu_seq), record[`ABD_CELL_LAYER])) begin
         $display("FAIL cycle %0d: seq %0d slot %0d joins seed %0d outside its radius", cycle,
                  m_clu_seq, c, id);
         errors++;
@@ -407,10 +421,21 @@ module tb_clu;
 
     @(negedge clk);
     running = 1'b1;
+    // A reset in mid-traffic, then a configuration read on the first cycle after it
     for (int index = 0; index < total_cycles; index++) begin
       drive_cycle(index);
+      rst = index >= reset_cycle && index < reset_cycle + reset_cycles;
+      cfg_valid = index == reset_cycle + reset_cycles;
+      cfg_addr = 14'(`ABD_ADDR_LAYER_BASE + 5);
+      cfg_bank = 1'b1;
       @(negedge clk);
+      if (index == reset_cycle + reset_cycles &&
+          (cfg_hit !== 1'b1 || cfg_rdata !== 32'(R2_RESET) << 16)) begin
+        $display("FAIL first read after reset: hit %0b rdata 0x%08x", cfg_hit, cfg_rdata);
+        errors++;
+      end
     end
+    cfg_valid = 1'b0;
     idle_inputs();
     running = 1'b0;
 
