@@ -243,14 +243,17 @@ orbit boundary.
 * Transition gap. When the change would make the first new frame start before
   the last old frame has ended (P or L reduced), the first slot of the new orbit
   is delayed by the smallest whole number of crossings ``g`` that avoids it.
-  With ``e`` the bunch at which the old orbit's last slot ends
-  (``e = floor(ORBIT_LENGTH_old / P_old) * P_old``), ``g`` is the smallest
+  With ``g_old`` the first slot of the old orbit (0 unless that orbit itself
+  followed a transition gap) and ``e`` the bunch at which its last slot ends
+  (``e = g_old + floor((ORBIT_LENGTH_old - g_old) / P_old) * P_old``), ``g`` is
+  the smallest
   non-negative integer with
   ``9 * (ORBIT_LENGTH_old - e + g + P_new) + L_new >= 9 * P_old + L_old``,
   so the first new frame starts at the earliest on the cycle after the last old
   frame ends.
   Slots of the new orbit then start at bunches ``g``, ``g + P_new`` and so on,
-  and the tail-gap rule counts from ``g``. The sender must follow the same rule.
+  and the tail-gap rule counts from ``g``. A slot starting at a bunch other than
+  0 carries no BC0 flag, so a hunting lane cannot align during such an orbit. The sender must follow the same rule.
   The new orbit length takes effect for the orbit that begins at the boundary.
 
 Lane packets
@@ -335,8 +338,11 @@ Lane timing and alignment
 A lane delivers one word per cycle on average. Word ``j`` of a slot must arrive
 (``s_lane_valid`` high) at least 2 and at most 28 cycles before its read cycle
 ``T(b) + j``. Within that window lanes may have any constant skew. A cycle with
-``s_lane_valid`` low delivers no word; the lane's later words are then read one
-cycle late relative to their packet, which is how a slipped word appears.
+``s_lane_valid`` low delivers no word. The FIFO keeps the order of the words that
+arrive, so a word lost on the link makes every later word of the lane be read
+one cycle early relative to its packet (a slipped word), and a word that arrives
+too late makes the read find the FIFO empty. An aligned lane is read on every
+cycle, tail gaps included.
 Words in the orbit tail gap and before the schedule locks carry anything and are
 discarded.
 
@@ -355,8 +361,10 @@ discarded.
 * The CRC is checked at word ``9P - 1`` of an aligned lane. A mismatch counts a
   CRC error and sets the event's CRC flag. The event's data from that lane were
   already used and are not withdrawn.
-* Lanes whose bit is clear in ``LANE_MASK`` (inactive) are ignored: they take
-  no part in the vote, contribute nothing and count no errors.
+* Lanes whose bit is clear in ``LANE_MASK`` (inactive) are ignored by the
+  events: they take no part in the vote, contribute nothing, set no flag and
+  count no errors. Their alignment runs as for any lane, so a lane can be made
+  active without waiting for an orbit.
 
 A lane takes part in an event (is usable) from word 0 if it is active, aligned
 and its header passes. It stays usable until it loses alignment.
@@ -972,7 +980,7 @@ write of 1 to ``STAT_CLEAR``.
    * - ``0x2040 + 0x80t + 4k``
      - ``TREE_LEAF[t][k]``, k = 0..15
      - RW, banked
-     - 11:0 signed leaf value
+     - 11:0 signed leaf value (tree tables reset to 0)
 
 A write with a field value outside its stated range completes with PSLVERR and
 has no effect. Reserved bits read as zero and are ignored on write. When an APB
