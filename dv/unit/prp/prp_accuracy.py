@@ -2,9 +2,10 @@
 
 import sys
 
-import numpy as np
+import types
 
-import prp_model
+import numpy as np
+from abd_model import props
 
 ROWS, PHIS, LAYERS = 64, 192, 47
 CELL_E_MAX = (1 << 16) - 1
@@ -20,6 +21,15 @@ def sums_of(cells):
         el=int((e * l).sum()), el2=int((e * l * l).sum()),
         er=[int(e[region == k].sum()) for k in range(3)],
     )
+
+
+def properties(sums):
+    """The bit-exact algorithm of the reference model, with the region fractions as a list."""
+    result = props.properties(types.SimpleNamespace(
+        E=sums["e"], Ex=sums["ex"], Ex2=sums["ex2"], Ey=sums["ey"], Ey2=sums["ey2"],
+        El=sums["el"], El2=sums["el2"], Er=sums["er"]))
+    result["frac"] = [result["frac%d" % region] for region in range(3)]
+    return result
 
 
 def reference(cells):
@@ -95,7 +105,7 @@ def main():
     worst = {}
     checked = 0
     for cells in list(edge_clusters(rng)) + list(random_clusters(rng, total)):
-        got = prp_model.properties(sums_of(cells))
+        got = properties(sums_of(cells))
         want = reference(cells)
         for name in ("mean_row", "mean_phi", "mean_layer", "width_row", "width_phi", "width_layer"):
             error = int(got[name]) - int(want[name])

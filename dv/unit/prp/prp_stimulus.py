@@ -6,7 +6,6 @@ import sys
 import numpy as np
 
 import prp_accuracy
-import prp_model
 
 CSUM_FIELDS = (  # name, low bit, width
     ("e", 0, 29), ("ex", 29, 35), ("ex2", 64, 41), ("ey", 105, 37), ("ey2", 142, 45),
@@ -53,7 +52,7 @@ def edge_sums(rng):
 
 
 def record(sums, cluster_id):
-    props = prp_model.properties(sums)
+    props = prp_accuracy.properties(sums)
     lanes = [
         (1 << 63) | (cluster_id << 56) | (sums["count"] << 32) | sums["e"],
         (props["mean_row"] << 48) | (props["mean_phi"] << 32) | (props["mean_layer"] << 16),
