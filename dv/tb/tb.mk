@@ -13,16 +13,15 @@ TB_SOURCES := +incdir+rtl --timescale 1ps/1ps $(TB_DUT) \
   dv/tb/tb_ctp.sv
 
 # The 2000-event cases run in make test
-TOP_CASES := top_occupancy_p6 top_occupancy_p12 top_occupancy_p24 top_showers_p6 \
-  top_back_to_back_p6 top_back_to_back_p12 top_latency_p6 top_latency_p12 top_lane_errors \
-  top_lane_slip top_clustering top_mode_change top_l1a_resync top_resets
-TOP_LATENCY_CASES := top_latency_p6 top_latency_p12
+TOP_CASES := occupancy_p6 occupancy_p12 occupancy_p24 showers_p6 back_to_back_p6 back_to_back_p12 \
+  latency_p6 latency_p12 lane_errors lane_slip clustering mode_change l1a_resync resets
+TOP_LATENCY_CASES := latency_p6 latency_p12
 TESTS += $(addprefix test-top-,$(TOP_CASES))
 
 $(BUILD)/tb/obj/tb_ctp: $(wildcard dv/tb/*.sv dv/checkers/abd_ctp_checker.sv rtl/*.vh rtl/*/*.v)
 	$(call verilator_build,tb,tb_ctp,$(TB_SOURCES))
 
-$(TB_CASES)/%/case.txt: dv/tests/cases/%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
+$(TB_CASES)/%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
 	@echo "MODEL $*"
 	@mkdir -p $(TB_CASES)
 	@$(PYTHON) dv/tb/top_case.py $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
@@ -40,7 +39,7 @@ test-latency: $(BUILD)/tb/obj/tb_ctp
 	  latency=126; \
 	  while [ $$latency -gt 0 ]; do \
 	    folder=$(TB_CASES)/latency/$$name-$$latency; \
-	    TOP_LATENCY=$$latency $(PYTHON) dv/tb/top_case.py dv/tests/cases/$$name.json $$folder \
+	    TOP_LATENCY=$$latency $(PYTHON) dv/tb/top_case.py dv/tests/cases/top_$$name.json $$folder \
 	      > $$folder.log 2>&1 || break; \
 	    $(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +case=$$folder > $$folder/run.log 2>&1 || true; \
 	    if ! grep -qx 'PASS tb_ctp' $$folder/run.log || \

@@ -8,7 +8,7 @@ module tb_ctp
   localparam int PCLK_HALF_PS = 5000;  // 100 MHz, 3.6 core cycles per APB cycle
   localparam int PCLK_OFFSET_PS = 1733;
   localparam int RESET_CYCLES = 32;  // covers the four APB cycles of the first APB reset
-  localparam int DRAIN_CYCLES = 2000;  // past the last expected word, to catch late extras
+  localparam int WATCHDOG_CYCLES = 20000;  // past the end of the run
   localparam int APB_POLL_TRIES = 200;
   localparam int APB_LEAD = 12;  // cycles ahead of the model's write cycle
   localparam int APB_SLACK = 96;
@@ -252,7 +252,7 @@ module tb_ctp
         "wt": u_apb.wait_read(check.addr, check.data, check.mask, APB_POLL_TRIES, ok);
         "wc": begin
           u_apb.write(check.addr, check.data, 1'b0, ok);
-          $display("apb: write to 0x%04h %s", check.addr,
+          $display("apb: write to 0x%04h %0s", check.addr,
                    u_apb.cut ? "cut by the APB reset" : "completed before the APB reset");
         end
         // Counters are taken on both sides of the access, since either value may be read
@@ -264,12 +264,12 @@ module tb_ctp
           u_apb.read(check.addr, value, slverr, ok);
           count_after = check.op == "ec" ? u_fc.event_count : u_fc.orbit_count();
           if (ok && (slverr || (value != count_before && value != count_after))) begin
-            $display("apb: %s read 0x%08h at cycle %0d, expected %0d or %0d",
+            $display("apb: %0s read 0x%08h at cycle %0d, expected %0d or %0d",
                      check.op == "ec" ? "EVENT_COUNT" : "ORBIT_COUNT", value, cycle, count_before,
                      count_after);
             u_apb.errors++;
           end else begin
-            $display("apb: %s reads %0d at cycle %0d", check.op == "ec" ? "EVENT_COUNT" :
+            $display("apb: %0s reads %0d at cycle %0d", check.op == "ec" ? "EVENT_COUNT" :
                      "ORBIT_COUNT", value, cycle);
           end
         end
@@ -282,12 +282,12 @@ module tb_ctp
                      check.data);
             u_apb.errors++;
           end
-          $display("apb: read of 0x%04h on cycle %0d %s", check.addr, cycle,
+          $display("apb: read of 0x%04h on cycle %0d %0s", check.addr, cycle,
                    slverr ? "refused" : "performed");
         end
         "wx": begin
           u_apb.write_status(check.addr, check.data, slverr, ok);
-          $display("apb: write to 0x%04h on cycle %0d %s", check.addr, cycle,
+          $display("apb: write to 0x%04h on cycle %0d %0s", check.addr, cycle,
                    slverr ? "refused" : "performed");
           if (ok) u_apb.expect_read(check.addr, slverr ? check.mask : check.data, '1, 1'b0, ok);
         end
@@ -298,10 +298,10 @@ module tb_ctp
             u_apb.errors++;
           end
           if (ok) u_apb.expect_read(check.addr, status[5] ? check.data : check.mask, '1, 1'b0, ok);
-          $display("apb: cut access %s", status[5] ? "was performed" : "was not performed");
+          $display("apb: cut access %0s", status[5] ? "was performed" : "was not performed");
         end
         default: begin
-          $display("FAIL apb: unknown operation %s", check.op);
+          $display("FAIL apb: unknown operation %0s", check.op);
           stimulus_errors++;
         end
       endcase
@@ -340,7 +340,7 @@ module tb_ctp
     end
     last_expected = u_scoreboard.expected.size() > 0 ?
         u_scoreboard.expected[$].cycle : 0;
-    $display("case %s: %0d cycles, schedule locked on cycle %0d, %0d expected words",
+    $display("case %0s: %0d cycles, schedule locked on cycle %0d, %0d expected words",
              u_reader.case_dir, u_reader.run_cycles, u_reader.lock_cycle,
              u_scoreboard.expected.size());
 
@@ -357,13 +357,20 @@ module tb_ctp
       play_apb();
     join
 
-    while (cycle < u_reader.run_cycles || cycle < last_expected + DRAIN_CYCLES) @(negedge clk);
+    u_scoreboard.horizon = u_reader.run_cycles;
+
+    // The model's horizon ends the run, because frames of slots past it are not in its files
+    while (cycle < u_reader.run_cycles) @(negedge clk);
+    if (last_expected >= u_reader.run_cycles) begin
+      $display("FAIL reader: expected word at cycle %0d past the run", last_expected);
+      stimulus_errors++;
+    end
     finish_run();
   end
 
   // WATCHDOG
   always @(negedge clk) begin
-    if (u_reader.run_cycles > 0 && cycle > u_reader.run_cycles + 4 * DRAIN_CYCLES) begin
+    if (u_reader.run_cycles > 0 && cycle > u_reader.run_cycles + WATCHDOG_CYCLES) begin
       $display("FAIL tb_ctp: watchdog at cycle %0d, stimulus still running", cycle);
       $finish;
     end

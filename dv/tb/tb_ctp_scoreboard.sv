@@ -19,6 +19,7 @@ module tb_ctp_scoreboard
   int frame_epoch[$];
   int frame_cycle[$];
 
+  int horizon;  // the model's files end here
   int mismatches;
   int balance_errors;
   int latency_errors;
@@ -56,6 +57,7 @@ module tb_ctp_scoreboard
   function automatic void compare(ref word_t observed[$]);
     int index_expected = 0;
     int index_observed = 0;
+    while (observed.size() > 0 && observed[$].cycle >= horizon) void'(observed.pop_back());
     while (index_expected < expected.size() || index_observed < observed.size()) begin
       word_t want;
       word_t seen;
@@ -91,7 +93,8 @@ module tb_ctp_scoreboard
       int seq;
       int slots;
       int sent_cells;
-      if (!observed[index].sof) begin
+      if (!observed[index].sof || observed[index].cycle + int'(observed[index].data[19:12]) >=
+          horizon) begin
         index++;
         continue;
       end
