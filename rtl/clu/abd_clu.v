@@ -56,27 +56,26 @@ module abd_clu (
   localparam WORD_WIDTH = CELLS * POSITION_WIDTH + CELLS + `ABD_ROW_WIDTH + FLOOR_WIDTH;
   localparam PAYLOAD_WORD_WIDTH = CELLS * PAYLOAD_WIDTH;
   localparam LAYERS = `ABD_LAYERS;
+  localparam [`ABD_LAYER_WIDTH-1:0] LAYER_MAX = `ABD_LAYER_MAX;
   localparam [`ABD_R2_WIDTH-1:0] R2_RESET = 5'd8;
   localparam [`ABD_CFG_ADDR_WIDTH-1:0] Q_CAP_STAT_ADDR = `ABD_ADDR_CHIP_STAT_BASE + `ABD_CSTAT_Q_CAP;
   localparam [`ABD_CFG_DATA_WIDTH-1:0] STAT_MAX = {`ABD_CFG_DATA_WIDTH{1'b1}};
 
   localparam END_STAGES = 4;  // event end from stage 1 to the output register
 
-  integer                          c;
-  integer                          layer;
 
   // ADMISSION AND RELEASE
-  wire                             store_valid;
-  wire    [        ADDR_WIDTH-1:0] store_address;
-  wire                             send_valid;
-  wire    [        ADDR_WIDTH-1:0] send_address;
-  wire                             send_slot;
-  wire    [    `ABD_SEQ_WIDTH-1:0] send_seq;
-  wire                             send_epoch;
-  wire                             end_valid;
-  wire    [    `ABD_SEQ_WIDTH-1:0] end_seq;
-  wire    [`ABD_EVENT_E_WIDTH-1:0] end_dropped_energy;
-  wire                             end_q_cap;
+  wire                          store_valid;
+  wire [        ADDR_WIDTH-1:0] store_address;
+  wire                          send_valid;
+  wire [        ADDR_WIDTH-1:0] send_address;
+  wire                          send_slot;
+  wire [    `ABD_SEQ_WIDTH-1:0] send_seq;
+  wire                          send_epoch;
+  wire                          end_valid;
+  wire [    `ABD_SEQ_WIDTH-1:0] end_seq;
+  wire [`ABD_EVENT_E_WIDTH-1:0] end_dropped_energy;
+  wire                          end_q_cap;
 
   abd_clu_control u_control (
       .clk(clk),
@@ -111,7 +110,9 @@ module abd_clu (
   wire [          WORD_WIDTH-1:0] word_read;
   wire [  PAYLOAD_WORD_WIDTH-1:0] payload_read;
 
-  always @* begin
+  always @* begin : word_split
+    integer c;
+
     for (c = 0; c < CELLS; c = c + 1) begin
       store_position[c*POSITION_WIDTH+:POSITION_WIDTH] =
           s_unp_cell[c*`ABD_CELL_WIDTH+:POSITION_WIDTH];
@@ -176,14 +177,15 @@ module abd_clu (
   reg [`ABD_R2_WIDTH-1:0] s1_r2[0:CELLS-1];
   reg [POSITION_WIDTH-1:0] s1_cell;
 
-  always @* begin
+  always @* begin : radius_lookup
+    integer c;
+
     for (c = 0; c < CELLS; c = c + 1) begin
       s1_cell  = s1_position[c*POSITION_WIDTH+:POSITION_WIDTH];
       s1_r2[c] = {`ABD_R2_WIDTH{1'b0}};
-      for (layer = 0; layer < LAYERS; layer = layer + 1) begin
-        if (s1_cell[`ABD_CELL_LAYER] == layer[`ABD_LAYER_WIDTH-1:0]) begin
-          s1_r2[c] = s1_epoch_reg ? r2_bank1_reg[layer] : r2_bank0_reg[layer];
-        end
+      if (s1_cell[`ABD_CELL_LAYER] <= LAYER_MAX) begin
+        s1_r2[c] = s1_epoch_reg ? r2_bank1_reg[s1_cell[`ABD_CELL_LAYER]] :
+            r2_bank0_reg[s1_cell[`ABD_CELL_LAYER]];
       end
     end
   end
@@ -235,7 +237,9 @@ module abd_clu (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : window_stage_register
+    integer c;
+
     s2_seq_reg <= s1_seq_reg;
     s2_cell_valid_reg <= s1_cell_valid;
     s2_position_reg <= s1_position;
@@ -325,7 +329,6 @@ module abd_clu (
   reg [`ABD_EVENT_E_WIDTH-1:0] end_energy_pipe_reg[0:END_STAGES-1];
   reg [END_STAGES-1:0] end_q_cap_pipe_reg;
 
-  integer stage;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -335,7 +338,9 @@ module abd_clu (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : end_stage_register
+    integer stage;
+
     end_seq_pipe_reg[0] <= s1_end_seq_reg;
     end_energy_pipe_reg[0] <= s1_end_energy_reg;
     end_q_cap_pipe_reg <= {end_q_cap_pipe_reg[END_STAGES-2:0], s1_end_q_cap_reg};
@@ -349,7 +354,9 @@ module abd_clu (
   reg [CELLS*`ABD_CELL_WIDTH-1:0] out_cell;
   reg [CELLS*ID_WIDTH-1:0] out_id;
 
-  always @* begin
+  always @* begin : output_assemble
+    integer c;
+
     for (c = 0; c < CELLS; c = c + 1) begin
       out_cell[c*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH] = {
         payload_read[c*PAYLOAD_WIDTH+:PAYLOAD_WIDTH],
@@ -390,7 +397,9 @@ module abd_clu (
   wire layer_write = cfg_valid && cfg_write && layer_hit;
 
   // A copy and a write on one cycle leave the written entry with the new value
-  always @(posedge clk) begin
+  always @(posedge clk) begin : radius_register
+    integer layer;
+
     if (rst) begin
       for (layer = 0; layer < LAYERS; layer = layer + 1) begin
         r2_bank0_reg[layer] <= R2_RESET;
@@ -428,7 +437,9 @@ module abd_clu (
   reg [`ABD_CFG_DATA_WIDTH-1:0] read_value;
   reg [`ABD_R2_WIDTH-1:0] read_r2;
 
-  always @* begin
+  always @* begin : read_select
+    integer layer;
+
     read_r2 = {`ABD_R2_WIDTH{1'b0}};
     for (layer = 0; layer < LAYERS; layer = layer + 1) begin
       if (layer_offset == layer[`ABD_CFG_ADDR_WIDTH-1:0]) begin

@@ -25,9 +25,6 @@ module abd_clu_assign #(
   localparam WIDE = 16;
   localparam NARROW = 4;
 
-  integer c;
-  integer s;
-  integer n;
 
   function [KEY_WIDTH-2:0] square;
     input [1:0] magnitude;
@@ -68,7 +65,11 @@ module abd_clu_assign #(
   reg [KEY_WIDTH-1:0] wide_key[0:CELLS*WIDE-1];
   reg wide_index[0:CELLS*WIDE-1];
 
-  always @* begin
+  always @* begin : distance_level
+    integer c;
+    integer s;
+    integer n;
+
     for (c = 0; c < CELLS; c = c + 1) begin
       cell_word = cell_position[c*POSITION_WIDTH+:POSITION_WIDTH];
       radius = cell_r2[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH];
@@ -94,7 +95,9 @@ module abd_clu_assign #(
   reg [KEY_WIDTH-1:0] wide_key_reg[0:CELLS*WIDE-1];
   reg wide_index_reg[0:CELLS*WIDE-1];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : wide_register
+    integer n;
+
     for (n = 0; n < CELLS * WIDE; n = n + 1) begin
       wide_key_reg[n]   <= wide_key[n];
       wide_index_reg[n] <= wide_index[n];
@@ -107,7 +110,11 @@ module abd_clu_assign #(
   reg [KEY_WIDTH-1:0] narrow_key[0:CELLS*NARROW-1];
   reg [2:0] narrow_index[0:CELLS*NARROW-1];
 
-  always @* begin
+  always @* begin : middle_levels
+    integer c;
+    integer s;
+    integer n;
+
     for (c = 0; c < CELLS; c = c + 1) begin
       for (n = 0; n < NARROW; n = n + 1) begin
         for (s = 0; s < 2; s = s + 1) begin
@@ -133,7 +140,9 @@ module abd_clu_assign #(
   reg [KEY_WIDTH-1:0] narrow_key_reg[0:CELLS*NARROW-1];
   reg [2:0] narrow_index_reg[0:CELLS*NARROW-1];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : narrow_register
+    integer n;
+
     for (n = 0; n < CELLS * NARROW; n = n + 1) begin
       narrow_key_reg[n]   <= narrow_key[n];
       narrow_index_reg[n] <= narrow_index[n];
@@ -145,7 +154,10 @@ module abd_clu_assign #(
   reg [3:0] half_index[0:1];
   reg [KEY_WIDTH-1:0] best_key;
 
-  always @* begin
+  always @* begin : last_levels
+    integer c;
+    integer s;
+
     for (c = 0; c < CELLS; c = c + 1) begin
       for (s = 0; s < 2; s = s + 1) begin
         if (narrow_key_reg[c*NARROW+2*s+1] < narrow_key_reg[c*NARROW+2*s]) begin

@@ -44,11 +44,6 @@ module abd_clu_control (
   // The slot level register adds one stage, so the levels seen on cycle t are those of t - S
   localparam LEVEL_DELAY = `ABD_SEED_DELAY - 1;
 
-  integer lane;
-  integer slot;
-  integer row;
-  integer quad;
-  integer half;
 
   // ARRIVAL
   reg arrival_active_reg;
@@ -67,7 +62,9 @@ module abd_clu_control (
   wire [`ABD_ROW_WIDTH-1:0] word_row = s_unp_pair + {{(`ABD_ROW_WIDTH - 1) {1'b0}}, word_high};
   wire [`ABD_ROW_WIDTH-1:0] row_before = new_event ? {`ABD_ROW_WIDTH{1'b0}} : release_row_reg;
 
-  always @* begin
+  always @* begin : word_high_search
+    integer lane;
+
     word_high = 1'b0;
     for (lane = 0; lane < CELLS; lane = lane + 1) begin
       cell_word = s_unp_cell[lane*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
@@ -109,7 +106,9 @@ module abd_clu_control (
   reg [       COUNT_WIDTH-1:0] stored            [     0:SLOTS-1];
   reg [    `ABD_ROW_WIDTH-1:0] level_offset;
 
-  always @* begin
+  always @* begin : releasable_count
+    integer slot;
+
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       stored[slot] = stored_by_row_reg[slot*ROWS+ROWS-1];
       level_offset = level_reg[slot][`ABD_ROW_WIDTH-1:0] - LEVEL_FIRST[`ABD_ROW_WIDTH-1:0];
@@ -174,7 +173,6 @@ module abd_clu_control (
   wire level_out_valid = level_pipe_valid_reg[LEVEL_DELAY-1];
   wire level_out_slot = level_pipe_slot_reg[LEVEL_DELAY-1];
 
-  integer stage;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -184,7 +182,9 @@ module abd_clu_control (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : level_shift
+    integer stage;
+
     level_pipe_slot_reg <= {level_pipe_slot_reg[LEVEL_DELAY-2:0], arrival_slot};
     level_pipe_reg[0]   <= level_in;
     for (stage = 1; stage < LEVEL_DELAY; stage = stage + 1) begin
@@ -203,7 +203,11 @@ module abd_clu_control (
   reg [                2:0] drop_slot_reg;
   reg [`ABD_CELL_WIDTH-1:0] energy_word;
 
-  always @* begin
+  always @* begin : energy_sum
+    integer lane;
+    integer quad;
+    integer half;
+
     for (quad = 0; quad < 8; quad = quad + 1) begin
       quad_sum[quad] = {QUAD_WIDTH{1'b0}};
       for (lane = 4 * quad; lane < 4 * quad + 4; lane = lane + 1) begin
@@ -227,7 +231,10 @@ module abd_clu_control (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : energy_stage
+    integer quad;
+    integer half;
+
     drop_slot_reg <= {drop_slot_reg[1:0], arrival_slot};
     if (drop) begin
       for (quad = 0; quad < 8; quad = quad + 1) quad_reg[quad] <= quad_sum[quad];
@@ -239,7 +246,10 @@ module abd_clu_control (
   end
 
   // SLOT UPDATE
-  always @* begin
+  always @* begin : slot_update
+    integer slot;
+    integer row;
+
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       busy_next[slot] = busy_reg[slot];
       seq_next[slot] = seq_reg[slot];
@@ -284,7 +294,10 @@ module abd_clu_control (
   end
 
   // REGISTERS
-  always @(posedge clk) begin
+  always @(posedge clk) begin : slot_register
+    integer slot;
+    integer row;
+
     if (rst) begin
       arrival_active_reg <= 1'b0;
       send_slot_reg <= 1'b0;
@@ -320,7 +333,9 @@ module abd_clu_control (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : slot_data_register
+    integer slot;
+
     arrival_seq_reg <= arrival_seq_next;
     release_row_reg <= release_row_next;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin

@@ -27,19 +27,13 @@ module abd_clu_seeds (
   localparam LANE_WIDTH = 5;
   localparam [`ABD_ROW_WIDTH-1:0] REACH = 3;  // seed rows c-3 to c+4 cover a word of rows c, c+1
 
-  integer                        lane;
-  integer                        entry;
-  integer                        slot;
-  integer                        row;
-  integer                        level;
-  integer                        seed;
 
   // SED CAPTURE
-  reg                            sed_valid_reg;
-  reg     [  `ABD_SEQ_WIDTH-1:0] sed_seq_reg;
-  reg     [          WINDOW-1:0] seed_valid_reg;
-  reg     [WINDOW*POS_WIDTH-1:0] seed_pos_reg;
-  reg     [                 7:0] first_id_reg;
+  reg                        sed_valid_reg;
+  reg [  `ABD_SEQ_WIDTH-1:0] sed_seq_reg;
+  reg [          WINDOW-1:0] seed_valid_reg;
+  reg [WINDOW*POS_WIDTH-1:0] seed_pos_reg;
+  reg [                 7:0] first_id_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -79,7 +73,10 @@ module abd_clu_seeds (
   // the parity of every 2^b-th mask bit.
   reg [LANE_WIDTH:0] seed_count;
 
-  always @* begin
+  always @* begin : seed_count_encode
+    integer lane;
+    integer level;
+
     for (level = 0; level <= LANE_WIDTH; level = level + 1) begin
       seed_count[level] = 1'b0;
       for (lane = (1 << level) - 1; lane < WINDOW; lane = lane + (1 << level)) begin
@@ -95,7 +92,9 @@ module abd_clu_seeds (
   reg [ID_WIDTH-LANE_WIDTH-1:0] lane_block    [0:WINDOW-1];
   reg [        SLOTS*SEEDS-1:0] table_write;
 
-  always @* begin
+  always @* begin : seed_rotate
+    integer level;
+
     rotated_pos   = seed_pos_reg;
     rotated_valid = seed_valid_reg;
     for (level = 0; level < LANE_WIDTH; level = level + 1) begin
@@ -107,7 +106,10 @@ module abd_clu_seeds (
     end
   end
 
-  always @* begin
+  always @* begin : table_write_decode
+    integer lane;
+    integer entry;
+
     for (lane = 0; lane < WINDOW; lane = lane + 1) begin
       lane_block[lane] = first_id_reg[ID_WIDTH-1:LANE_WIDTH] +
           {1'b0, lane[LANE_WIDTH-1:0] < first_id_reg[LANE_WIDTH-1:0]};
@@ -119,7 +121,9 @@ module abd_clu_seeds (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : table_write_register
+    integer entry;
+
     for (entry = 0; entry < SLOTS * SEEDS; entry = entry + 1) begin
       if (table_write[entry]) begin
         seed_table_reg[entry] <= rotated_pos[(entry%WINDOW)*POS_WIDTH+:POS_WIDTH];
@@ -128,30 +132,58 @@ module abd_clu_seeds (
   end
 
   // PREFIX TABLE WRITE
-  reg [    WINDOW-1:0] at_or_above;
-  reg [    WINDOW-1:0] first_above;
-  reg [LANE_WIDTH-1:0] first_lane;
-  reg [      ROWS-1:0] row_found;
-  reg [  ID_WIDTH-1:0] row_first_id[0:ROWS-1];
-  reg [ POS_WIDTH-1:0] seed_word;
+  // Rows are nondecreasing over the valid prefix, so the seeds at or above a row form one run and the
+  // first of them carries the row's first ID.
+  reg  [     POS_WIDTH-1:0] seed_word;
+  reg  [`ABD_ROW_WIDTH-1:0] seed_row    [0:WINDOW-1];
+  wire [          ROWS-1:0] row_found;
+  wire [      ID_WIDTH-1:0] row_first_id[  0:ROWS-1];
 
-  always @* begin
-    for (row = 0; row < ROWS; row = row + 1) begin
-      for (seed = 0; seed < WINDOW; seed = seed + 1) begin
-        seed_word = seed_pos_reg[seed*POS_WIDTH+:POS_WIDTH];
-        at_or_above[seed] = seed_valid_reg[seed] && seed_word[`ABD_SEED_ROW] >= row[5:0];
-      end
-      first_above = at_or_above & ~{at_or_above[WINDOW-2:0], 1'b0};
-      first_lane  = {LANE_WIDTH{1'b0}};
-      for (seed = 0; seed < WINDOW; seed = seed + 1) begin
-        if (first_above[seed]) first_lane = first_lane | seed[LANE_WIDTH-1:0];
-      end
-      row_found[row] = |at_or_above;
-      row_first_id[row] = first_id_reg[ID_WIDTH-1:0] + {{(ID_WIDTH - LANE_WIDTH) {1'b0}}, first_lane};
+  always @* begin : seed_row_extract
+    integer seed;
+
+    for (seed = 0; seed < WINDOW; seed = seed + 1) begin
+      seed_word = seed_pos_reg[seed*POS_WIDTH+:POS_WIDTH];
+      seed_row[seed] = seed_word[`ABD_SEED_ROW];
     end
   end
 
-  always @* begin
+  genvar row_index;
+  generate
+    for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_prefix_row
+      localparam [`ABD_ROW_WIDTH-1:0] ROW = row_index;
+
+      reg  [    WINDOW-1:0] at_or_above;
+      wire [    WINDOW-1:0] first_above = at_or_above & ~{at_or_above[WINDOW-2:0], 1'b0};
+      reg  [LANE_WIDTH-1:0] first_lane;
+
+      always @* begin : run_mark
+        integer lane_index;
+
+        for (lane_index = 0; lane_index < WINDOW; lane_index = lane_index + 1) begin
+          at_or_above[lane_index] = seed_valid_reg[lane_index] &&
+              (row_index == 0 || seed_row[lane_index] >= ROW);
+        end
+      end
+
+      always @* begin : run_start
+        integer lane_index;
+
+        first_lane = {LANE_WIDTH{1'b0}};
+        for (lane_index = 0; lane_index < WINDOW; lane_index = lane_index + 1) begin
+          if (first_above[lane_index]) first_lane = first_lane | lane_index[LANE_WIDTH-1:0];
+        end
+      end
+
+      assign row_found[row_index] = |at_or_above;
+      assign row_first_id[row_index] = first_id_reg[ID_WIDTH-1:0] +
+          {{(ID_WIDTH - LANE_WIDTH) {1'b0}}, first_lane};
+    end
+  endgenerate
+
+  always @* begin : slot_update
+    integer slot;
+
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       table_active_next[slot] = table_active_reg[slot];
       table_seq_next[slot] = table_seq_reg[slot];
@@ -172,7 +204,9 @@ module abd_clu_seeds (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : slot_register
+    integer slot;
+
     if (rst) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         table_active_reg[slot] <= 1'b0;
@@ -188,7 +222,10 @@ module abd_clu_seeds (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : prefix_register
+    integer slot;
+    integer row;
+
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       table_seq_reg[slot] <= table_seq_next[slot];
       for (row = 0; row < ROWS; row = row + 1) begin
@@ -223,7 +260,10 @@ module abd_clu_seeds (
   reg [SEEDS*POS_WIDTH-1:0] window_table;
   reg [         WINDOW-1:0] window_seed_valid;
 
-  always @* begin
+  always @* begin : window_rotate
+    integer entry;
+    integer level;
+
     for (entry = 0; entry < SEEDS; entry = entry + 1) begin
       window_table[entry*POS_WIDTH+:POS_WIDTH] = seed_table_reg[{
         base_slot_reg, entry[ID_WIDTH-1:0]
@@ -237,7 +277,9 @@ module abd_clu_seeds (
     end
   end
 
-  always @* begin
+  always @* begin : window_valid_decode
+    integer lane;
+
     for (lane = 0; lane < WINDOW; lane = lane + 1) begin
       window_seed_valid[lane] = lane[COUNT_WIDTH-1:0] < available_reg;
     end
