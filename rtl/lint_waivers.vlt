@@ -39,3 +39,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s_sed_event_end
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s_sed_seed_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s_sed_seed_cap'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s_sed_window_cap'*"
+
+// Fast control, L1A and the readout sink are read by the readout path, which has not landed yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo.v" -match "*'phase0'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo.v" -match "*'s_l1a_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo.v" -match "*'m_rdo_ready'*"
+// APB address bits 1:0 are ignored, and reserved register bits are ignored on write
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo_apb.v" -match "*'s_apb_paddr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo_regs.v" -match "*'wdata'*"
+// The lower latency bound is zero until the design constant L_MIN is defined, and the check stays
+lint_off -rule UNSIGNED -file "*rtl/rdo/abd_rdo_regs.v"
+
+// The register file testbench reads only the fields it checks of the words it receives
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/rdo/tb_rdo.sv"
