@@ -1,0 +1,204 @@
+"""Cycle-by-cycle stimulus and expected frames for the output unit testbench."""
+
+import pathlib
+import sys
+import types
+
+import numpy as np
+from abd_model import output
+
+FRAME_LEAD = 4          # frame start to header at the port
+END_MARGIN = 5          # the event end comes at least this many cycles before the frame start
+CHIP_STAT_BASE = 0x280
+STAT_TRUNCATED = 6
+STAT_LATE = 7
+CS_P, CS_OUT_COUNT, CS_OUT_THRESHOLD = (0, 5), (12, 8), (99, 29)
+
+
+def scalars(p, out_count, threshold):
+    word = p << CS_P[0]
+    word |= out_count << CS_OUT_COUNT[0]
+    word |= threshold << CS_OUT_THRESHOLD[0]
+    return word
+
+
+class Timeline:
+    def __init__(self):
+        self.lines = []
+        self.expected = []
+        self.truncated = 0
+
+    def extend(self, cycles):
+        while len(self.lines) < cycles:
+            self.lines.append(dict(rst=0, unp=None, prp=None, end=None, frm=None, cfg=None,
+                                   scalars=self.lines[-1]["scalars"] if self.lines else (0, 0),
+                                   stat_clear=0))
+            self.expected.append((0, 0, 0, 0, 0))
+
+    def at(self, cycle):
+        self.extend(cycle + 1)
+        return self.lines[cycle]
+
+
+def cluster_energies(rng, count, mode):
+    if mode == "ties":
+        return [int(e) for e in rng.choice([0, 5, 1000, 1000, 77777, 1 << 20], count)]
+    if mode == "max":
+        return [int(e) for e in rng.integers((1 << 29) - 40, 1 << 29, count)]
+    values = rng.integers(0, 1 << 29, count) >> rng.integers(0, 28, count)
+    return [int(v) for v in values]
+
+
+def groups_of(rng, count):
+    groups = []
+    base = 0
+    while base < count:
+        size = 4 if rng.random() < 0.7 else int(rng.integers(1, 5))
+        size = min(size, count - base)
+        groups.append((base, size))
+        base += size
+    return groups
+
+
+def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, seq):
+    """Back-to-back events at period 9P; config maps epoch to (out_count, threshold)."""
+    timeline.extend(start)
+    for cycle in range(start, start + events * 9 * p + latency + 9 * p + 10):
+        timeline.at(cycle)["scalars"] = (scalars(p, *config[0]), scalars(p, *config[1]))
+    previous_end = start
+    for event in range(events):
+        last_word = start + event * 9 * p
+        frame_start = last_word + latency - FRAME_LEAD
+        epoch = event % 2 if epoch_mode == "alternate" else int(rng.integers(0, 2)) if epoch_mode == "random" else 0
+        out_count, threshold = config[epoch]
+        if mode in ("full", "max"):
+            count = 128
+        else:
+            count = int(rng.choice([0, 1, 2, 3, 7, 16, 53, 100, 127, 128]))
+        energies = cluster_energies(rng, count, "ties" if mode == "ties" or rng.random() < 0.3 else mode)
+        unclustered = int(rng.integers(0, 1 << 20))
+        total = sum(energies) + unclustered
+        unp_flags = int(rng.integers(0, 1 << 10)) & ~((1 << 7) | (1 << 9))
+        prp_flags = int(rng.integers(0, 1 << 10)) & ~((1 << 7) | (1 << 9))
+        tags = dict(seq=seq, epoch=epoch, p=p, bunch=int(rng.integers(0, 1 << 12)),
+                    orbit=int(rng.integers(0, 1 << 32)), total=total, flags=unp_flags,
+                    usable=int(rng.integers(0, 1 << 16)), errors=int(rng.integers(0, 1 << 16)))
+        timeline.at(last_word)["unp"] = tags
+
+        # Clusters between the previous event end and this one
+        end = frame_start - END_MARGIN - int(rng.integers(0, 3))
+        first = max(last_word + 1, previous_end + 1)
+        groups = groups_of(rng, count)
+        room = end - first - len(groups)
+        assert room >= 0, "no room for the clusters of an event"
+        cycle = first + int(rng.integers(0, min(room, 8) + 1)) if room else first
+        records = []
+        for index, energy in enumerate(energies):
+            lanes = [int(v) for v in rng.integers(0, 1 << 63, 4, dtype=np.int64)]
+            lanes[0] = (1 << 63) | (index << 56) | ((lanes[0] & 0x1FFF) << 32) | energy
+            records.append(output.lanes_to_word(lanes))
+        for base, size in groups:
+            slack = end - cycle - (len(groups) - groups.index((base, size)))
+            if slack > 0 and rng.random() < 0.3:
+                cycle += int(rng.integers(1, min(slack, 3) + 1))
+            timeline.at(cycle)["prp"] = dict(seq=seq, base=base, lanes=(1 << size) - 1,
+                                             records=records[base:base + size])
+            cycle += 1
+        assert cycle <= end
+        timeline.at(end)["end"] = dict(seq=seq, count=count & 0xFF, unclustered=unclustered, flags=prp_flags)
+        previous_end = end
+        timeline.at(frame_start)["frm"] = seq
+
+        # Expected frame from the reference selection
+        sums = [types.SimpleNamespace(E=energy) for energy in energies]
+        cfg = types.SimpleNamespace(out_count=out_count, p=p, out_threshold=threshold)
+        selection = output.select(sums, cfg)
+        sent_energy = sum(energies[index] for index in selection.sent)
+        assert sent_energy + selection.not_sent + unclustered == total
+        header = output.FrameHeader(
+            epoch=epoch, p=p, bunch=tags["bunch"], seq=seq, n=selection.n,
+            flags=unp_flags | prp_flags | (int(selection.truncated) << 7), orbit=tags["orbit"],
+            clusters=count & 0xFF, eligible=selection.eligible, sent=len(selection.sent),
+            total=total, unclustered=unclustered, not_sent=selection.not_sent,
+            usable=tags["usable"], error_lanes=tags["errors"])
+        timeline.truncated += int(selection.truncated)
+        header_cycle = frame_start + FRAME_LEAD
+        timeline.extend(header_cycle + selection.n + 1)
+        timeline.expected[header_cycle] = (1, 1, output.header_word(header), 0, 0)
+        for slot in range(selection.n):
+            word = records[selection.sent[slot]] if slot < len(selection.sent) else 0
+            timeline.expected[header_cycle + 1 + slot] = (1, 0, word, 0, 0)
+        seq = (seq + 1) & 0xFFFF
+    return start + events * 9 * p + latency + 10, seq
+
+
+def stat_reads(timeline, cycle, address_offsets, truncated):
+    for offset in address_offsets:
+        timeline.at(cycle)["cfg"] = (1, 0, CHIP_STAT_BASE + offset)
+        hit = offset in (STAT_TRUNCATED, STAT_LATE)
+        data = truncated if offset == STAT_TRUNCATED else 0
+        timeline.extend(cycle + 2)
+        valid, sof, word, _, _ = timeline.expected[cycle + 1]
+        timeline.expected[cycle + 1] = (valid, sof, word, int(hit), data)
+        cycle += 2
+    return cycle
+
+
+def main():
+    out = pathlib.Path(sys.argv[1])
+    rng = np.random.default_rng(11)
+    timeline = Timeline()
+    seq = 0xFFFC
+
+    # Reset, then the cases of the design review with the frame still sending two events later
+    timeline.extend(4)
+    for cycle in range(4):
+        timeline.at(cycle)["rst"] = 1
+    cycle, seq = segment(rng, timeline, 20, 6, 126, 14, {0: (53, 0), 1: (53, 0)}, "full", "none", seq)
+    cycle, seq = segment(rng, timeline, cycle, 12, 126, 10, {0: (128, 0), 1: (128, 0)}, "full", "none", seq)
+    cycle = stat_reads(timeline, cycle, (STAT_TRUNCATED, STAT_LATE, 5), timeline.truncated)
+
+    # Reset alone between segments, then random counts, thresholds and ties on both epochs
+    for offset in range(3):
+        timeline.at(cycle + offset)["rst"] = 1
+    timeline.truncated = 0
+    cycle += 10
+    cycle, seq = segment(rng, timeline, cycle, 24, 90, 12, {0: (128, 1000), 1: (5, 0)}, "random", "alternate", seq)
+    cycle, seq = segment(rng, timeline, cycle, 9, 100, 12, {0: (0, 0), 1: (1, 1 << 20)}, "ties", "random", seq)
+    cycle, seq = segment(rng, timeline, cycle, 15, 110, 12, {0: (127, 6), 1: (100, 77777)}, "ties", "random", seq)
+    cycle = stat_reads(timeline, cycle, (STAT_TRUNCATED,), timeline.truncated)
+    timeline.at(cycle)["stat_clear"] = 1
+    timeline.truncated = 0
+    cycle += 2
+    cycle, seq = segment(rng, timeline, cycle, 6, 70, 10, {0: (128, 0), 1: (16, 1 << 28)}, "max", "random", seq)
+    cycle, seq = segment(rng, timeline, cycle, 7, 126, 10, {0: (62, 3), 1: (40, 1000)}, "random", "random", seq)
+    timeline.at(cycle)["cfg"] = (1, 1, CHIP_STAT_BASE + STAT_TRUNCATED)
+    timeline.extend(cycle + 2)
+    timeline.expected[cycle + 1] = (0, 0, 0, 1, 0)
+    cycle = stat_reads(timeline, cycle + 2, (STAT_TRUNCATED, STAT_LATE), timeline.truncated)
+    timeline.extend(cycle + 20)
+
+    lines = []
+    for line in timeline.lines:
+        unp = line["unp"] or dict(seq=0, epoch=0, p=0, bunch=0, orbit=0, total=0, flags=0, usable=0, errors=0)
+        prp = line["prp"] or dict(seq=0, base=0, lanes=0, records=[])
+        end = line["end"] or dict(seq=0, count=0, unclustered=0, flags=0)
+        records = sum(record << (256 * k) for k, record in enumerate(prp["records"]))
+        cfg = line["cfg"] or (0, 0, 0)
+        lines.append(" ".join("%x" % value for value in (
+            line["rst"],
+            int(line["unp"] is not None), unp["seq"], unp["epoch"], unp["p"], unp["bunch"], unp["orbit"],
+            unp["total"], unp["flags"], unp["usable"], unp["errors"],
+            int(line["prp"] is not None), prp["seq"], prp["base"], prp["lanes"], records,
+            int(line["end"] is not None), end["seq"], end["count"], end["unclustered"], end["flags"],
+            int(line["frm"] is not None), line["frm"] or 0,
+            line["scalars"][0], line["scalars"][1], cfg[0], cfg[1], cfg[2], line["stat_clear"])))
+    (out / "out_stimulus.txt").write_text("\n".join(lines) + "\n")
+    (out / "out_expected.txt").write_text(
+        "\n".join("%x %x %x %x %x" % item for item in timeline.expected) + "\n")
+    frames = sum(1 for item in timeline.expected if item[1])
+    print("%d cycles, %d frames" % (len(lines), frames))
+
+
+if __name__ == "__main__":
+    main()
