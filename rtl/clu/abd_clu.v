@@ -63,7 +63,6 @@ module abd_clu (
 
   localparam END_STAGES = 4;  // event end from stage 1 to the output register
 
-
   // ADMISSION AND RELEASE
   wire                          store_valid;
   wire [        ADDR_WIDTH-1:0] store_address;
@@ -103,8 +102,8 @@ module abd_clu (
   );
 
   // WORD RAMS
-  // Positions go in one RAM and the rest of each cell in another, so the wide payload is not
-  // carried through the search pipeline.
+  // Row, phi and layer are the low bits of a cell record. They go in one RAM and the rest of each
+  // cell in another, read four cycles later, so the wide payload is not carried through the search.
   reg  [CELLS*POSITION_WIDTH-1:0] store_position;
   reg  [  PAYLOAD_WORD_WIDTH-1:0] store_payload;
   wire [          WORD_WIDTH-1:0] word_read;
@@ -328,7 +327,6 @@ module abd_clu (
   reg [`ABD_SEQ_WIDTH-1:0] end_seq_pipe_reg[0:END_STAGES-1];
   reg [`ABD_EVENT_E_WIDTH-1:0] end_energy_pipe_reg[0:END_STAGES-1];
   reg [END_STAGES-1:0] end_q_cap_pipe_reg;
-
 
   always @(posedge clk) begin
     if (rst) begin

@@ -25,7 +25,6 @@ module abd_clu_assign #(
   localparam WIDE = 16;
   localparam NARROW = 4;
 
-
   function [KEY_WIDTH-2:0] square;
     input [1:0] magnitude;
     begin

@@ -44,7 +44,6 @@ module abd_clu_control (
   // The slot level register adds one stage, so the levels seen on cycle t are those of t - S
   localparam LEVEL_DELAY = `ABD_SEED_DELAY - 1;
 
-
   // ARRIVAL
   reg arrival_active_reg;
   reg arrival_active_next;
@@ -173,7 +172,6 @@ module abd_clu_control (
   wire level_out_valid = level_pipe_valid_reg[LEVEL_DELAY-1];
   wire level_out_slot = level_pipe_slot_reg[LEVEL_DELAY-1];
 
-
   always @(posedge clk) begin
     if (rst) begin
       level_pipe_valid_reg <= {LEVEL_DELAY{1'b0}};
@@ -286,7 +284,7 @@ module abd_clu_control (
         if (new_event && arrival_slot == slot[0]) begin
           stored_by_row_next[slot*ROWS+row] = {COUNT_WIDTH{1'b0}};
         end
-        if (store && arrival_slot == slot[0] && row[5:0] >= release_row_next) begin
+        if (store && arrival_slot == slot[0] && row[`ABD_ROW_WIDTH-1:0] >= release_row_next) begin
           stored_by_row_next[slot*ROWS+row] = stored_by_row_next[slot*ROWS+row] + 1'b1;
         end
       end

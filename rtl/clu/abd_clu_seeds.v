@@ -27,7 +27,6 @@ module abd_clu_seeds (
   localparam LANE_WIDTH = 5;
   localparam [`ABD_ROW_WIDTH-1:0] REACH = 3;  // seed rows c-3 to c+4 cover a word of rows c, c+1
 
-
   // SED CAPTURE
   reg                        sed_valid_reg;
   reg [  `ABD_SEQ_WIDTH-1:0] sed_seq_reg;
