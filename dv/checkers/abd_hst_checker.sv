@@ -1,0 +1,194 @@
+module abd_hst_checker (
+    input logic                                              clk,
+    input logic                                              rst,
+    input logic                                              s_unp_valid,
+    input logic [15:0]                                       s_unp_seq,
+    input logic                                              s_unp_tc,
+    input logic                                              s_unp_tc_end,
+    input logic [6:0]                                        s_unp_open_row,
+    input logic [6:0]                                        s_unp_open_next,
+    input logic [5:0]                                        s_unp_pair,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]                 s_unp_cell_valid,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
+    input logic                                              cfg_valid,
+    input logic                                              cfg_hit,
+    input logic                                              message_valid,
+    input logic                                              event_start,
+    input logic                                              accumulate,
+    input logic [1:0]                                        rows_touched,
+    input logic [6:0]                                        pair_row,
+    input logic                                              engine_active_reg,
+    input logic                                              engine_end,
+    input logic [6:0]                                        closed_reg,
+    input logic [6:0]                                        next_row_reg,
+    input logic [6:0]                                        taken_end,
+    input logic [1:0]                                        low_slot,
+    input logic [1:0]                                        high_slot,
+    input logic                                              m_hst_valid,
+    input logic [15:0]                                       m_hst_seq,
+    input logic [1:0]                                        m_hst_row_valid,
+    input logic [7:0]                                        m_hst_row,
+    input logic                                              m_hst_event_end
+);
+
+  localparam int S = `ABD_SEED_DELAY;
+  localparam int SED_LATENCY = 3;  // smoothed row to seeds at the sed output
+  localparam int CELLS = `ABD_RECORDS_PER_CYCLE;
+
+  wire tc_cycle = s_unp_valid && s_unp_tc;
+
+  // INPUT CONTRACT
+  no_x_after_reset :
+  assert property (@(posedge clk) disable iff (rst)
+    !$isunknown({s_unp_valid, m_hst_valid, m_hst_event_end, engine_active_reg}));
+
+  pair_in_window :
+  assert property (@(posedge clk) disable iff (rst)
+    tc_cycle |-> s_unp_pair == s_unp_open_row[5:0] || s_unp_pair == s_unp_open_row[5:0] + 6'd1);
+
+  at_most_two_rows_close :
+  assert property (@(posedge clk) disable iff (rst)
+    tc_cycle && !s_unp_tc_end |-> s_unp_open_next >= s_unp_open_row &&
+        s_unp_open_next <= s_unp_open_row + 7'd2);
+
+  trailer_after_tc_end :
+  assert property (@(posedge clk) disable iff (rst)
+    s_unp_valid && s_unp_tc_end |=> !tc_cycle ##1 !tc_cycle);
+
+  generate
+    for (genvar slot = 0; slot < CELLS; slot++) begin : g_cell
+      wire [5:0] row = s_unp_cell[slot*`ABD_CELL_WIDTH+:6];
+
+      cell_in_pair :
+      assert property (@(posedge clk) disable iff (rst)
+        tc_cycle && s_unp_cell_valid[slot] |-> row == s_unp_pair || row == s_unp_pair + 6'd1);
+    end
+  endgenerate
+
+  cfg_answer_next_cycle :
+  assert property (@(posedge clk) disable iff (rst) cfg_hit |-> $past(cfg_valid));
+
+  // ROW ENGINE PROGRESS
+  engine_keeps_up :
+  assert property (@(posedge clk) disable iff (rst)
+    engine_active_reg && closed_reg != 7'd64 |-> closed_reg - next_row_reg <= 7'd2);
+
+  engine_flush_in_three_cycles :
+  assert property (@(posedge clk) disable iff (rst)
+    engine_active_reg && closed_reg == 7'd64 |-> ##[0:2] (engine_end || !engine_active_reg));
+
+  // ACCUMULATOR OWNERSHIP
+  // Three consecutive rows starting at the engine's next row own the three accumulators, so a
+  // row never lands in an accumulator still holding an untaken row, and the next event starts
+  // only when the engine has let go of the previous one.
+  wire [6:0] owner_base = event_start ? 7'd0 : taken_end;
+
+  pair_rows_owned :
+  assert property (@(posedge clk) disable iff (rst)
+    accumulate && |rows_touched |-> pair_row >= owner_base &&
+        pair_row + {6'd0, rows_touched[1]} <= owner_base + 7'd2);
+
+  pair_rows_in_different_accumulators :
+  assert property (@(posedge clk) disable iff (rst) message_valid |-> low_slot != high_slot);
+
+  no_cells_without_owner :
+  assert property (@(posedge clk) disable iff (rst) message_valid && |rows_touched |-> accumulate);
+
+  event_handover :
+  assert property (@(posedge clk) disable iff (rst)
+    event_start |-> !engine_active_reg || engine_end);
+
+  // Only the row fields of the cells are checked here
+  wire unused_cells = &{1'b0, s_unp_cell};
+
+  // OUTPUT
+  row_lanes_in_order :
+  assert property (@(posedge clk) disable iff (rst) m_hst_valid |-> m_hst_row_valid != 2'b10);
+
+  end_is_a_message :
+  assert property (@(posedge clk) disable iff (rst) m_hst_event_end |-> m_hst_valid);
+
+  // HISTOGRAM SHARE OF THE SEED DEADLINE
+  // Raw row x closing on cycle k needs smoothed row x-1 at the hst output by cycle
+  // k + S - 1 - SED_LATENCY; the TC end needs the event end by then.
+  typedef struct {
+    int cycle;
+    int seq;
+    int rows;
+    bit at_end;
+  } deadline_t;
+
+  deadline_t deadlines[$];
+  int presented[int];
+  bit ended[int];
+  int cycle;
+
+  initial forever begin
+    @(posedge clk);
+    if (rst) begin
+      deadlines.delete();
+      cycle = 0;
+    end else begin
+      if (s_unp_valid && (s_unp_tc_end || (s_unp_tc && s_unp_open_next > s_unp_open_row)))
+        deadlines.push_back('{cycle, int'(s_unp_seq), int'(s_unp_open_next) - 1, s_unp_tc_end});
+
+      if (m_hst_valid) begin
+        presented[int'(m_hst_seq)] = int'($signed(m_hst_row)) + int'(m_hst_row_valid[0]) +
+            int'(m_hst_row_valid[1]);
+        if (m_hst_event_end) ended[int'(m_hst_seq)] = 1'b1;
+      end
+
+      for (int index = deadlines.size() - 1; index >= 0; index--) begin
+        deadline_t item;
+        bit done;
+        item = deadlines[index];
+        done = ended.exists(item.seq) || (!item.at_end && item.rows <= 0) ||
+            (!item.at_end && presented.exists(item.seq) && presented[item.seq] >= item.rows);
+        if (done) begin
+          deadlines.delete(index);
+        end else if (cycle >= item.cycle + S - 1 - SED_LATENCY) begin
+          smoothed_row_deadline :
+          assert (0)
+          else $error("event %h: smoothed rows below %0d not presented %0d cycles after closing",
+                      item.seq, item.rows, S - 1 - SED_LATENCY);
+          deadlines.delete(index);
+        end
+      end
+      cycle = cycle + 1;
+    end
+  end
+
+endmodule
+
+bind abd_hst abd_hst_checker u_abd_hst_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_unp_valid(s_unp_valid),
+    .s_unp_seq(s_unp_seq),
+    .s_unp_tc(s_unp_tc),
+    .s_unp_tc_end(s_unp_tc_end),
+    .s_unp_open_row(s_unp_open_row),
+    .s_unp_open_next(s_unp_open_next),
+    .s_unp_pair(s_unp_pair),
+    .s_unp_cell_valid(s_unp_cell_valid),
+    .s_unp_cell(s_unp_cell),
+    .cfg_valid(cfg_valid),
+    .cfg_hit(cfg_hit),
+    .message_valid(message_valid),
+    .event_start(event_start),
+    .accumulate(accumulate),
+    .rows_touched(rows_touched),
+    .pair_row(pair_row),
+    .engine_active_reg(engine_active_reg),
+    .engine_end(engine_end),
+    .closed_reg(closed_reg),
+    .next_row_reg(next_row_reg),
+    .taken_end(taken_end),
+    .low_slot(low_slot),
+    .high_slot(high_slot),
+    .m_hst_valid(m_hst_valid),
+    .m_hst_seq(m_hst_seq),
+    .m_hst_row_valid(m_hst_row_valid),
+    .m_hst_row(m_hst_row),
+    .m_hst_event_end(m_hst_event_end)
+);

@@ -1,0 +1,3 @@
+rtl/hst/abd_hst_merge.v
+rtl/hst/abd_hst_smooth.v
+rtl/hst/abd_hst.v

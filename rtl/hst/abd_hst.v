@@ -1,0 +1,403 @@
+// Histogram of the cells of each event with row-by-row phi and r/z smoothing.
+`include "abd_ctp_defs.vh"
+
+module abd_hst (
+    input                                                       clk,
+    input                                                       rst,
+    // unpacker
+    input                                                       s_unp_valid,
+    input                                                       s_unp_first,
+    input      [                         `ABD_SEQ_WIDTH-1:0]    s_unp_seq,
+    input                                                       s_unp_epoch,
+    input                                                       s_unp_tc,
+    input                                                       s_unp_tc_end,
+    input      [                                        6:0]    s_unp_open_row,
+    input      [                                        6:0]    s_unp_open_next,
+    input      [                         `ABD_ROW_WIDTH-1:0]    s_unp_pair,
+    input      [                 `ABD_RECORDS_PER_CYCLE-1:0]    s_unp_cell_valid,
+    input      [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0]     s_unp_cell,
+    // configuration
+    input                                                       cfg_valid,
+    input                                                       cfg_write,
+    input      [                     `ABD_CFG_ADDR_WIDTH-1:0]   cfg_addr,
+    input      [                     `ABD_CFG_DATA_WIDTH-1:0]   cfg_wdata,
+    input                                                       cfg_bank,
+    input                                                       cfg_copy,
+    output reg [                     `ABD_CFG_DATA_WIDTH-1:0]   cfg_rdata,
+    output reg                                                  cfg_hit,
+    input      [                          `ABD_CS_WIDTH-1:0]    cfg_scalars0,
+    input      [                          `ABD_CS_WIDTH-1:0]    cfg_scalars1,
+    // smoothed rows to the seed finder
+    output                                                      m_hst_valid,
+    output                                                      m_hst_first,
+    output     [                         `ABD_SEQ_WIDTH-1:0]    m_hst_seq,
+    output                                                      m_hst_epoch,
+    output     [                                        1:0]    m_hst_row_valid,
+    output     [                                        7:0]    m_hst_row,
+    output     [   2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0]       m_hst_smooth,
+    output                                                      m_hst_event_end
+);
+
+  localparam ENTRIES = `ABD_RECORDS_PER_CYCLE;
+  localparam BINS = `ABD_PHI_BINS;
+  localparam HIST_WIDTH = `ABD_HIST_WIDTH;
+  localparam HIST_MAX = (1 << HIST_WIDTH) - 1;
+  localparam KEY_WIDTH = 1 + `ABD_PHI_WIDTH;  // {upper row of the pair, phi}
+  localparam TOTAL_WIDTH = `ABD_ENERGY_WIDTH + 5;  // 32 cells of one bin
+  localparam ROW_BUS = BINS * HIST_WIDTH;
+  localparam SLOTS = 3;
+  localparam HALF_WIDTHS = `ABD_ROWS * `ABD_HALF_WIDTH_WIDTH;
+  localparam ALL_ROWS = 7'd64;
+
+  // Five compare levels per stage keep the sort at three cycles. A level is a 10-bit compare and
+  // a 2:1 mux, so five of them stay within the one-adder stage budget.
+  localparam SORT_LEVELS_PER_STAGE = 5;
+  localparam SORT_LATENCY = (15 + SORT_LEVELS_PER_STAGE - 1) / SORT_LEVELS_PER_STAGE;
+
+  // ROW mod 3
+  function [1:0] modulo3;
+    input [6:0] value;
+    reg [3:0] folded;
+    begin
+      folded = value[0] + 2 * value[1] + value[2] + 2 * value[3] + value[4] + 2 * value[5] + value[6];
+      case (folded)
+        4'd0, 4'd3, 4'd6, 4'd9: modulo3 = 2'd0;
+        4'd1, 4'd4, 4'd7, 4'd10: modulo3 = 2'd1;
+        default: modulo3 = 2'd2;
+      endcase
+    end
+  endfunction
+
+  function [1:0] next_slot;
+    input [1:0] slot;
+    begin
+      next_slot = slot == 2'd2 ? 2'd0 : slot + 2'd1;
+    end
+  endfunction
+
+  // HALF-WIDTH TABLE
+  reg [HALF_WIDTHS-1:0] half_width_reg[0:1];
+
+  localparam [`ABD_CFG_ADDR_WIDTH-1:0] ROW_BASE = `ABD_ADDR_ROW_BASE;
+
+  wire cfg_row_access = cfg_valid && cfg_addr[`ABD_CFG_ADDR_WIDTH-1:6] == ROW_BASE[`ABD_CFG_ADDR_WIDTH-1:6];
+  wire [5:0] cfg_row = cfg_addr[5:0];
+
+  integer bank;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (bank = 0; bank < 2; bank = bank + 1) begin
+        half_width_reg[bank] <= {`ABD_ROWS{3'd1}};
+      end
+    end else begin
+      if (cfg_copy) half_width_reg[cfg_bank] <= half_width_reg[!cfg_bank];
+      if (cfg_row_access && cfg_write) begin
+        half_width_reg[cfg_bank][cfg_row*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH] <=
+            cfg_wdata[`ABD_ROWREG_HALF_WIDTH];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cfg_rdata <= {`ABD_CFG_DATA_WIDTH{1'b0}};
+      cfg_hit <= 1'b0;
+    end else begin
+      cfg_rdata <= {`ABD_CFG_DATA_WIDTH{1'b0}};
+      cfg_hit <= cfg_row_access;
+      if (cfg_row_access && !cfg_write) begin
+        cfg_rdata[`ABD_ROWREG_HALF_WIDTH] <=
+            half_width_reg[cfg_bank][cfg_row*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH];
+      end
+    end
+  end
+
+  // SORT BY BIN
+  wire input_cycle = s_unp_valid && (s_unp_tc || s_unp_tc_end);
+  wire [ENTRIES-1:0] sort_valid_in = s_unp_valid && s_unp_tc ? s_unp_cell_valid : {ENTRIES{1'b0}};
+  wire [ENTRIES*KEY_WIDTH-1:0] sort_key_in;
+  wire [ENTRIES*`ABD_ENERGY_WIDTH-1:0] sort_energy_in;
+
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_key
+      wire [`ABD_CELL_WIDTH-1:0] record = s_unp_cell[entry*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
+      wire [`ABD_ROW_WIDTH-1:0] row = record[`ABD_CELL_ROW];
+      wire unused_fields = &{
+        1'b0, row[`ABD_ROW_WIDTH-1:1], record[`ABD_CELL_LAYER], record[`ABD_CELL_ENERGY], record[`ABD_CELL_REGION]
+      };
+
+      // Cells lie in {c, c+1}, so the row parity against c tells the two rows apart
+      assign sort_key_in[entry*KEY_WIDTH+:KEY_WIDTH] = {row[0] ^ s_unp_pair[0], record[`ABD_CELL_PHI]};
+      assign sort_energy_in[entry*`ABD_ENERGY_WIDTH+:`ABD_ENERGY_WIDTH] = record[`ABD_CELL_HIST];
+    end
+  endgenerate
+
+  wire [ENTRIES-1:0] sorted_valid;
+  wire [ENTRIES*KEY_WIDTH-1:0] sorted_key;
+  wire [ENTRIES*`ABD_ENERGY_WIDTH-1:0] sorted_energy;
+
+  abd_sort_network #(
+      .KEY_WIDTH(KEY_WIDTH),
+      .DATA_WIDTH(`ABD_ENERGY_WIDTH),
+      .LEVELS_PER_STAGE(SORT_LEVELS_PER_STAGE)
+  ) u_sort (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(sort_valid_in),
+      .s_key(sort_key_in),
+      .s_data(sort_energy_in),
+      .m_valid(sorted_valid),
+      .m_key(sorted_key),
+      .m_data(sorted_energy)
+  );
+
+  // MERGE EQUAL BINS
+  wire [ENTRIES-1:0] merged_end;
+  wire [ENTRIES*KEY_WIDTH-1:0] merged_key;
+  wire [ENTRIES*TOTAL_WIDTH-1:0] merged_total;
+
+  abd_hst_merge #(
+      .KEY_WIDTH  (KEY_WIDTH),
+      .TOTAL_WIDTH(TOTAL_WIDTH)
+  ) u_merge (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(sorted_valid),
+      .s_key(sorted_key),
+      .s_energy(sorted_energy),
+      .m_end(merged_end),
+      .m_key(merged_key),
+      .m_total(merged_total)
+  );
+
+  // CYCLE CONTROL, DELAYED WITH THE SORT AND MERGE
+  localparam CONTROL_DELAY = SORT_LATENCY + 1;
+  localparam CONTROL_WIDTH = 1 + 7 + `ABD_ROW_WIDTH + `ABD_SEQ_WIDTH + 1;
+
+  reg [CONTROL_DELAY-1:0] control_valid_reg;
+  reg [CONTROL_DELAY*CONTROL_WIDTH-1:0] control_reg;
+
+  always @(posedge clk) begin
+    if (rst) control_valid_reg <= {CONTROL_DELAY{1'b0}};
+    else control_valid_reg <= {control_valid_reg[CONTROL_DELAY-2:0], input_cycle};
+  end
+
+  always @(posedge clk) begin
+    control_reg <= {
+      control_reg[(CONTROL_DELAY-1)*CONTROL_WIDTH-1:0],
+      s_unp_tc_end,
+      s_unp_open_next,
+      s_unp_pair,
+      s_unp_seq,
+      s_unp_epoch
+    };
+  end
+
+  wire message_valid = control_valid_reg[CONTROL_DELAY-1];
+  wire message_tc_end;
+  wire [6:0] message_open_next;
+  wire [`ABD_ROW_WIDTH-1:0] message_pair;
+  wire [`ABD_SEQ_WIDTH-1:0] message_seq;
+  wire message_epoch;
+
+  assign {message_tc_end, message_open_next, message_pair, message_seq, message_epoch} =
+      control_reg[(CONTROL_DELAY-1)*CONTROL_WIDTH+:CONTROL_WIDTH];
+
+  // SCATTER INTO THE PAIR ROWS
+  // Merged keys are distinct, so each bin takes at most one entry and an AND-OR select suffices.
+  reg [2*BINS*TOTAL_WIDTH-1:0] pair_add;
+  reg [TOTAL_WIDTH-1:0] selected;
+  reg [1:0] rows_touched;
+
+  integer lane;
+  integer bin;
+  integer index;
+
+  always @(*) begin
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      for (bin = 0; bin < BINS; bin = bin + 1) begin
+        selected = {TOTAL_WIDTH{1'b0}};
+        for (index = 0; index < ENTRIES; index = index + 1) begin
+          if (merged_end[index] && merged_key[index*KEY_WIDTH+:KEY_WIDTH] == {lane[0], bin[7:0]})
+            selected = selected | merged_total[index*TOTAL_WIDTH+:TOTAL_WIDTH];
+        end
+        pair_add[(lane*BINS+bin)*TOTAL_WIDTH+:TOTAL_WIDTH] = selected;
+      end
+    end
+
+    rows_touched = 2'b00;
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      if (merged_end[index]) rows_touched[merged_key[index*KEY_WIDTH+KEY_WIDTH-1]] = 1'b1;
+    end
+  end
+
+  // EVENT STATE
+  // The row engine of an event finishes no later than the cycle in which the next event's first
+  // message arrives here, because the packet trailer and header separate the two TC sections.
+  reg input_open_reg;  // between the first message of an event and its TC end
+  reg engine_active_reg;
+  reg [6:0] closed_reg;  // rows below are closed
+  reg [6:0] next_row_reg;  // next row for the engine
+  reg [1:0] next_slot_reg;  // next_row mod 3
+  reg [6:0] touched_end_reg;  // one past the highest row with a cell
+  reg [`ABD_SEQ_WIDTH-1:0] event_seq_reg;
+  reg event_epoch_reg;
+
+  wire event_start = message_valid && !input_open_reg;
+  wire event_message = message_valid && (input_open_reg || event_start);
+
+  wire [6:0] pair_row = {1'b0, message_pair};
+  wire [6:0] message_touched_end =
+      rows_touched[1] ? pair_row + 7'd2 : rows_touched[0] ? pair_row + 7'd1 : 7'd0;
+
+  // ROW ENGINE TAKE
+  // Rows are taken in order, up to two per cycle, in the cycle after they close. Once every row
+  // is closed, the rows past the last touched one are zero and are taken without a read,
+  // including two past row 63 so that the seeds of the last rows see their zero neighbours.
+  wire all_closed = closed_reg == ALL_ROWS;
+  wire [6:0] pending_rows = closed_reg - next_row_reg;
+  wire [1:0] take_count = !engine_active_reg ? 2'd0 :
+      all_closed || pending_rows >= 7'd2 ? 2'd2 : pending_rows[1:0];
+  wire [6:0] taken_end = next_row_reg + {5'd0, take_count};
+  wire engine_end = engine_active_reg && all_closed && taken_end >= touched_end_reg + 7'd3;
+  wire engine_first = next_row_reg == 7'd0;
+  wire [1:0] second_slot = next_slot(next_slot_reg);
+
+  reg [SLOTS-1:0] slot_taken;
+
+  always @(*) begin
+    slot_taken = {SLOTS{1'b0}};
+    if (take_count != 2'd0) slot_taken[next_slot_reg] = 1'b1;
+    if (take_count == 2'd2) slot_taken[second_slot] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      input_open_reg <= 1'b0;
+      engine_active_reg <= 1'b0;
+      closed_reg <= 7'd0;
+      next_row_reg <= 7'd0;
+      next_slot_reg <= 2'd0;
+      touched_end_reg <= 7'd0;
+    end else begin
+      if (message_valid) input_open_reg <= !message_tc_end;
+
+      if (event_start) begin
+        engine_active_reg <= 1'b1;
+        next_row_reg <= 7'd0;
+        next_slot_reg <= 2'd0;
+        touched_end_reg <= message_touched_end;
+      end else begin
+        if (engine_end) engine_active_reg <= 1'b0;
+        next_row_reg <= taken_end;
+        next_slot_reg <= take_count == 2'd2 ? next_slot(second_slot) :
+            take_count == 2'd1 ? second_slot : next_slot_reg;
+        if (event_message && message_touched_end > touched_end_reg)
+          touched_end_reg <= message_touched_end;
+      end
+
+      if (event_message) closed_reg <= message_tc_end ? ALL_ROWS : message_open_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (event_start) begin
+      event_seq_reg <= message_seq;
+      event_epoch_reg <= message_epoch;
+    end
+  end
+
+  // ROW ACCUMULATORS
+  // Three accumulators by row mod 3: a pair {o+1, o+2} can arrive while row o is still open, so
+  // three rows can be open at once. A slot taken this cycle restarts from zero.
+  reg [ROW_BUS-1:0] accumulator_reg[0:SLOTS-1];
+  reg [ROW_BUS-1:0] accumulator_next[0:SLOTS-1];
+
+  wire [1:0] low_slot = modulo3(pair_row);
+  wire [1:0] high_slot = next_slot(low_slot);
+  wire accumulate = event_start || (event_message && engine_active_reg);
+
+  reg [TOTAL_WIDTH-1:0] addend;
+  reg [HIST_WIDTH+1:0] bin_sum;
+  reg [HIST_WIDTH-1:0] base;
+
+  integer slot;
+
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      for (bin = 0; bin < BINS; bin = bin + 1) begin
+        base = slot_taken[slot] ? {HIST_WIDTH{1'b0}} :
+            accumulator_reg[slot][bin*HIST_WIDTH+:HIST_WIDTH];
+        if (accumulate && slot[1:0] == low_slot)
+          addend = pair_add[bin*TOTAL_WIDTH+:TOTAL_WIDTH];
+        else if (accumulate && slot[1:0] == high_slot)
+          addend = pair_add[(BINS+bin)*TOTAL_WIDTH+:TOTAL_WIDTH];
+        else addend = {TOTAL_WIDTH{1'b0}};
+        bin_sum = {2'b00, base} + {1'b0, addend};
+        accumulator_next[slot][bin*HIST_WIDTH+:HIST_WIDTH] =
+            bin_sum > HIST_MAX ? HIST_MAX[HIST_WIDTH-1:0] : bin_sum[HIST_WIDTH-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (rst) accumulator_reg[slot] <= {ROW_BUS{1'b0}};
+      else accumulator_reg[slot] <= accumulator_next[slot];
+    end
+  end
+
+  // SMOOTHING
+  wire [`ABD_CS_WIDTH-1:0] scalars = event_epoch_reg ? cfg_scalars1 : cfg_scalars0;
+  wire [6:0] geometry_rows = scalars[`ABD_CS_ROWS];
+  wire [`ABD_PHI_WIDTH-1:0] geometry_phi_bins = scalars[`ABD_CS_PHI_BINS];
+  wire [HALF_WIDTHS-1:0] half_widths = half_width_reg[event_epoch_reg];
+  wire [5:0] second_row = next_row_reg[5:0] + 6'd1;
+  wire [2*ROW_BUS-1:0] taken_hist = {
+    take_count == 2'd2 ? accumulator_reg[second_slot] : {ROW_BUS{1'b0}},
+    take_count != 2'd0 ? accumulator_reg[next_slot_reg] : {ROW_BUS{1'b0}}
+  };
+  wire [2*`ABD_HALF_WIDTH_WIDTH-1:0] taken_half_width = {
+    half_widths[second_row*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH],
+    half_widths[next_row_reg[5:0]*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH]
+  };
+
+  abd_hst_smooth u_smooth (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(take_count != 2'd0 || engine_end),
+      .s_first(engine_first),
+      .s_end(engine_end),
+      .s_count(take_count),
+      .s_row(next_row_reg),
+      .s_seq(event_seq_reg),
+      .s_epoch(event_epoch_reg),
+      .s_hist(taken_hist),
+      .s_half_width(taken_half_width),
+      .s_rows(geometry_rows),
+      .s_phi_bins(geometry_phi_bins),
+      .m_valid(m_hst_valid),
+      .m_first(m_hst_first),
+      .m_end(m_hst_event_end),
+      .m_row_valid(m_hst_row_valid),
+      .m_row(m_hst_row),
+      .m_seq(m_hst_seq),
+      .m_epoch(m_hst_epoch),
+      .m_smooth(m_hst_smooth)
+  );
+
+  // The open row before the cycle and the first-word marker are read by the bound checker only
+  wire unused_inputs = &{
+    1'b0,
+    s_unp_first,
+    s_unp_open_row,
+    cfg_wdata[`ABD_CFG_DATA_WIDTH-1:11],
+    cfg_wdata[7:0],
+    scalars[`ABD_CS_WIDTH-1:77],
+    scalars[61:0]
+  };
+
+endmodule

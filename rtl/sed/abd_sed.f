@@ -1,0 +1,3 @@
+rtl/sed/abd_sed_peak.v
+rtl/sed/abd_sed_rank.v
+rtl/sed/abd_sed.v
