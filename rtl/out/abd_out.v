@@ -151,10 +151,12 @@ module abd_out (
     end
     end_set_pipe_reg[1]  <= s_prp_event_seq[1:0];
     end_bank_pipe_reg[1] <= s_prp_event_seq[0];
-    for (step = 2; step <= END_TO_SUM + 3; step = step + 1)
-    end_set_pipe_reg[step] <= end_set_pipe_reg[step-1];
-    for (step = 2; step <= END_TO_SUM; step = step + 1)
-    end_bank_pipe_reg[step] <= end_bank_pipe_reg[step-1];
+    for (step = 2; step <= END_TO_SUM + 3; step = step + 1) begin
+      end_set_pipe_reg[step] <= end_set_pipe_reg[step-1];
+    end
+    for (step = 2; step <= END_TO_SUM; step = step + 1) begin
+      end_bank_pipe_reg[step] <= end_bank_pipe_reg[step-1];
+    end
   end
 
   wire [                   1:0] sum_set = end_set_pipe_reg[END_TO_SUM];

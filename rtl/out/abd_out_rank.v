@@ -176,9 +176,10 @@ module abd_out_rank (
   end
 
   // STAGE B1: PARTIAL COUNTS OF HIGHER KEYS
-  reg     [5:0] partial    [0:LANES*SEGMENTS-1];
-  reg     [5:0] partial_reg[0:LANES*SEGMENTS-1];
+  reg     [5:0] partial     [0:LANES*SEGMENTS-1];
+  reg     [5:0] partial_reg [0:LANES*SEGMENTS-1];
   integer       lane;
+  integer       count_index;
   integer       segment;
   integer       position;
 
@@ -196,7 +197,9 @@ module abd_out_rank (
   end
 
   always @(posedge clk) begin
-    for (lane = 0; lane < LANES * SEGMENTS; lane = lane + 1) partial_reg[lane] <= partial[lane];
+    for (count_index = 0; count_index < LANES * SEGMENTS; count_index = count_index + 1) begin
+      partial_reg[count_index] <= partial[count_index];
+    end
   end
 
   // STAGE B2: NEW RANKS

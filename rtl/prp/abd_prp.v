@@ -37,6 +37,8 @@ module abd_prp (
   reg     [`ABD_SEED_ID_WIDTH-1:0] base_id_pipe_reg   [0:OUT_STAGE];
   reg     [ 4*`ABD_CSUM_WIDTH-1:0] csum_reg;
   integer                          stage;
+  integer                          data_stage;
+  integer                          id_lane;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -58,9 +60,9 @@ module abd_prp (
     csum_reg            <= s_acc_csum;
     seq_pipe_reg[0]     <= s_acc_seq;
     base_id_pipe_reg[0] <= s_acc_base_id;
-    for (stage = 1; stage <= OUT_STAGE; stage = stage + 1) begin
-      seq_pipe_reg[stage]     <= seq_pipe_reg[stage-1];
-      base_id_pipe_reg[stage] <= base_id_pipe_reg[stage-1];
+    for (data_stage = 1; data_stage <= OUT_STAGE; data_stage = data_stage + 1) begin
+      seq_pipe_reg[data_stage]     <= seq_pipe_reg[data_stage-1];
+      base_id_pipe_reg[data_stage] <= base_id_pipe_reg[data_stage-1];
     end
   end
 
@@ -91,8 +93,8 @@ module abd_prp (
   reg [`ABD_SEED_ID_WIDTH-1:0] lane_id_reg[0:LANES-1];
 
   always @(posedge clk) begin
-    for (stage = 0; stage < LANES; stage = stage + 1) begin
-      lane_id_reg[stage] <= base_id_pipe_reg[OUT_STAGE-1] + stage[`ABD_SEED_ID_WIDTH-1:0];
+    for (id_lane = 0; id_lane < LANES; id_lane = id_lane + 1) begin
+      lane_id_reg[id_lane] <= base_id_pipe_reg[OUT_STAGE-1] + id_lane[`ABD_SEED_ID_WIDTH-1:0];
     end
   end
 
