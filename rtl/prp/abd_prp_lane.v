@@ -4,7 +4,7 @@
 module abd_prp_lane (
     input  wire                             clk,
     input  wire [      `ABD_CSUM_WIDTH-1:0] csum,            // stage 0
-    output reg  [                     15:0] mean_row_reg,    // stage 12, as every output
+    output reg  [                     15:0] mean_row_reg,    // stage 12, like every output
     output reg  [                     15:0] mean_phi_reg,
     output reg  [                     15:0] mean_layer_reg,
     output reg  [                     15:0] fraction0_reg,

@@ -66,6 +66,7 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
     for cycle in range(start, start + events * 9 * p + latency + 9 * p + 10):
         timeline.at(cycle)["scalars"] = (scalars(p, *config[0]), scalars(p, *config[1]))
     previous_end = start
+    frame_starts = []
     for event in range(events):
         last_word = start + event * 9 * p
         frame_start = last_word + latency - FRAME_LEAD
@@ -108,6 +109,7 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
         timeline.at(end)["end"] = dict(seq=seq, count=count & 0xFF, unclustered=unclustered, flags=prp_flags)
         previous_end = end
         timeline.at(frame_start)["frm"] = seq
+        frame_starts.append(frame_start)
 
         # Expected frame from the reference selection
         sums = [types.SimpleNamespace(E=energy) for energy in energies]
@@ -129,7 +131,18 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
             word = records[selection.sent[slot]] if slot < len(selection.sent) else 0
             timeline.expected[header_cycle + 1 + slot] = (1, 0, word, 0, 0)
         seq = (seq + 1) & 0xFFFF
-    return start + events * 9 * p + latency + 10, seq
+    return start + events * 9 * p + latency + 10, seq, frame_starts
+
+
+def reset_cut(timeline, cycle, length):
+    """A core reset in mid-traffic: every event in flight is lost and its frame is cut."""
+    for index in range(cycle, len(timeline.lines)):
+        line = timeline.lines[index]
+        line.update(unp=None, prp=None, end=None, frm=None, cfg=None)
+        line["rst"] = int(index < cycle + length)
+        if index > cycle:
+            timeline.expected[index] = (0, 0, 0, 0, 0)
+    timeline.truncated = 0
 
 
 def stat_reads(timeline, cycle, address_offsets, truncated):
@@ -154,8 +167,8 @@ def main():
     timeline.extend(4)
     for cycle in range(4):
         timeline.at(cycle)["rst"] = 1
-    cycle, seq = segment(rng, timeline, 20, 6, 126, 14, {0: (53, 0), 1: (53, 0)}, "full", "none", seq)
-    cycle, seq = segment(rng, timeline, cycle, 12, 126, 10, {0: (128, 0), 1: (128, 0)}, "full", "none", seq)
+    cycle, seq, _ = segment(rng, timeline, 20, 6, 126, 14, {0: (53, 0), 1: (53, 0)}, "full", "none", seq)
+    cycle, seq, _ = segment(rng, timeline, cycle, 12, 126, 10, {0: (128, 0), 1: (128, 0)}, "full", "none", seq)
     cycle = stat_reads(timeline, cycle, (STAT_TRUNCATED, STAT_LATE, 5), timeline.truncated)
 
     # Reset alone between segments, then random counts, thresholds and ties on both epochs
@@ -163,15 +176,22 @@ def main():
         timeline.at(cycle + offset)["rst"] = 1
     timeline.truncated = 0
     cycle += 10
-    cycle, seq = segment(rng, timeline, cycle, 24, 90, 12, {0: (128, 1000), 1: (5, 0)}, "random", "alternate", seq)
-    cycle, seq = segment(rng, timeline, cycle, 9, 100, 12, {0: (0, 0), 1: (1, 1 << 20)}, "ties", "random", seq)
-    cycle, seq = segment(rng, timeline, cycle, 15, 110, 12, {0: (127, 6), 1: (100, 77777)}, "ties", "random", seq)
+    cycle, seq, _ = segment(rng, timeline, cycle, 24, 90, 12, {0: (128, 1000), 1: (5, 0)}, "random", "alternate", seq)
+
+    # Reset in mid-traffic, ten cycles into a frame, with a statistics read right after it
+    cycle, seq, starts = segment(rng, timeline, cycle, 6, 126, 8, {0: (53, 0), 1: (53, 0)}, "full", "none", seq)
+    cut = starts[5] + FRAME_LEAD + 10
+    reset_cut(timeline, cut, 3)
+    cycle = stat_reads(timeline, cut + 3, (STAT_TRUNCATED,), 0) + 20
+
+    cycle, seq, _ = segment(rng, timeline, cycle, 9, 100, 12, {0: (0, 0), 1: (1, 1 << 20)}, "ties", "random", seq)
+    cycle, seq, _ = segment(rng, timeline, cycle, 15, 110, 12, {0: (127, 6), 1: (100, 77777)}, "ties", "random", seq)
     cycle = stat_reads(timeline, cycle, (STAT_TRUNCATED,), timeline.truncated)
     timeline.at(cycle)["stat_clear"] = 1
     timeline.truncated = 0
     cycle += 2
-    cycle, seq = segment(rng, timeline, cycle, 6, 70, 10, {0: (128, 0), 1: (16, 1 << 28)}, "max", "random", seq)
-    cycle, seq = segment(rng, timeline, cycle, 7, 126, 10, {0: (62, 3), 1: (40, 1000)}, "random", "random", seq)
+    cycle, seq, _ = segment(rng, timeline, cycle, 6, 70, 10, {0: (128, 0), 1: (16, 1 << 28)}, "max", "random", seq)
+    cycle, seq, _ = segment(rng, timeline, cycle, 7, 126, 10, {0: (62, 3), 1: (40, 1000)}, "random", "random", seq)
     timeline.at(cycle)["cfg"] = (1, 1, CHIP_STAT_BASE + STAT_TRUNCATED)
     timeline.extend(cycle + 2)
     timeline.expected[cycle + 1] = (0, 0, 0, 1, 0)
