@@ -13,6 +13,7 @@ module abd_out_checker (
     input logic [1:0]                    frm_set,
     input logic                          group_set_owned,  // tags of the group's event are held
     input logic                          end_set_owned,    // tags of the ended event are held
+    input logic                          energy_bank_busy,  // a sum still reads the group's bank
     input logic                          rank_update,
     input logic [1:0]                    rank_update_set,
     input logic [`ABD_OUT_WIDTH-1:0]     m_out_data,
@@ -102,6 +103,15 @@ module abd_out_checker (
   assert property (@(posedge clk) disable iff (rst)
     s_prp_valid |-> !frame_busy_reg[s_prp_seq[1:0]]);
 
+  no_event_end_during_frame :
+  assert property (@(posedge clk) disable iff (rst)
+    s_prp_event_end |-> !frame_busy_reg[s_prp_event_seq[1:0]]);
+
+  // The energies of an event are read by its sent-energy sum after its end, so the next event that
+  // shares the bank must not have started
+  no_energy_write_under_sum :
+  assert property (@(posedge clk) disable iff (rst) s_prp_valid |-> !energy_bank_busy);
+
   no_tag_write_during_frame :
   assert property (@(posedge clk) disable iff (rst)
     s_unp_event_valid |-> !frame_busy_reg[s_unp_event_set]);
@@ -148,6 +158,11 @@ bind abd_out abd_out_checker u_checker (
     .group_set_owned(set_valid_reg[s_prp_seq[1:0]] && set_seq_reg[s_prp_seq[1:0]] == s_prp_seq),
     .end_set_owned(set_valid_reg[s_prp_event_seq[1:0]] &&
                    set_seq_reg[s_prp_event_seq[1:0]] == s_prp_event_seq),
+    .energy_bank_busy(
+        (s_prp_event_end && s_prp_event_seq[0] == s_prp_seq[0]) ||
+        (end_pipe_reg[1] && end_bank_pipe_reg[1] == s_prp_seq[0]) ||
+        (end_pipe_reg[2] && end_bank_pipe_reg[2] == s_prp_seq[0]) ||
+        (end_pipe_reg[3] && end_bank_pipe_reg[3] == s_prp_seq[0])),
     .rank_update(u_rank.b2_valid_reg),
     .rank_update_set(u_rank.b2_set_reg),
     .m_out_data(m_out_data),
