@@ -73,6 +73,7 @@ endef
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include dv/model/model.mk
+-include syn/syn.mk
 
 # TARGETS
 .PHONY: help lint elab test clean $(TESTS)
@@ -106,7 +107,8 @@ lint: $(TOP_F)
 	  > $(INFRA)/lint-slang-macros.log 2>&1 || { cat $(INFRA)/lint-slang-macros.log; exit 1; }
 	@echo "lint: clean with and without RAM macros"
 
-ELAB_SCRIPT := read_slang -f $(TOP_F) --top $(TOP);
+# The hst and sed selection loops unroll past the default limit of 4000 iterations
+ELAB_SCRIPT := read_slang --unroll-limit 100000 -f $(TOP_F) --top $(TOP);
 ELAB_SCRIPT += hierarchy -check -top $(TOP);
 ELAB_SCRIPT += proc;
 ELAB_SCRIPT += select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr;

@@ -23,6 +23,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp.v" -match "*'scalars'*"
 // Reserved register bits are ignored on write
 lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp_tables.v" -match "*'cfg_wdata'*"
 
+// tfc and lnk read only their own fields of the scalar vectors and take no configuration writes
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tfc/abd_tfc.v" -match "*'cfg_scalars*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tfc/abd_tfc.v" -match "*'cfg_wdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/abd_lnk.v" -match "*'cfg_scalars*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/abd_lnk.v" -match "*'cfg_wdata'*"
+
+// The low product bits of the divide-by-nine fall below the rounding point
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tfc/abd_tfc_gap.v" -match "*'scaled'*"
+
 // clu reads one field of each cell or seed word inside its loops
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu*.v" -match "*'cell_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu*.v" -match "*'energy_word'*"
@@ -50,5 +59,27 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo_regs.v" -match "*'wdata'*"
 // The lower latency bound is zero until the design constant L_MIN is defined, and the check stays
 lint_off -rule UNSIGNED -file "*rtl/rdo/abd_rdo_regs.v"
 
+// The accumulator learns seed rows from the seed lanes and has no use for the rows-done count
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc.v" -match "*'s_sed_rows_done'*"
+// Each use of a cell record reads only its own fields, and the histogram energy is never read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc.v" -match "*'record'*"
+// The square stage reads only the row, phi and layer of a sorted cell
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_merge.v" -match "*'record'*"
+// The low bits of a seed ID equal the table column by construction
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_seeds.v" -match "*'id'*"
+// The accumulator checker binds its bank, seed and hand-off parts to the submodules they watch
+lint_off -rule DECLFILENAME -file "*dv/checkers/abd_acc_checker.sv"
+// The accumulator checks read the slot, energy and count fields of wider words
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'sorted_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'data'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'increment'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'csum'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'s_tag'*"
+
 // The register file testbench reads only the fields it checks of the words it receives
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/rdo/tb_rdo.sv"
+
+// The tower unit is not built yet, so the tower partials and the word sideband of unp have no reader
+lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_tower_*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_word*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_last*"

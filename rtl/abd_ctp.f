@@ -1,0 +1,49 @@
++incdir+rtl
+rtl/common/abd_ram_1rw.v
+rtl/common/abd_ram_1r1w.v
+rtl/common/abd_sync_bits.v
+rtl/common/abd_reset_sync.v
+rtl/common/abd_sort_network.v
+rtl/tfc/abd_tfc_gap.v
+rtl/tfc/abd_tfc_frame.v
+rtl/tfc/abd_tfc.v
+rtl/lnk/abd_lnk_crc.v
+rtl/lnk/abd_lnk_lane.v
+rtl/lnk/abd_lnk.v
+rtl/unp/abd_unp_vote.v
+rtl/unp/abd_unp_tables.v
+rtl/unp/abd_unp.v
+rtl/hst/abd_hst_merge.v
+rtl/hst/abd_hst_smooth.v
+rtl/hst/abd_hst.v
+rtl/sed/abd_sed_peak.v
+rtl/sed/abd_sed_rank.v
+rtl/sed/abd_sed.v
+rtl/clu/abd_clu_control.v
+rtl/clu/abd_clu_seeds.v
+rtl/clu/abd_clu_assign.v
+rtl/clu/abd_clu.v
+rtl/acc/abd_acc_segment_sum.v
+rtl/acc/abd_acc_segment_extreme.v
+rtl/acc/abd_acc_merge.v
+rtl/acc/abd_acc_route.v
+rtl/acc/abd_acc_field.v
+rtl/acc/abd_acc_resolve.v
+rtl/acc/abd_acc_bank.v
+rtl/acc/abd_acc_seeds.v
+rtl/acc/abd_acc_send.v
+rtl/acc/abd_acc.v
+rtl/prp/abd_prp_recip_table.v
+rtl/prp/abd_prp_recip.v
+rtl/prp/abd_prp_ratio.v
+rtl/prp/abd_prp_root_digit.v
+rtl/prp/abd_prp_width.v
+rtl/prp/abd_prp_lane.v
+rtl/prp/abd_prp.v
+rtl/out/abd_out_energy_sum.v
+rtl/out/abd_out_rank.v
+rtl/out/abd_out.v
+rtl/rdo/abd_rdo_apb.v
+rtl/rdo/abd_rdo_regs.v
+rtl/rdo/abd_rdo.v
+rtl/abd_ctp.v

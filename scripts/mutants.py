@@ -1,0 +1,193 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs) listed in dv/mutants/mutants.tsv."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+
+# Fault operators, tried in this order on a drawn line; the first that applies is used
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"<=(?!\s*[a-zA-Z_(]*\s*;)", "<"),
+    (r"(?<![<=!>])<(?![<=])", "<="),
+    (r">=", ">"),
+    (r"(?<![>=-])>(?![>=])", ">="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"(?<![&])&(?![&])", "|"),
+    (r"(?<![|])\|(?![|])", "&"),
+    (r"\^", "&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r"\+(?!:)", "-"),
+    (r">>", "<<"),
+]
+
+# Units tested together with another unit's testbench
+TEST_OF_UNIT = {"sed": "hst"}
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|count|first|last|end|start|done|pending|busy|enable|full|"
+    r"empty|pointer|ptr|lock|epoch|phase|flag)\w*", re.IGNORECASE)
+
+
+def logic_lines(path):
+    """Lines of RTL logic: assignments and conditions outside comments and declarations."""
+    lines = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            code = text.split("//")[0].strip()
+            if not code or code.startswith(("input", "output", "wire", "reg", "localparam",
+                                            "parameter", "module", "`", "genvar", "integer",
+                                            "function", "end", "begin", "endmodule", ".")):
+                continue
+            if "=" not in code and not code.startswith(("if", "else if", "case")):
+                continue
+            lines.append((number, text.rstrip("\n")))
+    return lines
+
+
+def mutate(text):
+    code, _, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, code):
+            mutated = re.sub(pattern, replacement, code, count=1)
+            if mutated != code:
+                return mutated + ("//" + comment if comment else "")
+    return None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        rows = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(rows, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the "
+                     "RTL, never to the product.\n")
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    candidates = {"control": [], "data": []}
+    for unit in args.units:
+        folder = os.path.join("rtl", unit)
+        for name in sorted(os.listdir(os.path.join(ROOT, folder))):
+            if not name.endswith(".v"):
+                continue
+            path = os.path.join(folder, name)
+            for number, text in logic_lines(os.path.join(ROOT, path)):
+                if (path, str(number)) in taken or mutate(text) is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+                candidates[kind].append(f"{unit}\t{path}\t{number}")
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    control = args.count // 2 if args.control is None else args.control
+    for kind in ("control", "data"):
+        count = control if kind == "control" else args.count - control
+        shuf = subprocess.run(f"shuf -n {count} --random-source=<(yes {args.seed})", shell=True,
+                              executable="/bin/bash", input="\n".join(candidates[kind]) + "\n",
+                              capture_output=True, text=True, check=True)
+        for entry in shuf.stdout.split("\n"):
+            if not entry:
+                continue
+            unit, path, number = entry.split("\t")
+            with open(os.path.join(ROOT, path)) as handle:
+                text = handle.read().split("\n")[int(number) - 1]
+            rows.append({"id": str(next_id), "unit": unit, "file": path, "line": number,
+                         "class": kind, "old": text.strip(), "new": mutate(text).strip(),
+                         "test": f"test-{TEST_OF_UNIT.get(unit, unit)}"})
+            next_id += 1
+    write_table(rows)
+    print(f"{len(rows)} rows in {os.path.relpath(TABLE, ROOT)}")
+
+
+def run_one(row, build):
+    folder = os.path.join(build, f"mutant{row['id']}")
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(folder, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    # The line is found by its text, so edits elsewhere in the file do not lose it
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    index = int(row["line"]) - 1
+    if len(matches) == 1:
+        index = matches[0]
+    elif index not in matches:
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    result = subprocess.run(["make", "--no-print-directory", row["test"], "JOBS=1"], cwd=folder,
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    shutil.rmtree(folder, ignore_errors=True)
+    if result.returncode == 0:
+        return row, "survived"
+    if "FAIL " in log and "build of" in log:
+        return row, "does not build"
+    return row, "killed"
+
+
+def run(args):
+    rows = [row for row in read_table() if row["unit"] in args.units]
+    if not rows:
+        print(f"no mutant rows for units {' '.join(args.units)}")
+        return 1
+    build = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(build, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, build), rows))
+    killed = 0
+    survived = 0
+    for row, outcome in results:
+        print(f"mutant {row['id']:>3} {row['unit']:<4} {row['file']}:{row['line']} {outcome}")
+        killed += outcome == "killed"
+        survived += outcome == "survived"
+    print(f"mutants: {killed} killed, {survived} survived, "
+          f"{len(results) - killed - survived} not run (build error or line gone)")
+    print(f"{killed} passed, {survived} failed")
+    return 0 if survived == 0 and killed == len(results) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--control", type=int, help="rows in control logic, half by default")
+    draw_parser.add_argument("--seed", default="abingdon")
+    draw_parser.add_argument("units", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
