@@ -102,6 +102,7 @@ module abd_clu (
   );
 
   // WORD RAMS
+  // The read ports stay idle in reset, before the pointers and stage valids are known.
   // Row, phi and layer are the low bits of a cell record. They go in one RAM and the rest of each
   // cell in another, read four cycles later, so the wide payload is not carried through the search.
   reg  [CELLS*POSITION_WIDTH-1:0] store_position;
@@ -129,12 +130,13 @@ module abd_clu (
       .write_enable(store_valid),
       .write_address(store_address),
       .write_data({s_unp_open_row, s_unp_pair, s_unp_cell_valid, store_position}),
-      .read_enable(send_valid),
+      .read_enable(send_valid && !rst),
       .read_address(send_address),
       .read_data(word_read)
   );
 
   // STAGE 1: WINDOW BASE AND RADII
+  // Stage n holds a word n cycles after its release decision, and m_clu shows it after six.
   reg                          s1_valid_reg;
   reg                          s1_slot_reg;
   reg [    `ABD_SEQ_WIDTH-1:0] s1_seq_reg;
@@ -317,7 +319,7 @@ module abd_clu (
       .write_enable(store_valid),
       .write_address(store_address),
       .write_data(store_payload),
-      .read_enable(s4_valid_reg),
+      .read_enable(s4_valid_reg && !rst),
       .read_address(s4_address_reg),
       .read_data(payload_read)
   );

@@ -18,8 +18,7 @@ module abd_clu_assign #(
   localparam SEEDS = `ABD_SEED_WINDOW;
   localparam KEY_WIDTH = 6;  // miss bit above the squared distance
   localparam [KEY_WIDTH-1:0] KEY_MISS = {KEY_WIDTH{1'b1}};
-  localparam DROW_WIDTH = `ABD_ROW_WIDTH + 1;
-  localparam DPHI_WIDTH = `ABD_PHI_WIDTH + 1;
+  localparam DIFFERENCE_WIDTH = `ABD_PHI_WIDTH + 1;  // row and phi differences alike
 
   // Stage outputs: 16 survivors per cell after the first level, 4 after the third
   localparam WIDE = 16;
@@ -39,25 +38,25 @@ module abd_clu_assign #(
 
   // A difference lies in [-3, 3] when its upper bits are a sign extension, bar -4
   function near;
-    input [DPHI_WIDTH-1:0] difference;
+    input [DIFFERENCE_WIDTH-1:0] difference;
     begin
-      near = difference[DPHI_WIDTH-1:2] == {(DPHI_WIDTH - 2) {1'b0}} ||
-          (difference[DPHI_WIDTH-1:2] == {(DPHI_WIDTH - 2) {1'b1}} && difference[1:0] != 2'b00);
+      near = difference[DIFFERENCE_WIDTH-1:2] == {(DIFFERENCE_WIDTH - 2) {1'b0}} ||
+          (difference[DIFFERENCE_WIDTH-1:2] == {(DIFFERENCE_WIDTH - 2) {1'b1}} && difference[1:0] != 2'b00);
     end
   endfunction
 
   function [1:0] magnitude;
-    input [DPHI_WIDTH-1:0] difference;
+    input [DIFFERENCE_WIDTH-1:0] difference;
     begin
-      magnitude = difference[DPHI_WIDTH-1] ? 2'd0 - difference[1:0] : difference[1:0];
+      magnitude = difference[DIFFERENCE_WIDTH-1] ? 2'd0 - difference[1:0] : difference[1:0];
     end
   endfunction
 
   // DISTANCE AND FIRST LEVEL
   reg [POSITION_WIDTH-1:0] cell_word;
   reg [`ABD_SEED_POS_WIDTH-1:0] seed_word;
-  reg [DPHI_WIDTH-1:0] drow;
-  reg [DPHI_WIDTH-1:0] dphi;
+  reg [DIFFERENCE_WIDTH-1:0] drow;
+  reg [DIFFERENCE_WIDTH-1:0] dphi;
   reg [KEY_WIDTH-2:0] distance;
   reg [`ABD_R2_WIDTH-1:0] radius;
   reg [KEY_WIDTH-1:0] key[0:SEEDS-1];
@@ -74,8 +73,8 @@ module abd_clu_assign #(
       radius = cell_r2[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH];
       for (s = 0; s < SEEDS; s = s + 1) begin
         seed_word = seed_pos[s*`ABD_SEED_POS_WIDTH+:`ABD_SEED_POS_WIDTH];
-        drow = {{(DPHI_WIDTH - DROW_WIDTH + 1) {1'b0}}, cell_word[`ABD_CELL_ROW]} -
-            {{(DPHI_WIDTH - DROW_WIDTH + 1) {1'b0}}, seed_word[`ABD_SEED_ROW]};
+        drow = {{(DIFFERENCE_WIDTH - `ABD_ROW_WIDTH) {1'b0}}, cell_word[`ABD_CELL_ROW]} -
+            {{(DIFFERENCE_WIDTH - `ABD_ROW_WIDTH) {1'b0}}, seed_word[`ABD_SEED_ROW]};
         dphi = {1'b0, cell_word[`ABD_CELL_PHI]} - {1'b0, seed_word[`ABD_SEED_PHI]};
         distance = square(magnitude(drow)) + square(magnitude(dphi));
         if (seed_valid[s] && near(drow) && near(dphi) && distance <= radius) begin
@@ -84,6 +83,7 @@ module abd_clu_assign #(
           key[s] = KEY_MISS;
         end
       end
+      // The higher index wins only when strictly nearer, so a tie keeps the lower ID at every level
       for (n = 0; n < WIDE; n = n + 1) begin
         wide_key[c*WIDE+n]   = key[2*n+1] < key[2*n] ? key[2*n+1] : key[2*n];
         wide_index[c*WIDE+n] = key[2*n+1] < key[2*n];

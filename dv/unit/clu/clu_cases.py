@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Stimulus and expected results of the clu unit test, from the reference model."""
 
 import argparse
 import os
@@ -134,6 +133,11 @@ def build_event(rng, p, schedule, seeds, density, epoch=0, sed_mode="latest", ga
 
 
 # DIRECTED EVENTS
+def one_row_per_word(t_max):
+    schedule = [(k, k + 1, k) for k in range(t_max - 1)]
+    return schedule + [(t_max - 1, ROWS, t_max - 1)]
+
+
 def stalled_event(rng):
     """Full words that never leave row 0 until the TC end, which reaches the Q cap."""
     schedule = [(0, 0, 0)] * 51 + [(0, ROWS, 0)]
@@ -145,7 +149,7 @@ def directed_events(rng):
 
     # Equidistant seeds: the lower ID wins, in a row and diagonally
     seeds = [(10, 50), (10, 54), (11, 80), (13, 82)]
-    schedule = row_schedule(rng, 40, advance=0.6)
+    schedule = one_row_per_word(40)
     event = build_event(rng, 6, schedule, seeds, 0, epoch=1)
     for cycle in event.tc_cycles:
         if cycle.pair in (9, 10) and not cycle.cells:
@@ -159,7 +163,7 @@ def directed_events(rng):
     around = [(17, 99), (17, 101), (18, 98), (18, 100), (18, 102), (19, 97), (19, 103),
               (20, 97), (20, 103), (21, 99)]
     seeds = cap_seeds(around + [(21, 101)])
-    schedule = row_schedule(rng, 52, advance=0.7)
+    schedule = one_row_per_word(52)
     event = build_event(rng, 6, schedule, seeds, 0, epoch=1)
     placed = 0
     for cycle in event.tc_cycles:
