@@ -1,0 +1,316 @@
+module abd_acc_checker (
+    input logic                                         clk,
+    input logic                                         rst,
+    input logic                                         s_clu_valid,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]            s_clu_cell_valid,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]            s_clu_cell_clustered,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] s_clu_cell_id,
+    input logic                                         s_clu_event_end,
+    input logic                                         s_sed_valid,
+    input logic [`ABD_SEED_WINDOW-1:0]                  s_sed_seed_valid,
+    input logic [31:0]                                  sorted_valid,
+    input logic [32*`ABD_ACC_BANK_WIDTH-1:0]            sorted_key,
+    input logic [32*`ABD_ACC_CELL_WIDTH-1:0]            sorted_cell,
+    input logic [31:0]                                  merged_valid,
+    input logic [31:0]                                  update_valid,
+    input logic [32*(2+`ABD_ACC_INC_WIDTH)-1:0]         update_data,
+    input logic [`ABD_SEQ_WIDTH-1:0]                    word_seq,
+    input logic                                         m_acc_valid,
+    input logic [`ABD_SEQ_WIDTH-1:0]                    m_acc_seq,
+    input logic [`ABD_SEED_ID_WIDTH-1:0]                m_acc_base_id,
+    input logic [3:0]                                   m_acc_lane_valid,
+    input logic [4*`ABD_CSUM_WIDTH-1:0]                 m_acc_csum,
+    input logic                                         m_acc_event_end,
+    input logic [`ABD_SEQ_WIDTH-1:0]                    m_acc_event_seq,
+    input logic [7:0]                                   m_acc_cluster_count,
+    input logic [`ABD_FLAG_WIDTH-1:0]                   m_acc_event_flags
+);
+
+  localparam int ROUTE_WIDTH = 2 + `ABD_ACC_INC_WIDTH;
+  localparam logic [`ABD_FLAG_WIDTH-1:0] END_FLAGS =
+      (1 << `ABD_FLAG_SEED_CAP) | (1 << `ABD_FLAG_WINDOW_CAP) | (1 << `ABD_FLAG_Q_CAP);
+
+  // INPUT CONTRACT
+  seed_lanes_are_a_prefix :
+  assert property (@(posedge clk) disable iff (rst)
+      s_sed_valid |-> (s_sed_seed_valid & (s_sed_seed_valid + 32'd1)) == 32'd0);
+
+  // The clustered IDs of a word lie in a window of 32 consecutive IDs
+  logic [7:0] lowest_id;
+  logic [7:0] highest_id;
+
+  always_comb begin
+    lowest_id  = 8'd255;
+    highest_id = 8'd0;
+    for (int position = 0; position < `ABD_RECORDS_PER_CYCLE; position++) begin
+      if (s_clu_cell_valid[position] && s_clu_cell_clustered[position]) begin
+        if (8'(s_clu_cell_id[position*7+:7]) < lowest_id) lowest_id = 8'(s_clu_cell_id[position*7+:7]);
+        if (8'(s_clu_cell_id[position*7+:7]) > highest_id) highest_id = 8'(s_clu_cell_id[position*7+:7]);
+      end
+    end
+  end
+
+  word_ids_within_window :
+  assert property (@(posedge clk) disable iff (rst)
+      s_clu_valid && highest_id >= lowest_id |-> highest_id - lowest_id < 8'd32);
+
+  // DISTINCT BANKS
+  // Equal bank keys after the sort belong to one cluster
+  for (genvar entry = 0; entry < 31; entry++) begin : g_sorted
+    sorted_equal_key_is_one_cluster :
+    assert property (@(posedge clk) disable iff (rst)
+        sorted_valid[entry+1] &&
+        sorted_key[entry*5+:5] == sorted_key[(entry+1)*5+:5] |->
+        sorted_cell[entry*`ABD_ACC_CELL_WIDTH+38+:2] ==
+        sorted_cell[(entry+1)*`ABD_ACC_CELL_WIDTH+38+:2]);
+  end
+
+  // Every merged cluster reaches its own bank
+  route_keeps_every_cluster :
+  assert property (@(posedge clk) disable iff (rst) $countones(update_valid) == $past(
+      $countones(merged_valid)
+  ));
+
+  // FORWARDING AND STORE SCOREBOARD
+  // Energy and cell count of every cluster, accumulated from the bank updates and compared with
+  // what leaves the unit.
+  longint unsigned reference_energy[int];
+  int unsigned reference_count[int];
+  bit sent_cluster[int];
+
+  function automatic int cluster_key(logic [`ABD_SEQ_WIDTH-1:0] seq, int id);
+    return int'(seq) * 128 + id;
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      scoreboard();
+    end
+  end
+
+  task automatic scoreboard();
+    if (rst) begin
+      reference_energy.delete();
+      reference_count.delete();
+      sent_cluster.delete();
+    end else begin
+      for (int bank = 0; bank < 32; bank++) begin
+        if (update_valid[bank]) begin
+          automatic logic [ROUTE_WIDTH-1:0] data = update_data[bank*ROUTE_WIDTH+:ROUTE_WIDTH];
+          automatic logic [`ABD_ACC_INC_WIDTH-1:0] increment = data[`ABD_ACC_INC_WIDTH-1:0];
+          automatic int id = int'(data[ROUTE_WIDTH-1-:2]) * 32 + bank;
+          automatic int key = cluster_key(word_seq, id);
+
+          no_update_after_send :
+          assert (!sent_cluster.exists(key))
+          else $error("cluster %0d of event %0d updated after it was sent", id, word_seq);
+          if (!reference_energy.exists(key)) begin
+            reference_energy[key] = 0;
+            reference_count[key]  = 0;
+          end
+          reference_energy[key] += longint'(increment[`ABD_ACC_INC_E]);
+          reference_count[key] += int'(increment[`ABD_ACC_INC_COUNT]);
+        end
+      end
+
+      if (m_acc_valid) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (m_acc_lane_valid[lane]) begin
+            automatic int id = int'(m_acc_base_id) + lane;
+            automatic int key = cluster_key(m_acc_seq, id);
+            automatic logic [`ABD_CSUM_WIDTH-1:0] csum = m_acc_csum[lane*`ABD_CSUM_WIDTH+:`ABD_CSUM_WIDTH];
+            automatic longint unsigned energy = reference_energy.exists(key) ? reference_energy[key] : 0;
+            automatic int unsigned count = reference_count.exists(key) ? reference_count[key] : 0;
+
+            stored_sums_match_updates :
+            assert (longint'(csum[`ABD_CSUM_E]) == energy && int'(csum[`ABD_CSUM_COUNT]) == count)
+            else
+              $error("cluster %0d of event %0d sent with E %0d count %0d, updates gave %0d and %0d",
+                     id, m_acc_seq, csum[`ABD_CSUM_E], csum[`ABD_CSUM_COUNT], energy, count);
+            sent_cluster[key] = 1'b1;
+            reference_energy.delete(key);
+            reference_count.delete(key);
+          end
+        end
+      end
+    end
+  endtask
+
+  // HAND-OFF ORDER
+  logic [7:0] next_id_reg;
+  logic [7:0] sent_limit_reg;
+  logic started_reg;
+  logic [`ABD_SEQ_WIDTH-1:0] last_end_seq_reg;
+  logic group_seen_reg;
+  logic [`ABD_SEQ_WIDTH-1:0] group_seq_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      next_id_reg <= 8'd0;
+      sent_limit_reg <= 8'd0;
+      started_reg <= 1'b0;
+      group_seen_reg <= 1'b0;
+    end else begin
+      if (m_acc_valid) begin
+        next_id_reg <= 8'(m_acc_base_id) + 8'd4;
+        sent_limit_reg <= 8'(m_acc_base_id) + 8'($countones(m_acc_lane_valid));
+        group_seen_reg <= 1'b1;
+        group_seq_reg <= m_acc_seq;
+      end
+      if (m_acc_event_end) begin
+        next_id_reg <= 8'd0;
+        sent_limit_reg <= 8'd0;
+        started_reg <= 1'b1;
+        last_end_seq_reg <= m_acc_event_seq;
+        group_seen_reg <= 1'b0;
+      end
+    end
+  end
+
+  groups_in_id_order :
+  assert property (@(posedge clk) disable iff (rst)
+      m_acc_valid |-> 8'(m_acc_base_id) == next_id_reg && m_acc_lane_valid[0]);
+
+  lanes_are_a_prefix :
+  assert property (@(posedge clk) disable iff (rst)
+      m_acc_valid |-> (m_acc_lane_valid & (m_acc_lane_valid + 4'd1)) == 4'd0);
+
+  groups_of_one_event :
+  assert property (@(posedge clk) disable iff (rst)
+      m_acc_valid && group_seen_reg |-> m_acc_seq == group_seq_reg);
+
+  groups_follow_event_order :
+  assert property (@(posedge clk) disable iff (rst)
+      m_acc_valid && started_reg |-> m_acc_seq == last_end_seq_reg + 16'd1);
+
+  end_after_every_cluster :
+  assert property (@(posedge clk) disable iff (rst)
+      m_acc_event_end |-> !m_acc_valid && sent_limit_reg == m_acc_cluster_count &&
+      m_acc_cluster_count <= 8'd128);
+
+  end_of_the_event_sent :
+  assert property (@(posedge clk) disable iff (rst)
+      m_acc_event_end && group_seen_reg |-> m_acc_event_seq == group_seq_reg);
+
+  ends_in_event_order :
+  assert property (@(posedge clk) disable iff (rst)
+      m_acc_event_end && started_reg |-> m_acc_event_seq == last_end_seq_reg + 16'd1);
+
+  only_end_flags :
+  assert property (@(posedge clk) disable iff (rst)
+      m_acc_event_end |-> (m_acc_event_flags & ~END_FLAGS) == '0);
+
+  // Every clu event end produces exactly one hand-off event end
+  int events_in_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) events_in_reg <= 0;
+    else events_in_reg <= events_in_reg + int'(s_clu_event_end) - int'(m_acc_event_end);
+  end
+
+  no_end_without_its_event :
+  assert property (@(posedge clk) disable iff (rst) events_in_reg >= 0 && events_in_reg <= 2);
+
+endmodule
+
+module abd_acc_bank_checker (
+    input logic       clk,
+    input logic       rst,
+    input logic       hit,
+    input logic       install,
+    input logic       take,
+    input logic       write_back,
+    input logic       send_valid,
+    input logic [2:0] write_address,
+    input logic [2:0] read_address,
+    input logic [1:0] s_tag,
+    input logic [1:0] s_slot,
+    input logic [7:0] stored_reg
+);
+
+  // A cluster is never updated on the cycle it is sent
+  no_update_of_a_sent_cluster :
+  assert property (@(posedge clk) disable iff (rst) !(hit && take));
+
+  // A write-back never lands on the word of a cluster that has not been sent
+  no_overwrite_of_an_unsent_cluster :
+  assert property (@(posedge clk) disable iff (rst)
+      write_back |-> !stored_reg[write_address] || (send_valid && read_address == write_address));
+
+  // A cluster that was written back never starts again from zero
+  no_restart_of_a_written_cluster :
+  assert property (@(posedge clk) disable iff (rst)
+      install |-> !stored_reg[{s_tag[0], s_slot}] || (send_valid && read_address == {s_tag[0], s_slot}));
+
+endmodule
+
+module abd_acc_seeds_checker (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      active,
+    input logic                      half,
+    input logic [1:0]                live_reg,
+    input logic [`ABD_SEQ_WIDTH-1:0] seq_in_reg,
+    input logic [`ABD_SEQ_WIDTH-1:0] seq_reg [0:1],
+    input logic                      valid_reg,
+    input logic [6:0]                valid_lanes,
+    input logic [7:0]                cycle_end_id,
+    input logic [7:0]                known_count_reg [0:1]
+);
+
+  // The seeds of an event are kept until its clusters are all closed
+  no_seed_table_overrun :
+  assert property (@(posedge clk) disable iff (rst)
+      active && live_reg[half] |-> seq_reg[half] == seq_in_reg);
+
+  seed_ids_continue :
+  assert property (@(posedge clk) disable iff (rst)
+      valid_reg && valid_lanes != 7'd0 && live_reg[half] && seq_reg[half] == seq_in_reg |->
+      cycle_end_id - 8'(valid_lanes) == known_count_reg[half] && cycle_end_id <= 8'd128);
+
+endmodule
+
+module abd_acc_send_checker (
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        end_valid,
+    input logic                        end_half,
+    input logic [`ABD_SEQ_WIDTH-1:0]   end_seq,
+    input logic                        word_valid,
+    input logic [`ABD_SEQ_WIDTH-1:0]   word_seq,
+    input logic [1:0]                  ended_reg,
+    input logic [1:0]                  seed_live,
+    input logic [2*`ABD_SEQ_WIDTH-1:0] seed_seq,
+    input logic [1:0]                  seed_count_final,
+    input logic [2*8-1:0]              seed_known_count,
+    input logic [2*8-1:0]              seed_count,
+    input logic                        send_end,
+    input logic                        half
+);
+
+  // An event ends on the clu side only after its seed stream has ended
+  seeds_final_at_event_end :
+  assert property (@(posedge clk) disable iff (rst)
+      end_valid |-> seed_live[end_half] && seed_seq[end_half*16+:16] == end_seq &&
+      seed_count_final[end_half] && seed_count[end_half*8+:8] == seed_known_count[end_half*8+:8]);
+
+  // A half is handed off before the event two later ends in it
+  no_half_overrun :
+  assert property (@(posedge clk) disable iff (rst)
+      end_valid |-> !ended_reg[end_half] || (send_end && half == end_half));
+
+  // Words carry only clusters whose seeds are known
+  words_after_their_seeds :
+  assert property (@(posedge clk) disable iff (rst)
+      word_valid |-> seed_live[word_seq[0]] && seed_seq[word_seq[0]*16+:16] == word_seq);
+
+endmodule
+
+bind abd_acc abd_acc_checker u_checker (.*);
+
+bind abd_acc_bank abd_acc_bank_checker u_bank_checker (.*);
+
+bind abd_acc_seeds abd_acc_seeds_checker u_seeds_checker (.*);
+
+bind abd_acc_send abd_acc_send_checker u_send_checker (.*);

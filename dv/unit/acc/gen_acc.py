@@ -1,0 +1,334 @@
+"""Stimulus and expected hand-off of the cluster accumulator unit test."""
+
+import argparse
+import os
+import random
+import re
+
+from abd_model.cluster import Cell, accumulate
+
+DEFS = os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "abd_ctp_defs.vh")
+ROWS = 64
+SEED_MARGIN = 12          # cycles from a clu event end to the seeds of the event two later
+STORE_MARGIN = 48         # cycles from a clu event end to the words of the event two later
+
+
+def read_fields(prefix):
+    fields = {}
+    for line in open(DEFS):
+        match = re.match(r"`define (%s\w+) (\d+):(\d+)" % prefix, line)
+        if match:
+            fields[match.group(1)[len(prefix):]] = (int(match.group(2)), int(match.group(3)))
+    return fields
+
+
+CSUM = read_fields("ABD_CSUM_")
+CELL = read_fields("ABD_CELL_")
+SEED = read_fields("ABD_SEED_")
+
+
+def put(value, field, layout):
+    high, low = layout[field]
+    assert 0 <= value < (1 << (high - low + 1)), (field, value)
+    return value << low
+
+
+class Event:
+    def __init__(self, seeds, words, dropped=0, q_cap=False, seed_cap=False, window_cap=False):
+        self.seeds = sorted(seeds)
+        self.words = words            # (floor, cells), cells as (row, phi, layer, E, region, id)
+        self.dropped = dropped
+        self.q_cap = q_cap
+        self.seed_cap = seed_cap
+        self.window_cap = window_cap
+        assert len(self.seeds) <= 128
+        for row in range(ROWS):
+            assert sum(1 for seed in self.seeds if row - 7 <= seed[0] <= row) <= 32
+
+
+# EVENT BUILDERS
+def candidates(seeds, row):
+    return [index for index, seed in enumerate(seeds) if abs(seed[0] - row) <= 3]
+
+
+def make_cells(rng, seeds, pair, count, clustered=0.85, energy=None, layer=None, phi=None,
+               region=None, rows=None, target=None):
+    cells = []
+    for _ in range(count):
+        row = rows if rows is not None else min(ROWS - 1, pair + rng.randint(0, 1))
+        near = candidates(seeds, row)
+        index = -1
+        if target is not None:
+            index = target
+        elif near and rng.random() < clustered:
+            index = rng.choice(near)
+        cells.append((row,
+                      phi if phi is not None else rng.randint(0, 191),
+                      layer if layer is not None else rng.randint(0, 46),
+                      energy if energy is not None else rng.choice([rng.randint(1, 65535), rng.randint(1, 300)]),
+                      region if region is not None else rng.randint(0, 3),
+                      index))
+    return cells
+
+
+def sweep(rng, seeds, first, last, per_pair=1, fill=32, clustered=0.85):
+    words = []
+    for pair in range(first, last + 1):
+        for _ in range(per_pair):
+            floor = max(0, pair - rng.randint(0, 1))
+            words.append((floor, make_cells(rng, seeds, pair, rng.randint(fill // 2, fill), clustered)))
+    return words
+
+
+def random_seeds(rng, count):
+    seeds = set()
+    tries = 0
+    while len(seeds) < count and tries < 20000:
+        tries += 1
+        seed = (rng.randint(0, ROWS - 1), rng.randint(0, 191))
+        trial = sorted(seeds | {seed})
+        if all(sum(1 for s in trial if row - 7 <= s[0] <= row) <= 32 for row in range(ROWS)):
+            seeds.add(seed)
+    return sorted(seeds)
+
+
+def flags(rng, event):
+    event.dropped = rng.choice([0, rng.randint(1, 1 << 24)])
+    event.q_cap = rng.random() < 0.3
+    event.seed_cap = rng.random() < 0.3
+    event.window_cap = rng.random() < 0.3
+    return event
+
+
+def one_cluster(rng):
+    seeds = [(10, 50)]
+    words = [(10, make_cells(rng, seeds, 10, 32, target=0)) for _ in range(40)]
+    return flags(rng, Event(seeds, words))
+
+
+def distinct_clusters(rng):
+    seeds = [(10, 6 * index) for index in range(32)]
+    words = []
+    for _ in range(20):
+        cells = make_cells(rng, seeds, 10, 32)
+        cells = [(cell[0], cell[1], cell[2], cell[3], cell[4], index) for index, cell in enumerate(cells)]
+        rng.shuffle(cells)
+        words.append((10, cells))
+    return flags(rng, Event(seeds, words))
+
+
+def review_three(rng, start):
+    seeds = [(start + 8 * block, 6 * index) for block in range(4) for index in range(32)]
+    words = sweep(rng, seeds, max(0, start - 3), min(ROWS - 1, start + 27), per_pair=2, clustered=0.95)
+    return flags(rng, Event(seeds, words))
+
+
+def full_store(rng):
+    seeds = [(row, 40 * index + 3) for row in range(32) for index in range(4)]
+    words = sweep(rng, seeds, 0, 35, per_pair=1, clustered=0.95)
+    return flags(rng, Event(seeds, words))
+
+
+def sparse(rng):
+    seeds = random_seeds(rng, 24)
+    words = sweep(rng, seeds, 0, ROWS - 1, per_pair=1, fill=4, clustered=0.5)
+    words = [word for word in words if rng.random() < 0.3]
+    return flags(rng, Event(seeds, words))
+
+
+def seeds_only(rng):
+    return flags(rng, Event(random_seeds(rng, 10), []))
+
+
+def empty(rng):
+    return flags(rng, Event([], []))
+
+
+def unclustered_only(rng):
+    words = [(pair, make_cells(rng, [], pair, 32)) for pair in range(0, 60, 3)]
+    return flags(rng, Event([], words))
+
+
+def maximum(rng):
+    # 6912 cells, the most an event can carry, at the largest energy and coordinates
+    seeds = [(63, 188)]
+    words = [(62, make_cells(rng, seeds, 62, 32, energy=65535, layer=46, phi=191, rows=63, target=0))
+             for _ in range(216)]
+    event = Event(seeds, words)
+    event.dropped = 0
+    return event
+
+
+def random_event(rng):
+    seeds = random_seeds(rng, rng.choice([rng.randint(1, 40), rng.randint(60, 128)]))
+    first = rng.randint(0, 4)
+    words = sweep(rng, seeds, first, ROWS - 1, per_pair=rng.randint(1, 2),
+                  fill=rng.choice([8, 32]), clustered=rng.random())
+    return flags(rng, Event(seeds, words))
+
+
+# SCHEDULE
+def schedule(rng, events, store_margin=STORE_MARGIN, idle=0.1):
+    sed = {}
+    clu = {}
+    ends = []
+    sed_end = -1
+    clu_end = [-100, -100]
+    closes = []
+    for number, event in enumerate(events):
+        start = max(sed_end + 1 + rng.randint(0, 3), clu_end[-2] + SEED_MARGIN)
+        row_cycle = {}
+        cycle = start
+        next_id = 0
+        for pair in range(0, ROWS, 2):
+            lanes = [(index, seed) for index, seed in enumerate(event.seeds) if pair <= seed[0] <= pair + 1]
+            sed[cycle] = dict(seq=number, first=next_id, seeds=[seed for _, seed in lanes],
+                              end=pair == ROWS - 2, count=len(event.seeds),
+                              seed_cap=event.seed_cap, window_cap=event.window_cap)
+            next_id += len(lanes)
+            row_cycle[pair] = row_cycle[pair + 1] = cycle
+            cycle += 1
+            while rng.random() < idle:
+                cycle += 1
+        sed_end = cycle - 1
+
+        cycle = max(clu_end[-1] + rng.randint(0, 2), clu_end[-2] + store_margin, start + 1)
+        word_cycles = []
+        for floor, cells in event.words:
+            pair = min(cell[0] for cell in cells) if cells else floor
+            needed = row_cycle[min(ROWS - 1, pair + 5)]
+            cycle = max(cycle, needed + 1)
+            while rng.random() < idle:
+                cycle += 1
+            while cycle in clu and clu[cycle].get("word"):
+                cycle += 1
+            clu.setdefault(cycle, {})["word"] = (number, floor, cells)
+            word_cycles.append((cycle, floor))
+            cycle += 1
+        end = max(cycle - (1 if word_cycles and rng.random() < 0.3 else 0), sed_end + 1)
+        while "end" in clu.get(end, {}):
+            end += 1
+        clu.setdefault(end, {})["end"] = (number, event.dropped, event.q_cap)
+        clu_end.append(end)
+        closes.append((word_cycles, end))
+    return sed, clu, closes
+
+
+def close_cycle(event, word_cycles, end, group):
+    count = len(event.seeds)
+    last = min(4 * group + 3, count - 1)
+    for cycle, floor in word_cycles:
+        if floor > event.seeds[last][0] + 3:
+            return cycle
+    return end
+
+
+# FILES
+def write(out, name, events, rng, store_margin=STORE_MARGIN):
+    sed, clu, closes = schedule(rng, events, store_margin)
+    last = max(list(sed) + list(clu)) + 1
+    with open(os.path.join(out, name + "_stimulus.hex"), "w") as stimulus:
+        for cycle in range(last):
+            item = clu.get(cycle, {})
+            word = item.get("word")
+            end = item.get("end")
+            cell_valid = 0
+            clustered = 0
+            cells = ["0 0"] * 32
+            if word:
+                slots = rng.sample(range(32), len(word[2]))
+                for slot, cell in zip(slots, word[2]):
+                    row, phi, layer, energy, region, index = cell
+                    cell_valid |= 1 << slot
+                    if index >= 0:
+                        clustered |= 1 << slot
+                    record = (put(row, "ROW", CELL) | put(phi, "PHI", CELL) | put(layer, "LAYER", CELL) |
+                              put(energy, "ENERGY", CELL) | put(rng.randint(0, 65535), "HIST", CELL) |
+                              put(region, "REGION", CELL))
+                    cells[slot] = "%x %x" % (record, index if index >= 0 else rng.randint(0, 127))
+            seeds = sed.get(cycle)
+            positions = ["0"] * 32
+            seed_valid = 0
+            if seeds:
+                for lane, seed in enumerate(seeds["seeds"]):
+                    seed_valid |= 1 << lane
+                    positions[lane] = "%x" % (put(seed[0], "ROW", SEED) | put(seed[1], "PHI", SEED))
+            fields = [
+                1 if word else 0, word[0] if word else 0, cell_valid, clustered, word[1] if word else 0,
+                1 if end else 0, end[0] if end else 0, end[1] if end else 0, int(end[2]) if end else 0,
+                1 if seeds else 0, seeds["seq"] if seeds else 0, seed_valid, seeds["first"] if seeds else 0,
+                int(seeds["end"]) if seeds else 0, seeds["count"] if seeds else 0,
+                int(seeds["seed_cap"]) if seeds else 0, int(seeds["window_cap"]) if seeds else 0,
+            ]
+            stimulus.write(" ".join("%x" % value for value in fields) + " " + " ".join(cells) + " " +
+                           " ".join(positions) + "\n")
+
+    with open(os.path.join(out, name + "_expected.hex"), "w") as expected:
+        for number, event in enumerate(events):
+            cells = []
+            ids = []
+            for _, word_cells in event.words:
+                for row, phi, layer, energy, region, index in word_cells:
+                    cells.append(Cell(slot=0, row=row, phi=phi, layer=layer, type=0, e=1, E=energy,
+                                      region=region))
+                    ids.append(index)
+            sums = accumulate(cells, ids, len(event.seeds))
+            for group in range((len(sums) + 3) // 4):
+                lanes = []
+                valid = 0
+                for lane in range(4):
+                    index = 4 * group + lane
+                    value = 0
+                    if index < len(sums):
+                        valid |= 1 << lane
+                        total = sums[index]
+                        value = (put(total.E, "E", CSUM) | put(total.Ex, "EX", CSUM) | put(total.Ex2, "EX2", CSUM) |
+                                 put(total.Ey, "EY", CSUM) | put(total.Ey2, "EY2", CSUM) |
+                                 put(total.El, "EL", CSUM) | put(total.El2, "EL2", CSUM) |
+                                 put(total.Er[0], "ER0", CSUM) | put(total.Er[1], "ER1", CSUM) |
+                                 put(total.Er[2], "ER2", CSUM) | put(total.count, "COUNT", CSUM) |
+                                 put(total.first, "FIRST", CSUM) | put(total.last, "LAST", CSUM))
+                    lanes.append(value)
+                close = close_cycle(event, closes[number][0], closes[number][1], group)
+                expected.write("0 %x %x %x %x %s\n" % (number, 4 * group, valid, close,
+                                                      " ".join("%x" % lane for lane in lanes)))
+            unclustered = sum(cell.E for cell, index in zip(cells, ids) if index < 0) + event.dropped
+            flag_bits = (event.seed_cap << 4) | (event.window_cap << 5) | (event.q_cap << 6)
+            expected.write("1 %x %x %x %x %x\n" % (number, len(sums), unclustered % (1 << 32), flag_bits,
+                                                  closes[number][1]))
+    print("%s: %d events, %d cycles" % (name, len(events), last))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+
+    directed = [one_cluster(rng), distinct_clusters(rng), review_three(rng, 4), review_three(rng, 30),
+                full_store(rng), sparse(rng), seeds_only(rng), empty(rng), unclustered_only(rng),
+                maximum(rng), one_cluster(rng), review_three(rng, 0), empty(rng), full_store(rng)]
+    write(args.out, "directed", directed, rng)
+
+    tight = []
+    for _ in range(12):
+        builder = rng.choice(["review", "full", "random", "sparse", "empty"])
+        if builder == "review":
+            tight.append(review_three(rng, rng.randint(0, 36)))
+        elif builder == "full":
+            tight.append(full_store(rng))
+        elif builder == "random":
+            tight.append(random_event(rng))
+        elif builder == "sparse":
+            tight.append(sparse(rng))
+        else:
+            tight.append(empty(rng))
+    write(args.out, "tight", tight, rng, store_margin=20)
+
+    write(args.out, "random", [random_event(rng) for _ in range(60)], rng)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,9 @@
+ACC_SOURCES := +incdir+rtl -f rtl/common/abd_common.f -f rtl/acc/abd_acc.f \
+  dv/checkers/abd_acc_checker.sv dv/unit/acc/tb_acc.sv
+
+TESTS += test-acc
+
+test-acc:
+	@mkdir -p $(BUILD)/acc
+	@$(PYTHON) dv/unit/acc/gen_acc.py --out $(BUILD)/acc --seed $(SEED) > $(BUILD)/acc/stimulus.log
+	$(call verilator_test,acc,tb_acc,$(ACC_SOURCES))

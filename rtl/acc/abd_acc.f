@@ -1,0 +1,10 @@
+rtl/acc/abd_acc_segment_sum.v
+rtl/acc/abd_acc_segment_extreme.v
+rtl/acc/abd_acc_merge.v
+rtl/acc/abd_acc_route.v
+rtl/acc/abd_acc_field.v
+rtl/acc/abd_acc_resolve.v
+rtl/acc/abd_acc_bank.v
+rtl/acc/abd_acc_seeds.v
+rtl/acc/abd_acc_send.v
+rtl/acc/abd_acc.v

@@ -1,0 +1,343 @@
+// Cluster accumulator: per-cluster sums of the released words, handed off four clusters per cycle.
+`include "abd_ctp_defs.vh"
+`include "acc/abd_acc_defs.vh"
+
+module abd_acc (
+    input  wire                                                 clk,
+    input  wire                                                 rst,
+    // Released words
+    input  wire                                                 s_clu_valid,
+    input  wire [                             `ABD_SEQ_WIDTH-1:0] s_clu_seq,
+    input  wire [                     `ABD_RECORDS_PER_CYCLE-1:0] s_clu_cell_valid,
+    input  wire [  `ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0]     s_clu_cell,
+    input  wire [                     `ABD_RECORDS_PER_CYCLE-1:0] s_clu_cell_clustered,
+    input  wire [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0]    s_clu_cell_id,
+    input  wire [                                          6:0] s_clu_floor,
+    input  wire                                                 s_clu_event_end,
+    input  wire [                             `ABD_SEQ_WIDTH-1:0] s_clu_event_seq,
+    input  wire [                         `ABD_EVENT_E_WIDTH-1:0] s_clu_dropped_energy,
+    input  wire                                                 s_clu_q_cap,
+    // Seeds
+    input  wire                                                 s_sed_valid,
+    input  wire [                             `ABD_SEQ_WIDTH-1:0] s_sed_seq,
+    input  wire [                           `ABD_SEED_WINDOW-1:0] s_sed_seed_valid,
+    input  wire [        `ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input  wire [                                          7:0] s_sed_first_id,
+    input  wire [                                          6:0] s_sed_rows_done,
+    input  wire                                                 s_sed_event_end,
+    input  wire [                                          7:0] s_sed_seed_count,
+    input  wire                                                 s_sed_seed_cap,
+    input  wire                                                 s_sed_window_cap,
+    // Clusters
+    output wire                                                 m_acc_valid,
+    output wire [                             `ABD_SEQ_WIDTH-1:0] m_acc_seq,
+    output wire [                         `ABD_SEED_ID_WIDTH-1:0] m_acc_base_id,
+    output wire [                                          3:0] m_acc_lane_valid,
+    output wire [                          4*`ABD_CSUM_WIDTH-1:0] m_acc_csum,
+    output wire                                                 m_acc_event_end,
+    output wire [                             `ABD_SEQ_WIDTH-1:0] m_acc_event_seq,
+    output wire [                                          7:0] m_acc_cluster_count,
+    output wire [                         `ABD_EVENT_E_WIDTH-1:0] m_acc_unclustered,
+    output wire [                            `ABD_FLAG_WIDTH-1:0] m_acc_event_flags
+);
+
+  localparam CELLS = `ABD_RECORDS_PER_CYCLE;
+  localparam BANKS = `ABD_ACC_BANKS;
+  localparam KEY_WIDTH = `ABD_ACC_BANK_WIDTH;
+  localparam CELL_WIDTH = `ABD_ACC_CELL_WIDTH;
+  localparam ID_WIDTH = `ABD_SEED_ID_WIDTH;
+  localparam INC_WIDTH = `ABD_ACC_INC_WIDTH;
+  localparam RAW_WIDTH = `ABD_ACC_RAW_WIDTH;
+  localparam SEQ_WIDTH = `ABD_SEQ_WIDTH;
+  localparam E_WIDTH = `ABD_EVENT_E_WIDTH;
+  localparam ENERGY_WIDTH = `ABD_ENERGY_WIDTH;
+  localparam ROUTE_WIDTH = 2 + INC_WIDTH;  // slot and increment
+
+  // A 5-bit key lets five compare-exchange levels share one cycle
+  localparam SORT_LEVELS_PER_STAGE = 5;
+  localparam SORT_LATENCY = (15 + SORT_LEVELS_PER_STAGE - 1) / SORT_LEVELS_PER_STAGE;
+  localparam MERGE_LATENCY = 3;
+  localparam ROUTE_LATENCY = 1;
+  localparam UPDATE_DELAY = SORT_LATENCY + MERGE_LATENCY + ROUTE_LATENCY;
+  localparam TREE_LEVELS = 5;
+
+  genvar position;
+  genvar bank;
+
+  // SORT BY BANK
+  // The clu window holds at most 32 consecutive IDs, so ID bits 4:0 alone tell clusters apart
+  wire [CELLS-1:0] sort_valid = {CELLS{s_clu_valid}} & s_clu_cell_valid & s_clu_cell_clustered;
+  wire [CELLS*KEY_WIDTH-1:0] sort_key;
+  wire [CELLS*CELL_WIDTH-1:0] sort_cell;
+  wire [CELLS-1:0] sorted_valid;
+  wire [CELLS*KEY_WIDTH-1:0] sorted_key;
+  wire [CELLS*CELL_WIDTH-1:0] sorted_cell;
+
+  generate
+    for (position = 0; position < CELLS; position = position + 1) begin : g_sort_input
+      wire [`ABD_CELL_WIDTH-1:0] record = s_clu_cell[position*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
+      wire [ID_WIDTH-1:0] id = s_clu_cell_id[position*ID_WIDTH+:ID_WIDTH];
+      wire [CELL_WIDTH-1:0] packed_cell;
+
+      assign packed_cell[`ABD_ACC_CELL_ROW] = record[`ABD_CELL_ROW];
+      assign packed_cell[`ABD_ACC_CELL_PHI] = record[`ABD_CELL_PHI];
+      assign packed_cell[`ABD_ACC_CELL_ENERGY] = record[`ABD_CELL_ENERGY];
+      assign packed_cell[`ABD_ACC_CELL_LAYER] = record[`ABD_CELL_LAYER];
+      assign packed_cell[`ABD_ACC_CELL_REGION] = record[`ABD_CELL_REGION];
+      assign packed_cell[`ABD_ACC_CELL_SLOT] = id[ID_WIDTH-1:KEY_WIDTH];
+      assign sort_key[position*KEY_WIDTH+:KEY_WIDTH] = id[KEY_WIDTH-1:0];
+      assign sort_cell[position*CELL_WIDTH+:CELL_WIDTH] = packed_cell;
+    end
+  endgenerate
+
+  abd_sort_network #(
+      .KEY_WIDTH(KEY_WIDTH),
+      .DATA_WIDTH(CELL_WIDTH),
+      .LEVELS_PER_STAGE(SORT_LEVELS_PER_STAGE)
+  ) u_sort (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(sort_valid),
+      .s_key(sort_key),
+      .s_data(sort_cell),
+      .m_valid(sorted_valid),
+      .m_key(sorted_key),
+      .m_data(sorted_cell)
+  );
+
+  // MOMENTS AND MERGE
+  wire [BANKS-1:0] merged_valid;
+  wire [BANKS*2-1:0] merged_slot;
+  wire [BANKS*KEY_WIDTH-1:0] merged_compact_shift;
+  wire [BANKS*KEY_WIDTH-1:0] merged_expand_shift;
+  wire [BANKS*INC_WIDTH-1:0] merged_increment;
+
+  abd_acc_merge u_merge (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(sorted_valid),
+      .s_key(sorted_key),
+      .s_cell(sorted_cell),
+      .m_valid(merged_valid),
+      .m_slot(merged_slot),
+      .m_compact_shift(merged_compact_shift),
+      .m_expand_shift(merged_expand_shift),
+      .m_increment(merged_increment)
+  );
+
+  // ROUTE TO BANKS
+  wire [BANKS*ROUTE_WIDTH-1:0] route_data;
+  wire [BANKS-1:0] update_valid;
+  wire [BANKS*ROUTE_WIDTH-1:0] update_data;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_route_input
+      assign route_data[bank*ROUTE_WIDTH+:ROUTE_WIDTH] = {
+        merged_slot[bank*2+:2], merged_increment[bank*INC_WIDTH+:INC_WIDTH]
+      };
+    end
+  endgenerate
+
+  abd_acc_route #(
+      .DATA_WIDTH(ROUTE_WIDTH)
+  ) u_route (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(merged_valid),
+      .s_compact_shift(merged_compact_shift),
+      .s_expand_shift(merged_expand_shift),
+      .s_data(route_data),
+      .m_valid(update_valid),
+      .m_data(update_data)
+  );
+
+  // UNCLUSTERED ENERGY
+  // One adder level per stage, then a delay to meet the word at the bank update. Level l starts
+  // at node 2*CELLS - 2*(CELLS >> l) of the chain.
+  localparam SUM_WIDTH = ENERGY_WIDTH + 5;
+
+  wire [(2*CELLS-1)*SUM_WIDTH-1:0] tree_chain;
+
+  genvar level;
+
+  generate
+    for (position = 0; position < CELLS; position = position + 1) begin : g_tree_input
+      wire [`ABD_CELL_WIDTH-1:0] record = s_clu_cell[position*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
+      wire [ENERGY_WIDTH-1:0] energy = record[`ABD_CELL_ENERGY];
+      wire unclustered = s_clu_valid && s_clu_cell_valid[position] && !s_clu_cell_clustered[position];
+
+      assign tree_chain[position*SUM_WIDTH+:SUM_WIDTH] = unclustered ? {5'd0, energy} : {SUM_WIDTH{1'b0}};
+    end
+
+    for (level = 0; level < TREE_LEVELS; level = level + 1) begin : g_tree_level
+      localparam NODES = CELLS >> (level + 1);
+      localparam IN = 2 * CELLS - 2 * (CELLS >> level);
+      localparam OUT = 2 * CELLS - 2 * (CELLS >> (level + 1));
+
+      for (position = 0; position < NODES; position = position + 1) begin : g_node
+        reg [SUM_WIDTH-1:0] node_reg;
+
+        always @(posedge clk) begin
+          node_reg <= tree_chain[(IN+2*position)*SUM_WIDTH+:SUM_WIDTH] +
+              tree_chain[(IN+2*position+1)*SUM_WIDTH+:SUM_WIDTH];
+        end
+
+        assign tree_chain[(OUT+position)*SUM_WIDTH+:SUM_WIDTH] = node_reg;
+      end
+    end
+  endgenerate
+
+  // WORD SIDE BAND
+  localparam SIDE_WIDTH = SEQ_WIDTH + 7 + SEQ_WIDTH + E_WIDTH + 1;
+
+  reg [UPDATE_DELAY-1:0] word_valid_reg;
+  reg [UPDATE_DELAY-1:0] end_valid_reg;
+  reg [UPDATE_DELAY*SIDE_WIDTH-1:0] side_reg;
+  reg [(UPDATE_DELAY-TREE_LEVELS)*(ENERGY_WIDTH+5)-1:0] unclustered_delay_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      word_valid_reg <= {UPDATE_DELAY{1'b0}};
+      end_valid_reg  <= {UPDATE_DELAY{1'b0}};
+    end else begin
+      word_valid_reg <= {word_valid_reg[UPDATE_DELAY-2:0], s_clu_valid};
+      end_valid_reg  <= {end_valid_reg[UPDATE_DELAY-2:0], s_clu_event_end};
+    end
+  end
+
+  always @(posedge clk) begin
+    side_reg <= {
+      side_reg[(UPDATE_DELAY-1)*SIDE_WIDTH-1:0],
+      s_clu_seq,
+      s_clu_floor,
+      s_clu_event_seq,
+      s_clu_dropped_energy,
+      s_clu_q_cap
+    };
+    unclustered_delay_reg <= {
+      unclustered_delay_reg[(UPDATE_DELAY-TREE_LEVELS-1)*(ENERGY_WIDTH+5)-1:0],
+      tree_chain[(2*CELLS-2)*SUM_WIDTH+:SUM_WIDTH]
+    };
+  end
+
+  wire [SIDE_WIDTH-1:0] side = side_reg[(UPDATE_DELAY-1)*SIDE_WIDTH+:SIDE_WIDTH];
+  wire word_valid = word_valid_reg[UPDATE_DELAY-1];
+  wire end_valid = end_valid_reg[UPDATE_DELAY-1];
+  wire [SEQ_WIDTH-1:0] word_seq = side[SIDE_WIDTH-1-:SEQ_WIDTH];
+  wire [6:0] word_floor = side[SIDE_WIDTH-SEQ_WIDTH-1-:7];
+  wire [SEQ_WIDTH-1:0] end_seq = side[E_WIDTH+1+:SEQ_WIDTH];
+  wire [E_WIDTH-1:0] end_dropped_energy = side[1+:E_WIDTH];
+  wire end_q_cap = side[0];
+  wire [ENERGY_WIDTH+4:0] word_unclustered =
+      unclustered_delay_reg[(UPDATE_DELAY-TREE_LEVELS-1)*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5];
+
+  // SEEDS
+  wire [1:0] seed_live;
+  wire [2*SEQ_WIDTH-1:0] seed_seq;
+  wire [2*8-1:0] seed_known_count;
+  wire [1:0] seed_count_final;
+  wire [2*8-1:0] seed_count;
+  wire [1:0] seed_cap;
+  wire [1:0] seed_window_cap;
+  wire [1:0] seed_release;
+  wire seed_read_half;
+  wire [ID_WIDTH-1:0] seed_read_id;
+  wire [`ABD_ROW_WIDTH-1:0] seed_read_row;
+
+  abd_acc_seeds u_seeds (
+      .clk(clk),
+      .rst(rst),
+      .s_sed_valid(s_sed_valid),
+      .s_sed_seq(s_sed_seq),
+      .s_sed_seed_valid(s_sed_seed_valid),
+      .s_sed_seed_pos(s_sed_seed_pos),
+      .s_sed_first_id(s_sed_first_id),
+      .s_sed_event_end(s_sed_event_end),
+      .s_sed_seed_count(s_sed_seed_count),
+      .s_sed_seed_cap(s_sed_seed_cap),
+      .s_sed_window_cap(s_sed_window_cap),
+      .release_half(seed_release),
+      .live(seed_live),
+      .seq(seed_seq),
+      .known_count(seed_known_count),
+      .count_final(seed_count_final),
+      .count(seed_count),
+      .seed_cap(seed_cap),
+      .window_cap(seed_window_cap),
+      .read_half(seed_read_half),
+      .read_id(seed_read_id),
+      .read_row(seed_read_row)
+  );
+
+  // CLUSTER STORE
+  wire [BANKS-1:0] bank_send_valid;
+  wire [`ABD_ACC_TAG_WIDTH-1:0] bank_send_tag;
+  wire [1:0] bank_send_slot;
+  wire [BANKS-1:0] bank_send_held;
+  wire [BANKS-1:0] bank_send_stored;
+  wire [BANKS*RAW_WIDTH-1:0] bank_held_raw;
+  wire [BANKS*RAW_WIDTH-1:0] bank_store_raw;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      abd_acc_bank u_bank (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(update_valid[bank]),
+          .s_tag(word_seq[`ABD_ACC_TAG_WIDTH-1:0]),
+          .s_slot(update_data[bank*ROUTE_WIDTH+INC_WIDTH+:2]),
+          .s_increment(update_data[bank*ROUTE_WIDTH+:INC_WIDTH]),
+          .send_valid(bank_send_valid[bank]),
+          .send_tag(bank_send_tag),
+          .send_slot(bank_send_slot),
+          .send_held(bank_send_held[bank]),
+          .send_stored(bank_send_stored[bank]),
+          .held_raw(bank_held_raw[bank*RAW_WIDTH+:RAW_WIDTH]),
+          .store_raw(bank_store_raw[bank*RAW_WIDTH+:RAW_WIDTH])
+      );
+    end
+  endgenerate
+
+  // CLOSE AND HAND-OFF
+  abd_acc_send u_send (
+      .clk(clk),
+      .rst(rst),
+      .word_valid(word_valid),
+      .word_seq(word_seq),
+      .word_floor(word_floor),
+      .word_unclustered(word_unclustered),
+      .end_valid(end_valid),
+      .end_seq(end_seq),
+      .end_dropped_energy(end_dropped_energy),
+      .end_q_cap(end_q_cap),
+      .seed_live(seed_live),
+      .seed_seq(seed_seq),
+      .seed_known_count(seed_known_count),
+      .seed_count_final(seed_count_final),
+      .seed_count(seed_count),
+      .seed_cap(seed_cap),
+      .seed_window_cap(seed_window_cap),
+      .seed_release(seed_release),
+      .seed_read_half(seed_read_half),
+      .seed_read_id(seed_read_id),
+      .seed_read_row(seed_read_row),
+      .bank_send_valid(bank_send_valid),
+      .bank_send_tag(bank_send_tag),
+      .bank_send_slot(bank_send_slot),
+      .bank_send_held(bank_send_held),
+      .bank_send_stored(bank_send_stored),
+      .bank_held_raw(bank_held_raw),
+      .bank_store_raw(bank_store_raw),
+      .m_acc_valid(m_acc_valid),
+      .m_acc_seq(m_acc_seq),
+      .m_acc_base_id(m_acc_base_id),
+      .m_acc_lane_valid(m_acc_lane_valid),
+      .m_acc_csum(m_acc_csum),
+      .m_acc_event_end(m_acc_event_end),
+      .m_acc_event_seq(m_acc_event_seq),
+      .m_acc_cluster_count(m_acc_cluster_count),
+      .m_acc_unclustered(m_acc_unclustered),
+      .m_acc_event_flags(m_acc_event_flags)
+  );
+
+endmodule

@@ -1,0 +1,50 @@
+// Internal field layouts of the cluster accumulator.
+`ifndef ABD_ACC_DEFS_VH
+`define ABD_ACC_DEFS_VH
+
+// PER-CYCLE INCREMENT, one merged cluster of one word
+`define ABD_ACC_INC_E 20:0
+`define ABD_ACC_INC_EX 47:21
+`define ABD_ACC_INC_EX2 80:48
+`define ABD_ACC_INC_EY 109:81
+`define ABD_ACC_INC_EY2 146:110
+`define ABD_ACC_INC_EL 173:147
+`define ABD_ACC_INC_EL2 206:174
+`define ABD_ACC_INC_ER0 227:207
+`define ABD_ACC_INC_ER1 248:228
+`define ABD_ACC_INC_ER2 269:249
+`define ABD_ACC_INC_COUNT 275:270
+`define ABD_ACC_INC_FIRST 281:276
+`define ABD_ACC_INC_LAST 287:282
+`define ABD_ACC_INC_WIDTH 288
+
+// HELD SUMS, fields above 32 bits keep their carry out of bit 31 in the top bit
+`define ABD_ACC_RAW_E 28:0
+`define ABD_ACC_RAW_EX 64:29
+`define ABD_ACC_RAW_EX2 106:65
+`define ABD_ACC_RAW_EY 144:107
+`define ABD_ACC_RAW_EY2 190:145
+`define ABD_ACC_RAW_EL 226:191
+`define ABD_ACC_RAW_EL2 268:227
+`define ABD_ACC_RAW_ER0 297:269
+`define ABD_ACC_RAW_ER1 326:298
+`define ABD_ACC_RAW_ER2 355:327
+`define ABD_ACC_RAW_COUNT 368:356
+`define ABD_ACC_RAW_FIRST 374:369
+`define ABD_ACC_RAW_LAST 380:375
+`define ABD_ACC_RAW_WIDTH 381
+
+// SORTED CELL, the data that travels with the bank key through the sort
+`define ABD_ACC_CELL_ROW 5:0
+`define ABD_ACC_CELL_PHI 13:6
+`define ABD_ACC_CELL_ENERGY 29:14
+`define ABD_ACC_CELL_LAYER 35:30
+`define ABD_ACC_CELL_REGION 37:36
+`define ABD_ACC_CELL_SLOT 39:38
+`define ABD_ACC_CELL_WIDTH 40
+
+`define ABD_ACC_BANKS 32
+`define ABD_ACC_BANK_WIDTH 5
+`define ABD_ACC_TAG_WIDTH 2                 // seq bits that tell apart the events sharing a half
+
+`endif

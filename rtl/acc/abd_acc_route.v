@@ -1,0 +1,118 @@
+// Compaction and expansion network that moves each merged cluster to its bank position.
+module abd_acc_route #(
+    parameter DATA_WIDTH = 8
+) (
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire [             31:0] s_valid,
+    input  wire [           32*5-1:0] s_compact_shift,  // entries left of it that are not run ends
+    input  wire [           32*5-1:0] s_expand_shift,   // bank minus its rank among the run ends
+    input  wire [  32*DATA_WIDTH-1:0] s_data,
+    output wire [             31:0] m_valid,
+    output wire [  32*DATA_WIDTH-1:0] m_data
+);
+
+  localparam ENTRIES = 32;
+  localparam LEVELS = 5;
+  localparam WIDTH = DATA_WIDTH + 5;  // data with the expansion shift
+
+  // Compaction resolves shift bits from the bottom and expansion from the top, so that no two
+  // entries ever meet on one position.
+  wire [(LEVELS+1)*ENTRIES-1:0] compact_valid;
+  wire [(LEVELS+1)*ENTRIES*5-1:0] compact_shift;
+  wire [(LEVELS+1)*ENTRIES*WIDTH-1:0] compact_data;
+  wire [(LEVELS+1)*ENTRIES-1:0] expand_valid;
+  wire [(LEVELS+1)*ENTRIES*WIDTH-1:0] expand_data;
+
+  genvar level;
+  genvar entry;
+
+  // COMPACTION
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_input
+      assign compact_valid[entry] = s_valid[entry];
+      assign compact_shift[entry*5+:5] = s_compact_shift[entry*5+:5];
+      assign compact_data[entry*WIDTH+:WIDTH] = {
+        s_expand_shift[entry*5+:5], s_data[entry*DATA_WIDTH+:DATA_WIDTH]
+      };
+    end
+
+    for (level = 0; level < LEVELS; level = level + 1) begin : g_compact
+      localparam DISTANCE = 1 << level;
+
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+        wire stay = compact_valid[level*ENTRIES+entry] && !compact_shift[(level*ENTRIES+entry)*5+level];
+        wire arrive;
+
+        if (entry + DISTANCE < ENTRIES) begin : g_source
+          assign arrive = compact_valid[level*ENTRIES+entry+DISTANCE] &&
+              compact_shift[(level*ENTRIES+entry+DISTANCE)*5+level];
+          assign compact_shift[((level+1)*ENTRIES+entry)*5+:5] = arrive ?
+              compact_shift[(level*ENTRIES+entry+DISTANCE)*5+:5] : compact_shift[(level*ENTRIES+entry)*5+:5];
+          assign compact_data[((level+1)*ENTRIES+entry)*WIDTH+:WIDTH] = arrive ?
+              compact_data[(level*ENTRIES+entry+DISTANCE)*WIDTH+:WIDTH] :
+              compact_data[(level*ENTRIES+entry)*WIDTH+:WIDTH];
+        end else begin : g_edge
+          assign arrive = 1'b0;
+          assign compact_shift[((level+1)*ENTRIES+entry)*5+:5] = compact_shift[(level*ENTRIES+entry)*5+:5];
+          assign compact_data[((level+1)*ENTRIES+entry)*WIDTH+:WIDTH] =
+              compact_data[(level*ENTRIES+entry)*WIDTH+:WIDTH];
+        end
+
+        assign compact_valid[(level+1)*ENTRIES+entry] = arrive || stay;
+      end
+    end
+
+    // EXPANSION
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_turn
+      assign expand_valid[entry] = compact_valid[LEVELS*ENTRIES+entry];
+      assign expand_data[entry*WIDTH+:WIDTH] = compact_data[(LEVELS*ENTRIES+entry)*WIDTH+:WIDTH];
+    end
+
+    for (level = 0; level < LEVELS; level = level + 1) begin : g_expand
+      localparam BIT = LEVELS - 1 - level;
+      localparam DISTANCE = 1 << BIT;
+
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+        wire stay = expand_valid[level*ENTRIES+entry] &&
+            !expand_data[(level*ENTRIES+entry)*WIDTH+DATA_WIDTH+BIT];
+        wire arrive;
+
+        if (entry >= DISTANCE) begin : g_source
+          assign arrive = expand_valid[level*ENTRIES+entry-DISTANCE] &&
+              expand_data[(level*ENTRIES+entry-DISTANCE)*WIDTH+DATA_WIDTH+BIT];
+          assign expand_data[((level+1)*ENTRIES+entry)*WIDTH+:WIDTH] = arrive ?
+              expand_data[(level*ENTRIES+entry-DISTANCE)*WIDTH+:WIDTH] :
+              expand_data[(level*ENTRIES+entry)*WIDTH+:WIDTH];
+        end else begin : g_edge
+          assign arrive = 1'b0;
+          assign expand_data[((level+1)*ENTRIES+entry)*WIDTH+:WIDTH] =
+              expand_data[(level*ENTRIES+entry)*WIDTH+:WIDTH];
+        end
+
+        assign expand_valid[(level+1)*ENTRIES+entry] = arrive || stay;
+      end
+    end
+  endgenerate
+
+  // BANK REGISTERS
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES*DATA_WIDTH-1:0] data_reg;
+
+  integer index;
+
+  always @(posedge clk) begin
+    if (rst) valid_reg <= {ENTRIES{1'b0}};
+    else valid_reg <= expand_valid[LEVELS*ENTRIES+:ENTRIES];
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      data_reg[index*DATA_WIDTH+:DATA_WIDTH] <= expand_data[(LEVELS*ENTRIES+index)*WIDTH+:DATA_WIDTH];
+    end
+  end
+
+  assign m_valid = valid_reg;
+  assign m_data  = data_reg;
+
+endmodule

@@ -1,0 +1,178 @@
+// Seed rows and counts of the two events in the accumulator, taken from the seed bus.
+`include "abd_ctp_defs.vh"
+`include "acc/abd_acc_defs.vh"
+
+module abd_acc_seeds (
+    input  wire                                            clk,
+    input  wire                                            rst,
+    input  wire                                            s_sed_valid,
+    input  wire [                     `ABD_SEQ_WIDTH-1:0]  s_sed_seq,
+    input  wire [                   `ABD_SEED_WINDOW-1:0]  s_sed_seed_valid,
+    input  wire [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0]  s_sed_seed_pos,
+    input  wire [                                    7:0]  s_sed_first_id,
+    input  wire                                            s_sed_event_end,
+    input  wire [                                    7:0]  s_sed_seed_count,
+    input  wire                                            s_sed_seed_cap,
+    input  wire                                            s_sed_window_cap,
+    input  wire [                                    1:0]  release_half,    // the close side is done with it
+    output wire [                                    1:0]  live,
+    output wire [                   2*`ABD_SEQ_WIDTH-1:0]  seq,
+    output wire [                                 2*8-1:0]  known_count,     // IDs seen so far
+    output wire [                                    1:0]  count_final,
+    output wire [                                 2*8-1:0]  count,
+    output wire [                                    1:0]  seed_cap,
+    output wire [                                    1:0]  window_cap,
+    input  wire                                            read_half,
+    input  wire [                 `ABD_SEED_ID_WIDTH-1:0]  read_id,
+    output wire [                     `ABD_ROW_WIDTH-1:0]  read_row
+);
+
+  localparam SEQ_WIDTH = `ABD_SEQ_WIDTH;
+  localparam LANES = `ABD_SEED_WINDOW;
+  localparam POS_WIDTH = `ABD_SEED_POS_WIDTH;
+  localparam ROW_WIDTH = `ABD_ROW_WIDTH;
+
+  // INPUT REGISTERS
+  reg valid_reg;
+  reg end_reg;
+  reg [SEQ_WIDTH-1:0] seq_in_reg;
+  reg [LANES-1:0] seed_valid_reg;
+  reg [LANES*ROW_WIDTH-1:0] seed_row_reg;
+  reg [7:0] first_id_reg;
+  reg [7:0] seed_count_reg;
+  reg seed_cap_reg;
+  reg window_cap_reg;
+
+  integer lane;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= 1'b0;
+      end_reg <= 1'b0;
+    end else begin
+      valid_reg <= s_sed_valid;
+      end_reg <= s_sed_event_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    seq_in_reg <= s_sed_seq;
+    seed_valid_reg <= s_sed_valid ? s_sed_seed_valid : {LANES{1'b0}};
+    first_id_reg <= s_sed_first_id;
+    seed_count_reg <= s_sed_seed_count;
+    seed_cap_reg <= s_sed_seed_cap;
+    window_cap_reg <= s_sed_window_cap;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      seed_row_reg[lane*ROW_WIDTH+:ROW_WIDTH] <= s_sed_seed_pos[lane*POS_WIDTH+8+:ROW_WIDTH];
+    end
+  end
+
+  // EVENT STATE PER HALF
+  wire half = seq_in_reg[0];
+  wire active = valid_reg || end_reg;
+
+  reg [1:0] live_reg;
+  reg [1:0] live_next;
+  reg [SEQ_WIDTH-1:0] seq_reg[0:1];
+  reg [7:0] known_count_reg[0:1];
+  reg [7:0] known_count_next[0:1];
+  reg [1:0] count_final_reg;
+  reg [1:0] count_final_next;
+  reg [7:0] count_reg[0:1];
+  reg [1:0] seed_cap_state_reg;
+  reg [1:0] window_cap_state_reg;
+
+  wire new_event = active && (!live_reg[half] || seq_reg[half] != seq_in_reg);
+
+  // Seed lanes are a valid prefix, so the cycle's last ID is the first ID plus the valid count.
+  // Bit k of a thermometer count is the parity of lanes 2^k-1, 2^(k+1)-1 and so on.
+  reg [6:0] valid_lanes;
+
+  integer bit_index;
+
+  always @(*) begin
+    valid_lanes = 7'd0;
+    for (bit_index = 0; bit_index < 6; bit_index = bit_index + 1) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if ((lane + 1) % (1 << bit_index) == 0)
+          valid_lanes[bit_index] = valid_lanes[bit_index] ^ seed_valid_reg[lane];
+      end
+    end
+  end
+
+  wire [7:0] cycle_end_id = first_id_reg + {1'b0, valid_lanes};
+
+  always @(*) begin
+    live_next = live_reg & ~release_half;
+    count_final_next = count_final_reg;
+    known_count_next[0] = known_count_reg[0];
+    known_count_next[1] = known_count_reg[1];
+
+    if (new_event) begin
+      count_final_next[half] = 1'b0;
+      known_count_next[half] = 8'd0;
+    end
+    if (active) live_next[half] = 1'b1;
+    if (valid_reg && valid_lanes != 7'd0) known_count_next[half] = cycle_end_id;
+    if (end_reg) count_final_next[half] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      live_reg <= 2'b00;
+      count_final_reg <= 2'b00;
+      known_count_reg[0] <= 8'd0;
+      known_count_reg[1] <= 8'd0;
+    end else begin
+      live_reg <= live_next;
+      count_final_reg <= count_final_next;
+      known_count_reg[0] <= known_count_next[0];
+      known_count_reg[1] <= known_count_next[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (active) seq_reg[half] <= seq_in_reg;
+    if (end_reg) begin
+      count_reg[half] <= seed_count_reg;
+      seed_cap_state_reg[half] <= seed_cap_reg;
+      window_cap_state_reg[half] <= window_cap_reg;
+    end
+  end
+
+  // SEED ROW TABLE
+  // Column c holds IDs c, c+32, c+64 and c+96 of both halves. Lane k carries ID first_id + k, so
+  // rotating the lanes by first_id lines every seed up with its column.
+  wire [LANES*ROW_WIDTH-1:0] column_row;
+
+  genvar column;
+
+  generate
+    for (column = 0; column < LANES; column = column + 1) begin : g_column
+      localparam [4:0] COLUMN = column;
+
+      reg [ROW_WIDTH-1:0] row_reg[0:7];
+
+      wire [4:0] lane_index = COLUMN - first_id_reg[4:0];
+      wire [7:0] id = first_id_reg + {3'd0, lane_index};
+      wire write = valid_reg && seed_valid_reg[lane_index] && !id[7];
+
+      always @(posedge clk) begin
+        if (write) row_reg[{half, id[6:5]}] <= seed_row_reg[lane_index*ROW_WIDTH+:ROW_WIDTH];
+      end
+
+      assign column_row[column*ROW_WIDTH+:ROW_WIDTH] = row_reg[{read_half, read_id[6:5]}];
+    end
+  endgenerate
+
+  // OUTPUTS
+  assign live = live_reg;
+  assign seq = {seq_reg[1], seq_reg[0]};
+  assign known_count = {known_count_reg[1], known_count_reg[0]};
+  assign count_final = count_final_reg;
+  assign count = {count_reg[1], count_reg[0]};
+  assign seed_cap = seed_cap_state_reg;
+  assign window_cap = window_cap_state_reg;
+  assign read_row = column_row[read_id[4:0]*ROW_WIDTH+:ROW_WIDTH];
+
+endmodule

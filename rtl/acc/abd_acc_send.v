@@ -1,0 +1,313 @@
+// Cluster close tracking and the in-order hand-off of four clusters per cycle.
+`include "abd_ctp_defs.vh"
+`include "acc/abd_acc_defs.vh"
+
+module abd_acc_send (
+    input  wire                                         clk,
+    input  wire                                         rst,
+    // Word and event end at the bank update
+    input  wire                                         word_valid,
+    input  wire [                   `ABD_SEQ_WIDTH-1:0] word_seq,
+    input  wire [                                  6:0] word_floor,
+    input  wire [                `ABD_ENERGY_WIDTH+4:0] word_unclustered,
+    input  wire                                         end_valid,
+    input  wire [                   `ABD_SEQ_WIDTH-1:0] end_seq,
+    input  wire [               `ABD_EVENT_E_WIDTH-1:0] end_dropped_energy,
+    input  wire                                         end_q_cap,
+    // Seed state
+    input  wire [                                  1:0] seed_live,
+    input  wire [                 2*`ABD_SEQ_WIDTH-1:0] seed_seq,
+    input  wire [                                2*8-1:0] seed_known_count,
+    input  wire [                                  1:0] seed_count_final,
+    input  wire [                                2*8-1:0] seed_count,
+    input  wire [                                  1:0] seed_cap,
+    input  wire [                                  1:0] seed_window_cap,
+    output wire [                                  1:0] seed_release,
+    output wire                                         seed_read_half,
+    output wire [               `ABD_SEED_ID_WIDTH-1:0] seed_read_id,
+    input  wire [                   `ABD_ROW_WIDTH-1:0] seed_read_row,
+    // Bank read
+    output wire [                    `ABD_ACC_BANKS-1:0] bank_send_valid,
+    output wire [               `ABD_ACC_TAG_WIDTH-1:0] bank_send_tag,
+    output wire [                                  1:0] bank_send_slot,
+    input  wire [                    `ABD_ACC_BANKS-1:0] bank_send_held,
+    input  wire [                    `ABD_ACC_BANKS-1:0] bank_send_stored,
+    input  wire [ `ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_held_raw,
+    input  wire [ `ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_store_raw,
+    // Hand-off
+    output wire                                         m_acc_valid,
+    output wire [                   `ABD_SEQ_WIDTH-1:0] m_acc_seq,
+    output wire [               `ABD_SEED_ID_WIDTH-1:0] m_acc_base_id,
+    output wire [                                  3:0] m_acc_lane_valid,
+    output wire [                4*`ABD_CSUM_WIDTH-1:0] m_acc_csum,
+    output wire                                         m_acc_event_end,
+    output wire [                   `ABD_SEQ_WIDTH-1:0] m_acc_event_seq,
+    output wire [                                  7:0] m_acc_cluster_count,
+    output wire [               `ABD_EVENT_E_WIDTH-1:0] m_acc_unclustered,
+    output wire [                  `ABD_FLAG_WIDTH-1:0] m_acc_event_flags
+);
+
+  localparam SEQ_WIDTH = `ABD_SEQ_WIDTH;
+  localparam E_WIDTH = `ABD_EVENT_E_WIDTH;
+  localparam RAW_WIDTH = `ABD_ACC_RAW_WIDTH;
+  localparam CSUM_WIDTH = `ABD_CSUM_WIDTH;
+  localparam TAG_WIDTH = `ABD_ACC_TAG_WIDTH;
+  localparam BANKS = `ABD_ACC_BANKS;
+
+  // CLOSE STATE PER HALF
+  // The word side of a half follows the clu stream. At the event end its totals are copied into
+  // the end side, which the hand-off reads, so the next event of the half can start at once.
+  reg [1:0] word_live_reg;
+  reg [SEQ_WIDTH-1:0] word_seq_reg[0:1];
+  reg [6:0] floor_reg[0:1];
+  reg [E_WIDTH-1:0] unclustered_reg[0:1];
+  reg [1:0] ended_reg;
+  reg [SEQ_WIDTH-1:0] ended_seq_reg[0:1];
+  reg [7:0] ended_count_reg[0:1];
+  reg [1:0] ended_seed_cap_reg;
+  reg [1:0] ended_window_cap_reg;
+  reg [1:0] ended_q_cap_reg;
+  reg [E_WIDTH-1:0] ended_unclustered_reg[0:1];
+  reg [E_WIDTH-1:0] ended_dropped_reg[0:1];
+
+  wire word_half = word_seq[0];
+  wire end_half = end_seq[0];
+  wire word_start = word_valid && (!word_live_reg[word_half] || word_seq_reg[word_half] != word_seq);
+  wire [E_WIDTH-1:0] word_base = word_start ? {E_WIDTH{1'b0}} : unclustered_reg[word_half];
+  wire [E_WIDTH-1:0] word_total = word_base + {{(E_WIDTH - `ABD_ENERGY_WIDTH - 5) {1'b0}}, word_unclustered};
+  wire end_with_word = word_valid && word_seq == end_seq;
+  wire end_had_words = word_live_reg[end_half] && word_seq_reg[end_half] == end_seq;
+  wire [E_WIDTH-1:0] end_unclustered =
+      end_with_word ? word_total : end_had_words ? unclustered_reg[end_half] : {E_WIDTH{1'b0}};
+
+  // HAND-OFF STATE
+  reg armed_reg;
+  reg half_reg;
+  reg [5:0] group_reg;
+
+  wire half = half_reg;
+  wire [7:0] base = {group_reg, 2'b00};
+  wire [7:0] known = seed_known_count[half*8+:8];
+  wire final_count = seed_count_final[half];
+  wire [SEQ_WIDTH-1:0] live_seq = word_seq_reg[half];
+  wire [7:0] ended_count = ended_count_reg[half];
+
+  // Groups close in ID order, so only the highest existing ID of the group is compared
+  wire [7:0] remaining = (ended_reg[half] ? ended_count : known) - base;
+  wire tail = final_count && remaining < 8'd4;
+  wire [6:0] last_id = tail ? known[6:0] - 7'd1 : base[6:0] + 7'd3;
+  wire same_event = word_live_reg[half] && seed_live[half] && seed_seq[half*SEQ_WIDTH+:SEQ_WIDTH] == live_seq;
+  wire enough = final_count ? base < known : {1'b0, base} + 9'd4 <= {1'b0, known};
+  wire floor_passed = floor_reg[half] > {1'b0, seed_read_row} + 7'd3;
+
+  wire send_ended = armed_reg && ended_reg[half] && base < ended_count;
+  wire send_open = armed_reg && !ended_reg[half] && same_event && enough && floor_passed;
+  wire send_group = send_ended || send_open;
+  wire send_end = armed_reg && ended_reg[half] && !(base < ended_count);
+  wire [3:0] lane_valid = (ended_reg[half] || tail) ?
+      {remaining > 8'd3, remaining > 8'd2, remaining > 8'd1, remaining > 8'd0} : 4'b1111;
+  wire [SEQ_WIDTH-1:0] send_seq = ended_reg[half] ? ended_seq_reg[half] : live_seq;
+
+  assign seed_read_half = half;
+  assign seed_read_id = last_id;
+
+  // CLOSE STATE UPDATE
+  reg [1:0] word_live_next;
+  reg [1:0] ended_next;
+  reg armed_next;
+  reg half_next;
+  reg [5:0] group_next;
+
+  always @(*) begin
+    word_live_next = word_live_reg;
+    ended_next = ended_reg;
+    armed_next = armed_reg;
+    half_next = half_reg;
+    group_next = group_reg;
+
+    if (send_group) group_next = group_reg + 6'd1;
+    if (send_end) begin
+      ended_next[half] = 1'b0;
+      half_next = !half;
+      group_next = 6'd0;
+    end
+
+    if (word_valid) word_live_next[word_half] = 1'b1;
+    if (end_valid) begin
+      word_live_next[end_half] = 1'b0;
+      ended_next[end_half] = 1'b1;
+    end
+
+    // The first event after reset decides which half is sent first
+    if (!armed_reg && (word_valid || end_valid)) begin
+      armed_next = 1'b1;
+      half_next  = word_valid ? word_half : end_half;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      word_live_reg <= 2'b00;
+      ended_reg <= 2'b00;
+      armed_reg <= 1'b0;
+      half_reg <= 1'b0;
+      group_reg <= 6'd0;
+    end else begin
+      word_live_reg <= word_live_next;
+      ended_reg <= ended_next;
+      armed_reg <= armed_next;
+      half_reg <= half_next;
+      group_reg <= group_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (word_valid) begin
+      word_seq_reg[word_half] <= word_seq;
+      floor_reg[word_half] <= word_floor;
+      unclustered_reg[word_half] <= word_total;
+    end
+    if (end_valid) begin
+      ended_seq_reg[end_half] <= end_seq;
+      ended_count_reg[end_half] <= seed_count[end_half*8+:8];
+      ended_seed_cap_reg[end_half] <= seed_cap[end_half];
+      ended_window_cap_reg[end_half] <= seed_window_cap[end_half];
+      ended_q_cap_reg[end_half] <= end_q_cap;
+      ended_unclustered_reg[end_half] <= end_unclustered;
+      ended_dropped_reg[end_half] <= end_dropped_energy;
+    end
+  end
+
+  assign seed_release = end_valid ? (end_half ? 2'b10 : 2'b01) : 2'b00;
+
+  // BANK READ
+  // Lane i of group g is cluster 4g+i in bank {g[2:0], i} and slot g[4:3]
+  genvar bank;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank_select
+      localparam integer COLUMN = bank / 4;
+
+      assign bank_send_valid[bank] = send_group && group_reg[2:0] == COLUMN[2:0] && lane_valid[bank%4];
+    end
+  endgenerate
+
+  assign bank_send_tag  = send_seq[TAG_WIDTH-1:0];
+  assign bank_send_slot = group_reg[4:3];
+
+  // READ STAGE
+  reg request_valid_reg;
+  reg request_end_reg;
+  reg [2:0] request_column_reg;
+  reg [SEQ_WIDTH-1:0] request_seq_reg;
+  reg [6:0] request_base_reg;
+  reg [3:0] request_lane_valid_reg;
+  reg [3:0] request_held_reg;
+  reg [3:0] request_stored_reg;
+  reg [4*RAW_WIDTH-1:0] request_held_raw_reg;
+  reg [7:0] request_count_reg;
+  reg [`ABD_FLAG_WIDTH-1:0] request_flags_reg;
+  reg [E_WIDTH-1:0] request_unclustered_reg;
+  reg [E_WIDTH-1:0] request_dropped_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      request_valid_reg <= 1'b0;
+      request_end_reg <= 1'b0;
+    end else begin
+      request_valid_reg <= send_group;
+      request_end_reg <= send_end;
+    end
+  end
+
+  integer lane;
+  reg [`ABD_FLAG_WIDTH-1:0] end_flags;
+
+  always @(*) begin
+    end_flags = {`ABD_FLAG_WIDTH{1'b0}};
+    end_flags[`ABD_FLAG_SEED_CAP] = ended_seed_cap_reg[half];
+    end_flags[`ABD_FLAG_WINDOW_CAP] = ended_window_cap_reg[half];
+    end_flags[`ABD_FLAG_Q_CAP] = ended_q_cap_reg[half];
+  end
+
+  always @(posedge clk) begin
+    request_column_reg <= group_reg[2:0];
+    request_seq_reg <= send_end ? ended_seq_reg[half] : send_seq;
+    request_base_reg <= base[6:0];
+    request_lane_valid_reg <= lane_valid;
+    request_count_reg <= ended_count;
+    request_flags_reg <= end_flags;
+    request_unclustered_reg <= ended_unclustered_reg[half];
+    request_dropped_reg <= ended_dropped_reg[half];
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      request_held_reg[lane] <= bank_send_held[group_reg[2:0]*4+lane];
+      request_stored_reg[lane] <= bank_send_stored[group_reg[2:0]*4+lane];
+      request_held_raw_reg[lane*RAW_WIDTH+:RAW_WIDTH] <=
+          bank_held_raw[(group_reg[2:0]*4+lane)*RAW_WIDTH+:RAW_WIDTH];
+    end
+  end
+
+  // SELECT AND RESOLVE
+  wire [4*CSUM_WIDTH-1:0] lane_csum;
+
+  genvar lane_index;
+
+  generate
+    for (lane_index = 0; lane_index < 4; lane_index = lane_index + 1) begin : g_lane
+      wire [RAW_WIDTH-1:0] stored_raw =
+          bank_store_raw[(request_column_reg*4+lane_index)*RAW_WIDTH+:RAW_WIDTH];
+      wire [RAW_WIDTH-1:0] held_raw = request_held_raw_reg[lane_index*RAW_WIDTH+:RAW_WIDTH];
+      wire [RAW_WIDTH-1:0] raw = !request_lane_valid_reg[lane_index] ? {RAW_WIDTH{1'b0}} :
+          request_held_reg[lane_index] ? held_raw :
+          request_stored_reg[lane_index] ? stored_raw : {RAW_WIDTH{1'b0}};
+
+      abd_acc_resolve u_resolve (
+          .raw (raw),
+          .csum(lane_csum[lane_index*CSUM_WIDTH+:CSUM_WIDTH])
+      );
+    end
+  endgenerate
+
+  // OUTPUT REGISTERS
+  reg out_valid_reg;
+  reg out_end_reg;
+  reg [SEQ_WIDTH-1:0] out_seq_reg;
+  reg [6:0] out_base_reg;
+  reg [3:0] out_lane_valid_reg;
+  reg [4*CSUM_WIDTH-1:0] out_csum_reg;
+  reg [7:0] out_count_reg;
+  reg [E_WIDTH-1:0] out_unclustered_reg;
+  reg [`ABD_FLAG_WIDTH-1:0] out_flags_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg <= 1'b0;
+      out_end_reg <= 1'b0;
+    end else begin
+      out_valid_reg <= request_valid_reg;
+      out_end_reg <= request_end_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_seq_reg <= request_seq_reg;
+    out_base_reg <= request_base_reg;
+    out_lane_valid_reg <= request_valid_reg ? request_lane_valid_reg : 4'd0;
+    out_csum_reg <= lane_csum;
+    out_count_reg <= request_count_reg;
+    out_unclustered_reg <= request_unclustered_reg + request_dropped_reg;
+    out_flags_reg <= request_flags_reg;
+  end
+
+  assign m_acc_valid = out_valid_reg;
+  assign m_acc_seq = out_seq_reg;
+  assign m_acc_base_id = out_base_reg;
+  assign m_acc_lane_valid = out_lane_valid_reg;
+  assign m_acc_csum = out_csum_reg;
+  assign m_acc_event_end = out_end_reg;
+  assign m_acc_event_seq = out_seq_reg;
+  assign m_acc_cluster_count = out_count_reg;
+  assign m_acc_unclustered = out_unclustered_reg;
+  assign m_acc_event_flags = out_flags_reg;
+
+endmodule
