@@ -633,8 +633,9 @@ by descending ``E``, equal energies by ascending cluster ID. The effective slot
 count is ``N = min(OUT_COUNT, 128, 9P - 1)``. Slot ``i`` (0-based) carries the
 cluster of rank ``i`` when ``i`` is below both ``N`` and the number of eligible
 clusters, and is empty otherwise. The energy of clusters not sent is the sum of
-``E`` over every cluster not placed in a slot, eligible or not. When more
-clusters are eligible than ``N``, the truncation flag is set.
+``E`` over every cluster not placed in a slot, eligible or not, and the number
+of clusters sent is the smaller of ``N`` and the number of eligible clusters.
+When more clusters are eligible than ``N``, the truncation flag is set.
 
 Output frame
 ------------
@@ -738,6 +739,10 @@ Flags (bit of lane 0):
      - a tower received a fifth partial
    * - 9
      - late: a unit missed its deadline (never expected)
+
+The late flag is set when the last cluster of the event has not reached the
+output unit 9 cycles before the frame header is due. The frame is sent on its
+cycle all the same, with the clusters that had arrived.
 
 The sent cluster energies plus the energy of clusters not sent plus the
 unclustered energy equal the weighted input total.
