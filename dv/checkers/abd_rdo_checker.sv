@@ -51,6 +51,9 @@ module abd_rdo_checker (
   assert property (@(posedge pclk) disable iff (!presetn) s_apb_pslverr |-> s_apb_pready);
   ready_one_cycle :
   assert property (@(posedge pclk) disable iff (!presetn) s_apb_pready |=> !s_apb_pready);
+  error_at_once :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      s_apb_psel && !s_apb_penable && core_reset |=> s_apb_pready && s_apb_pslverr);
   error_in_core_reset :
   assert property (@(posedge pclk) disable iff (!presetn)
       s_apb_pready && $past(core_reset) |-> s_apb_pslverr);

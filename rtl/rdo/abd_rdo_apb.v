@@ -13,6 +13,7 @@ module abd_rdo_apb (
     output reg                           s_apb_pready,
     output reg                           s_apb_pslverr,
     input                                rst,
+    output                               m_core_reset_seen,
     output reg                           m_req,
     output reg [`ABD_CFG_ADDR_WIDTH-1:0] m_addr,
     output reg [`ABD_CFG_DATA_WIDTH-1:0] m_wdata,
@@ -39,6 +40,9 @@ module abd_rdo_apb (
       .s_rst(rst),
       .m_rst(core_reset)
   );
+
+  // The core takes requests only after it has seen this view of its reset rise and fall
+  assign m_core_reset_seen = core_reset;
 
   abd_sync_bits #(
       .WIDTH(1)

@@ -5,6 +5,7 @@ module abd_rdo_regs (
     input                                clk,
     input                                rst,
     input                                presetn,
+    input                                s_core_reset_seen,
     input                                s_req,
     input      [`ABD_CFG_ADDR_WIDTH-1:0] s_addr,
     input      [`ABD_CFG_DATA_WIDTH-1:0] s_wdata,
@@ -71,6 +72,7 @@ module abd_rdo_regs (
   // SYNCHRONIZERS
   wire apb_reset;
   wire req;
+  wire reset_echo;
 
   abd_reset_sync u_apb_reset_sync (
       .clk  (clk),
@@ -87,7 +89,20 @@ module abd_rdo_regs (
       .m_bits(req)
   );
 
+  // The APB side reports its own view of the core reset back. A request is taken only once that
+  // view has risen and fallen, because a request raised while the APB side still believed the core
+  // in reset is completed there with PSLVERR and must not be performed.
+  abd_sync_bits #(
+      .WIDTH(1)
+  ) u_reset_echo_sync (
+      .clk   (clk),
+      .rst   (rst),
+      .s_bits(s_core_reset_seen),
+      .m_bits(reset_echo)
+  );
+
   // CUT TRACKING
+  reg                   echo_seen_reg;
   reg                   armed_reg;
   reg                   cut_window_reg;
   reg                   cut_noted_reg;
@@ -162,12 +177,12 @@ module abd_rdo_regs (
 
   // COMMIT STATE
   // A commit refuses writes from its request until the shadow has been refilled after commit_done.
-  reg commit_open_reg;
+  // The request flag covers the cycles before the scheduler raises commit_pending.
   reg request_reg;
   wire copying = commit_done || cfg_copy;
   wire status_pending = commit_pending || request_reg;
   wire status_busy = commit_busy || copying;
-  wire write_blocked = commit_open_reg || status_pending || status_busy;
+  wire write_blocked = status_pending || status_busy;
 
   // CUT DETECTION
   wire cut_applied_now = apb_reset && (state_reg != STATE_IDLE) && !cut_noted_reg;
@@ -256,6 +271,7 @@ module abd_rdo_regs (
     if (rst) begin
       state_reg       <= STATE_IDLE;
       m_ack           <= 1'b0;
+      echo_seen_reg   <= 1'b0;
       armed_reg       <= 1'b0;
       cut_window_reg  <= 1'b0;
       cut_noted_reg   <= 1'b0;
@@ -274,8 +290,10 @@ module abd_rdo_regs (
       if (state_next == STATE_IDLE) op_cut_reg <= 1'b0;
       else if (apb_reset) op_cut_reg <= 1'b1;
 
-      if (apb_reset) armed_reg <= 1'b0;
-      else if (state_reg == STATE_IDLE && !req) armed_reg <= 1'b1;
+      if (reset_echo) echo_seen_reg <= 1'b1;
+
+      if (apb_reset || reset_echo) armed_reg <= 1'b0;
+      else if (state_reg == STATE_IDLE && !req && echo_seen_reg) armed_reg <= 1'b1;
 
       if (apb_reset) cut_window_reg <= 1'b1;
       else if (state_reg == STATE_IDLE && !req) cut_window_reg <= 1'b0;
@@ -330,16 +348,9 @@ module abd_rdo_regs (
   end
 
   always @(posedge clk) begin
-    if (rst) begin
-      commit_open_reg <= 1'b0;
-      request_reg     <= 1'b0;
-    end else begin
-      if (commit_req) commit_open_reg <= 1'b1;
-      else if (commit_done) commit_open_reg <= 1'b0;
-
-      if (commit_req) request_reg <= 1'b1;
-      else if (commit_pending || commit_busy || commit_done) request_reg <= 1'b0;
-    end
+    if (rst) request_reg <= 1'b0;
+    else if (commit_req) request_reg <= 1'b1;
+    else if (commit_pending || commit_busy || commit_done) request_reg <= 1'b0;
   end
 
   // SCALAR BANKS

@@ -225,12 +225,16 @@ module tb_rdo;
   end
 
   // TFC STAND-IN
+  // A nonzero request delay holds commit_pending back after commit_req, as a slower scheduler might
+  int request_delay = 0;
   int pending_cycles = 400;
   int busy_cycles = 300;
   int commit_requests;
   int commit_completions;
+  int request_timer;
   int pending_timer;
   int busy_timer;
+  logic request_waiting;
   logic locked;
 
   assign sched_locked = locked;
@@ -243,11 +247,21 @@ module tb_rdo;
       active_epoch       <= 1'b0;
       commit_requests    <= 0;
       commit_completions <= 0;
+      request_waiting    <= 1'b0;
     end else begin
       commit_done <= 1'b0;
-      if (commit_req) begin
+      if (request_waiting) begin
+        if (request_timer == 0) begin
+          request_waiting <= 1'b0;
+          commit_pending  <= 1'b1;
+          pending_timer   <= pending_cycles;
+        end else request_timer <= request_timer - 1;
+      end else if (commit_req) begin
         commit_requests <= commit_requests + 1;
-        if (locked) begin
+        if (locked && request_delay != 0) begin
+          request_waiting <= 1'b1;
+          request_timer   <= request_delay;
+        end else if (locked) begin
           commit_pending <= 1'b1;
           pending_timer <= pending_cycles;
         end else begin
@@ -578,15 +592,66 @@ module tb_rdo;
     check_all_registers("after writes to the new shadow");
   endtask
 
-  // Core reset under traffic. Writes that complete after the reset are kept, earlier ones are lost.
-  task automatic core_reset_traffic(input int delay);
+  // Writes racing the end of a commit. The end moves by one clk cycle per trial across the cycle in
+  // which the write is decoded. A write that completes without error must survive the copy, and a
+  // refused one must leave the shadow as it was.
+  task automatic commit_end_race();
+    result_t result;
+    result_t check;
+    logic [31:0] shadow_before;
+    logic [31:0] value;
+    int refused_count = 0;
+    int completions;
+    locked = 1'b0;
+    for (int trial = 0; trial < 48; trial++) begin
+      busy_cycles = 4 + trial;
+      shadow_before = expected_value[!active_epoch][3];
+      value = shadow_before ^ 32'(trial + 1);
+      completions = commit_completions;
+      apb_access(1, 16'h0008, 1, result);
+      if (result.error) fail("commit refused in the race test");
+      apb_access(1, 16'h010C, value, result);
+      wait (commit_completions != completions);
+      repeat (4) @(posedge clk);
+      apb_access(0, 16'h010C, 0, check);
+      checks++;
+      if (!result.error && check.data !== value) fail("accepted write lost at the end of a commit");
+      if (result.error && check.data !== shadow_before) fail("refused write changed the shadow");
+      if (!result.error) expected_value[!active_epoch][3] = value;
+      refused_count += int'(result.error);
+    end
+    if (refused_count == 0 || refused_count == 48) fail("commit end race not covered");
+    busy_cycles = 300;
+    locked = 1'b1;
+    check_all_registers("after the commit end race");
+  endtask
+
+  // Writes between commit_req and a late commit_pending are refused as well
+  task automatic request_gap();
+    request_delay = 300;
+    access(1, 14'h2, 1);
+    check_status({2'b00, 1'b1, active_epoch, 2'b01}, "before commit_pending");
+    access(1, 14'h043, 32'h1234);
+    access(1, 14'h101, 32'h5);
+    if (commit_pending) fail("request gap too short for the test");
+    wait_commit_done();
+    request_delay = 0;
+    check_all_registers("after a late commit_pending");
+  endtask
+
+  // Core reset under traffic. A write whose transfer overlaps the reset may have been performed
+  // before it and lost, or after it. Either outcome is allowed for a write that completed without
+  // error, and a write refused with PSLVERR must never be seen afterwards.
+  task automatic core_reset_traffic(input int delay, input int length);
     time reset_start = '1;
     time reset_end = '1;
+    logic [31:0] allowed[int][$];
+    logic [31:0] refused[int][$];
     fork
       begin
         repeat (delay) @(posedge clk);
         reset_start = $time;
-        core_reset(40);
+        core_reset(length);
         reset_end = $time;
         expect_reset();
       end
@@ -597,6 +662,7 @@ module tb_rdo;
         int index;
         logic [31:0] value;
         bit write;
+        bit overlap;
         for (int step = 0; step < 30; step++) begin
           index = $urandom_range(REGISTERS - 1);
           write = 1'($urandom_range(1));
@@ -604,16 +670,42 @@ module tb_rdo;
           expect_access(write, register_word(index), value, error, rdata);
           apb_access(write, {register_word(index), 2'b00}, value, result);
           checks++;
-          if (result.finish < reset_start || reset_end != '1 && result.start > reset_end + 100000)
-          begin
+          overlap = result.finish >= reset_start &&
+                    (reset_end == '1 || result.start <= reset_end + 100000);
+          if (!overlap) begin
             if (result.error !== error) fail("access near a core reset: wrong PSLVERR");
-            if (!write && !error && result.data !== rdata) fail("access near a core reset: data");
+            if (!write && !error && !allowed.exists(index) && result.data !== rdata)
+              fail("access near a core reset: data");
+            if (write && !result.error) begin
+              apply_write(register_word(index), value);
+              if (result.finish > reset_end) begin
+                allowed.delete(index);
+                refused.delete(index);
+              end
+            end
+          end else if (write && !error) begin
+            if (result.error) refused[index].push_back(value & register_mask(index));
+            else allowed[index].push_back(value & register_mask(index));
           end
-          if (write && !result.error && (result.finish < reset_start || result.finish > reset_end))
-            apply_write(register_word(index), value);
         end
       end
     join
+
+    foreach (refused[index]) if (!allowed.exists(index)) allowed[index] = {};
+    foreach (allowed[index]) begin
+      result_t result;
+      logic [31:0] value;
+      apb_access(0, {register_word(index), 2'b00}, 0, result);
+      value = result.data;
+      if (value == expected_value[!active_epoch][index] || value inside {allowed[index]}) begin
+        expected_value[!active_epoch][index] = value;
+      end else begin
+        fail($sformatf("register %0h holds %0h after a core reset", register_word(index), value));
+      end
+      if (refused.exists(index) && value inside {refused[index]} &&
+          !(value inside {allowed[index]}) && value != register_reset(index))
+        fail($sformatf("refused write %0h to %0h performed", value, register_word(index)));
+    end
     check_all_registers("after a core reset under traffic");
   endtask
 
@@ -650,7 +742,8 @@ module tb_rdo;
         // The reset falls anywhere in a pclk period, as close behind the request as one clk cycle
         // It is held over at least one rising edge and released just after a falling edge, so
         // that the master sees it and the first new access is set up in the first cycle after it.
-        repeat (delay) @(posedge pclk);
+        if (delay == 0) @(posedge u_dut.u_apb.m_req);
+        else repeat (delay) @(posedge pclk);
         repeat (offset / 100) #100;
         presetn = 1'b0;
         @(posedge pclk);
@@ -705,13 +798,22 @@ module tb_rdo;
     commit_sequence(0);
     locked = 1'b1;
     commit_sequence(1);
+    request_gap();
+    commit_end_race();
 
-    for (int trial = 0; trial < 6; trial++) core_reset_traffic($urandom_range(400, 20));
+    // Long resets, and resets shorter than the APB side takes to answer, which end while a request
+    // raised before them is still high
+    for (int trial = 0; trial < 6; trial++) core_reset_traffic($urandom_range(400, 20), 40);
+    for (int trial = 0; trial < 12; trial++)
+      core_reset_traffic($urandom_range(400, 20), $urandom_range(8, 6));
     access_after_core_reset();
 
+    // Resets anywhere in the access, and resets within a few clk cycles of the request rising
     for (int trial = 0; trial < 120; trial++)
       apb_reset_cut(trial % 2 == 0, $urandom_range(6, 1), $urandom_range(2 * PCLK_HALF - 200, 100),
                     $urandom_range(4, 1));
+    for (int trial = 0; trial < 60; trial++)
+      apb_reset_cut(trial % 2 == 0, 0, $urandom_range(4 * CLK_HALF, 100), $urandom_range(4, 1));
     if (cuts_seen == 0 || cuts_applied == 0 || cuts_seen == cuts_applied)
       fail($sformatf("cuts not covered: %0d seen, %0d applied", cuts_seen, cuts_applied));
 
