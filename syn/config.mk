@@ -1,0 +1,32 @@
+# DESIGN
+# syn.mk passes the top, the sources and the include folders through the environment
+export PLATFORM = asap7
+export DESIGN_NAME = $(ABD_SYN_TOP)
+export DESIGN_NICKNAME = $(ABD_SYN_NAME)
+export VERILOG_FILES = $(ABD_SYN_SOURCES)
+export VERILOG_INCLUDE_DIRS = $(ABD_SYN_INCLUDES)
+export VERILOG_DEFINES = -DABD_RAM_MACROS
+export SDC_FILE = $(ABD_SYN_DIR)/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# The bin loops of hst and the sorting networks unroll past slang's default limit of 4000
+export SYNTH_SLANG_ARGS = --unroll-limit 100000
+# Adders are left to abc rather than the platform's full-adder map
+export ADDER_MAP_FILE :=
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+# Exactly the macros that abd_ram_1rw and abd_ram_1r1w can pick
+ABD_SYN_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 \
+                 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(ABD_SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ABD_SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,67 @@
+# CLOCKS
+# Core clock at 360 MHz, locked at nine cycles per 40 MHz bunch crossing (ASAP7 units are ps)
+set clk_period 2778
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# APB clock at 100 MHz, asynchronous to the core. Only the two-flop synchronizers cross, so no
+# path between the two clocks is timed.
+set pclk_period 10000
+if {[llength [get_ports -quiet pclk]]} {
+  create_clock -name pclk -period $pclk_period [get_ports pclk]
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+}
+
+# PLL jitter plus the skew allowance of a clock tree that is not built yet
+set_clock_uncertainty -setup 60 [all_clocks]
+# Skew only, because jitter is common to launch and capture of a hold check
+set_clock_uncertainty -hold 20 [all_clocks]
+
+# PORT ENVIRONMENT
+# Ports are driven and loaded as the flow's own synthesis assumes (BUFx2, about 4 fF)
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
+set_load 3.898 [all_outputs]
+
+# PORT GROUPS
+set core_inputs {}
+set apb_inputs {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {$name eq "clk" || $name eq "pclk"} {
+    continue
+  } elseif {$name eq "presetn" || [string match s_apb_* $name]} {
+    lappend apb_inputs $port
+  } else {
+    lappend core_inputs $port
+  }
+}
+
+set core_outputs {}
+set apb_outputs {}
+foreach port [all_outputs] {
+  if {[string match s_apb_* [get_full_name $port]]} {
+    lappend apb_outputs $port
+  } else {
+    lappend core_outputs $port
+  }
+}
+
+# CORE PORTS
+# A core input comes from a flop in the PHY or in a neighbouring unit, and 0.8 ns covers its
+# clock-to-output and the top-level wire
+set_input_delay -max 800 -clock clk $core_inputs
+# The fastest driver is a flop with nothing but a short wire after it
+set_input_delay -min 25 -clock clk $core_inputs
+# A core output goes to a flop behind the same kind of top-level wire
+set_output_delay -max 800 -clock clk $core_outputs
+# The top-level wire covers the receiving flop's hold time
+set_output_delay -min 0 -clock clk $core_outputs
+
+# APB PORTS
+if {[llength [get_clocks -quiet pclk]]} {
+  # The APB master launches from pclk flops and keeps 30 percent of the period for its own logic
+  set_input_delay -max 3000 -clock pclk $apb_inputs
+  set_input_delay -min 25 -clock pclk $apb_inputs
+  # PRDATA, PREADY and PSLVERR feed the master's decode, which gets the same 30 percent
+  set_output_delay -max 3000 -clock pclk $apb_outputs
+  set_output_delay -min 0 -clock pclk $apb_outputs
+}
