@@ -381,8 +381,9 @@ module tb_ctp
     u_scoreboard.compare(u_monitor.captured);
     u_scoreboard.check_frames(u_monitor.captured);
     u_scoreboard.check_latency();
-    $display("out: %0d words compared, %0d frames checked, %0d mismatches", u_scoreboard.compared,
-             u_scoreboard.frames, u_scoreboard.mismatches);
+    $display("out: %0d words compared, %0d frames checked, %0d mismatches, %0d late flags",
+             u_scoreboard.compared, u_scoreboard.frames, u_scoreboard.mismatches,
+             u_scoreboard.late_frames);
     $display("lanes: %0d words, fast control: %0d slots with %0d L1As, apb: %0d accesses",
              u_lanes.words, u_fc.slots, u_fc.l1as, u_apb.accesses);
     $display("rdo: readout not built, %0d words and %0d packets seen, throttle at end %0b",

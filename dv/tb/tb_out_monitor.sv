@@ -14,7 +14,15 @@ module tb_out_monitor
   word_t captured[$];
   int idle_errors;
 
-  initial idle_errors = 0;
+  int dump_file;
+  string dump_name;
+
+  // +out_dump=FILE writes the observed words in the format of the expected file
+  initial begin
+    idle_errors = 0;
+    dump_file = 0;
+    if ($value$plusargs("out_dump=%s", dump_name)) dump_file = $fopen(dump_name, "w");
+  end
 
   // Sampled on the falling edge, so a word belongs to the rising edge that follows
   initial begin
@@ -22,6 +30,7 @@ module tb_out_monitor
       @(negedge clk);
       if (m_out_valid) begin
         captured.push_back('{cycle, m_out_sof, m_out_data});
+        if (dump_file != 0) $fdisplay(dump_file, "%08h %0d %064h", cycle, m_out_sof, m_out_data);
       end else if (!rst && m_out_data != '0 && idle_errors++ < 4) begin
         $display("out: cycle %0d carries data 0x%064h without m_out_valid", cycle, m_out_data);
       end
