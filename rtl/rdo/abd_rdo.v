@@ -52,6 +52,7 @@ module abd_rdo (
   wire [`ABD_CFG_DATA_WIDTH-1:0] ack_rdata;
   wire                           ack_error;
   wire                           core_reset_seen;
+  wire                           apb_busy;
 
   abd_rdo_apb u_apb (
       .pclk             (pclk),
@@ -66,6 +67,7 @@ module abd_rdo (
       .s_apb_pslverr    (s_apb_pslverr),
       .rst              (rst),
       .m_core_reset_seen(core_reset_seen),
+      .m_busy           (apb_busy),
       .m_req            (req),
       .m_addr           (req_addr),
       .m_wdata          (req_wdata),
@@ -81,6 +83,7 @@ module abd_rdo (
       .rst              (rst),
       .presetn          (presetn),
       .s_core_reset_seen(core_reset_seen),
+      .s_busy           (apb_busy),
       .s_req            (req),
       .s_addr           (req_addr),
       .s_wdata          (req_wdata),

@@ -14,6 +14,7 @@ module abd_rdo_apb (
     output reg                           s_apb_pslverr,
     input                                rst,
     output                               m_core_reset_seen,
+    output reg                           m_busy,
     output reg                           m_req,
     output reg [`ABD_CFG_ADDR_WIDTH-1:0] m_addr,
     output reg [`ABD_CFG_DATA_WIDTH-1:0] m_wdata,
@@ -129,12 +130,14 @@ module abd_rdo_apb (
   always @(posedge pclk) begin
     if (apb_reset) begin
       state_reg     <= STATE_IDLE;
+      m_busy        <= 1'b0;
       m_req         <= 1'b0;
       s_apb_pready  <= 1'b0;
       s_apb_pslverr <= 1'b0;
       s_apb_prdata  <= 32'd0;
     end else begin
       state_reg     <= state_next;
+      m_busy        <= state_next != STATE_IDLE;
       m_req         <= req_next;
       s_apb_pready  <= pready_next;
       s_apb_pslverr <= pslverr_next;

@@ -6,6 +6,7 @@ module abd_rdo_regs (
     input                                rst,
     input                                presetn,
     input                                s_core_reset_seen,
+    input                                s_busy,
     input                                s_req,
     input      [`ABD_CFG_ADDR_WIDTH-1:0] s_addr,
     input      [`ABD_CFG_DATA_WIDTH-1:0] s_wdata,
@@ -101,7 +102,20 @@ module abd_rdo_regs (
       .m_bits(reset_echo)
   );
 
+  // An APB transfer in progress, so that a cut is recorded even when its request never arrived
+  wire apb_busy;
+
+  abd_sync_bits #(
+      .WIDTH(1)
+  ) u_busy_sync (
+      .clk   (clk),
+      .rst   (rst),
+      .s_bits(s_busy),
+      .m_bits(apb_busy)
+  );
+
   // CUT TRACKING
+  reg                   busy_recent_reg;
   reg                   echo_seen_reg;
   reg                   armed_reg;
   reg                   cut_window_reg;
@@ -186,7 +200,8 @@ module abd_rdo_regs (
 
   // CUT DETECTION
   wire cut_applied_now = apb_reset && (state_reg != STATE_IDLE) && !cut_noted_reg;
-  wire cut_lost_now = (state_reg == STATE_IDLE) && req && cut_window_reg && !cut_noted_reg;
+  wire cut_lost_now = (state_reg == STATE_IDLE) && !cut_noted_reg &&
+                      (req && cut_window_reg || apb_reset && (apb_busy || busy_recent_reg));
   wire op_cut = op_cut_reg || apb_reset;
 
   // ACCESS
@@ -272,6 +287,7 @@ module abd_rdo_regs (
       state_reg       <= STATE_IDLE;
       m_ack           <= 1'b0;
       echo_seen_reg   <= 1'b0;
+      busy_recent_reg <= 1'b0;
       armed_reg       <= 1'b0;
       cut_window_reg  <= 1'b0;
       cut_noted_reg   <= 1'b0;
@@ -291,6 +307,9 @@ module abd_rdo_regs (
       else if (apb_reset) op_cut_reg <= 1'b1;
 
       if (reset_echo) echo_seen_reg <= 1'b1;
+
+      // The transfer flag falls with the APB reset and may arrive a cycle before the reset itself
+      busy_recent_reg <= apb_busy;
 
       if (apb_reset || reset_echo) armed_reg <= 1'b0;
       else if (state_reg == STATE_IDLE && !req && echo_seen_reg) armed_reg <= 1'b1;

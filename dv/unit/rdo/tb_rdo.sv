@@ -320,6 +320,7 @@ module tb_rdo;
   // APB MASTER
   typedef struct {
     bit completed;  // the transfer ended with PREADY, not by an APB reset
+    bit taken;  // the setup phase was sampled out of reset
     bit error;
     logic [31:0] data;
     time start;
@@ -338,6 +339,7 @@ module tb_rdo;
                             output result_t result, input bit now = 0);
     int waited = 0;
     result.completed = 0;
+    result.taken = 0;
     result.error = 0;
     result.data = '0;
     if (!now) @(negedge pclk);
@@ -354,6 +356,7 @@ module tb_rdo;
       return;
     end
     penable = 1'b1;
+    result.taken = 1;
     while (!pready) begin
       @(negedge pclk);
       if (!presetn) begin
@@ -768,6 +771,8 @@ module tb_rdo;
     end
     if (result.completed) begin
       if (!result.error && !performed) fail("completed write not performed");
+    end else if (result.taken && !status[4]) begin
+      fail($sformatf("cut %s not reported in STATUS", commit ? "commit" : "write"));
     end else if (performed != (status[4] && status[5])) begin
       fail($sformatf("cut %s performed %0b with CUT_SEEN %0b CUT_APPLIED %0b",
                      commit ? "commit" : "write", performed, status[4], status[5]));
