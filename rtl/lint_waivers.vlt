@@ -83,3 +83,5 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/rdo/tb_rdo.sv"
 lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_tower_*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_word*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_last*"
+// The accumulator keeps only the row of each seed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_seeds.v" -match "*'position'*"

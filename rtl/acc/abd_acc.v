@@ -7,21 +7,21 @@ module abd_acc (
     input  wire                                                 rst,
     // Released words
     input  wire                                                 s_clu_valid,
-    input  wire [                             `ABD_SEQ_WIDTH-1:0] s_clu_seq,
-    input  wire [                     `ABD_RECORDS_PER_CYCLE-1:0] s_clu_cell_valid,
-    input  wire [  `ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0]     s_clu_cell,
-    input  wire [                     `ABD_RECORDS_PER_CYCLE-1:0] s_clu_cell_clustered,
-    input  wire [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0]    s_clu_cell_id,
+    input  wire [                           `ABD_SEQ_WIDTH-1:0] s_clu_seq,
+    input  wire [                   `ABD_RECORDS_PER_CYCLE-1:0] s_clu_cell_valid,
+    input  wire [   `ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_clu_cell,
+    input  wire [                   `ABD_RECORDS_PER_CYCLE-1:0] s_clu_cell_clustered,
+    input  wire [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] s_clu_cell_id,
     input  wire [                                          6:0] s_clu_floor,
     input  wire                                                 s_clu_event_end,
-    input  wire [                             `ABD_SEQ_WIDTH-1:0] s_clu_event_seq,
-    input  wire [                         `ABD_EVENT_E_WIDTH-1:0] s_clu_dropped_energy,
+    input  wire [                           `ABD_SEQ_WIDTH-1:0] s_clu_event_seq,
+    input  wire [                       `ABD_EVENT_E_WIDTH-1:0] s_clu_dropped_energy,
     input  wire                                                 s_clu_q_cap,
     // Seeds
     input  wire                                                 s_sed_valid,
-    input  wire [                             `ABD_SEQ_WIDTH-1:0] s_sed_seq,
-    input  wire [                           `ABD_SEED_WINDOW-1:0] s_sed_seed_valid,
-    input  wire [        `ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input  wire [                           `ABD_SEQ_WIDTH-1:0] s_sed_seq,
+    input  wire [                         `ABD_SEED_WINDOW-1:0] s_sed_seed_valid,
+    input  wire [     `ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
     input  wire [                                          7:0] s_sed_first_id,
     input  wire [                                          6:0] s_sed_rows_done,
     input  wire                                                 s_sed_event_end,
@@ -30,15 +30,15 @@ module abd_acc (
     input  wire                                                 s_sed_window_cap,
     // Clusters
     output wire                                                 m_acc_valid,
-    output wire [                             `ABD_SEQ_WIDTH-1:0] m_acc_seq,
-    output wire [                         `ABD_SEED_ID_WIDTH-1:0] m_acc_base_id,
+    output wire [                           `ABD_SEQ_WIDTH-1:0] m_acc_seq,
+    output wire [                       `ABD_SEED_ID_WIDTH-1:0] m_acc_base_id,
     output wire [                                          3:0] m_acc_lane_valid,
-    output wire [                          4*`ABD_CSUM_WIDTH-1:0] m_acc_csum,
+    output wire [                        4*`ABD_CSUM_WIDTH-1:0] m_acc_csum,
     output wire                                                 m_acc_event_end,
-    output wire [                             `ABD_SEQ_WIDTH-1:0] m_acc_event_seq,
+    output wire [                           `ABD_SEQ_WIDTH-1:0] m_acc_event_seq,
     output wire [                                          7:0] m_acc_cluster_count,
-    output wire [                         `ABD_EVENT_E_WIDTH-1:0] m_acc_unclustered,
-    output wire [                            `ABD_FLAG_WIDTH-1:0] m_acc_event_flags
+    output wire [                       `ABD_EVENT_E_WIDTH-1:0] m_acc_unclustered,
+    output wire [                          `ABD_FLAG_WIDTH-1:0] m_acc_event_flags
 );
 
   localparam CELLS = `ABD_RECORDS_PER_CYCLE;

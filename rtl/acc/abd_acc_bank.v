@@ -3,19 +3,19 @@
 `include "acc/abd_acc_defs.vh"
 
 module abd_acc_bank (
-    input  wire                            clk,
-    input  wire                            rst,
-    input  wire                            s_valid,
-    input  wire [ `ABD_ACC_TAG_WIDTH-1:0]  s_tag,          // seq bits of the word's event
-    input  wire [                   1:0]  s_slot,         // cluster ID bits 6:5
-    input  wire [ `ABD_ACC_INC_WIDTH-1:0]  s_increment,
-    input  wire                            send_valid,
-    input  wire [ `ABD_ACC_TAG_WIDTH-1:0]  send_tag,
-    input  wire [                   1:0]  send_slot,
-    output wire                            send_held,      // the cluster is the held one
-    output wire                            send_stored,    // the cluster was written back
-    output wire [ `ABD_ACC_RAW_WIDTH-1:0]  held_raw,
-    output wire [ `ABD_ACC_RAW_WIDTH-1:0]  store_raw       // RAM word, one cycle after send_valid
+    input  wire                          clk,
+    input  wire                          rst,
+    input  wire                          s_valid,
+    input  wire [`ABD_ACC_TAG_WIDTH-1:0] s_tag,        // seq bits of the word's event
+    input  wire [                   1:0] s_slot,       // cluster ID bits 6:5
+    input  wire [`ABD_ACC_INC_WIDTH-1:0] s_increment,
+    input  wire                          send_valid,
+    input  wire [`ABD_ACC_TAG_WIDTH-1:0] send_tag,
+    input  wire [                   1:0] send_slot,
+    output wire                          send_held,    // the cluster is the held one
+    output wire                          send_stored,  // the cluster was written back
+    output wire [`ABD_ACC_RAW_WIDTH-1:0] held_raw,
+    output wire [`ABD_ACC_RAW_WIDTH-1:0] store_raw     // RAM word, one cycle after send_valid
 );
 
   localparam TAG_WIDTH = `ABD_ACC_TAG_WIDTH;
@@ -188,9 +188,9 @@ module abd_acc_bank (
 
   always @(posedge clk) begin
     if (s_valid) begin
-      held_tag_reg <= s_tag;
+      held_tag_reg  <= s_tag;
       held_slot_reg <= s_slot;
-      held_raw_reg <= updated;
+      held_raw_reg  <= updated;
     end
   end
 

@@ -3,16 +3,16 @@
 `include "acc/abd_acc_defs.vh"
 
 module abd_acc_merge (
-    input  wire                                              clk,
-    input  wire                                              rst,
-    input  wire [                                      31:0] s_valid,
-    input  wire [                 32*`ABD_ACC_BANK_WIDTH-1:0] s_key,
-    input  wire [                 32*`ABD_ACC_CELL_WIDTH-1:0] s_cell,
-    output wire [                                      31:0] m_valid,           // run ends, one per cluster
-    output wire [                                    32*2-1:0] m_slot,
-    output wire [                 32*`ABD_ACC_BANK_WIDTH-1:0] m_compact_shift,
-    output wire [                 32*`ABD_ACC_BANK_WIDTH-1:0] m_expand_shift,
-    output wire [                  32*`ABD_ACC_INC_WIDTH-1:0] m_increment
+    input  wire                              clk,
+    input  wire                              rst,
+    input  wire [                      31:0] s_valid,
+    input  wire [32*`ABD_ACC_BANK_WIDTH-1:0] s_key,
+    input  wire [32*`ABD_ACC_CELL_WIDTH-1:0] s_cell,
+    output wire [                      31:0] m_valid,          // run ends, one per cluster
+    output wire [                  32*2-1:0] m_slot,
+    output wire [32*`ABD_ACC_BANK_WIDTH-1:0] m_compact_shift,
+    output wire [32*`ABD_ACC_BANK_WIDTH-1:0] m_expand_shift,
+    output wire [ 32*`ABD_ACC_INC_WIDTH-1:0] m_increment
 );
 
   localparam ENTRIES = 32;
@@ -83,9 +83,9 @@ module abd_acc_merge (
 
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_square
-      wire [CELL_WIDTH-1:0] record = s_cell[entry*CELL_WIDTH+:CELL_WIDTH];
-      wire [ROW_WIDTH-1:0] row = record[`ABD_ACC_CELL_ROW];
-      wire [PHI_WIDTH-1:0] phi = record[`ABD_ACC_CELL_PHI];
+      wire [ CELL_WIDTH-1:0] record = s_cell[entry*CELL_WIDTH+:CELL_WIDTH];
+      wire [  ROW_WIDTH-1:0] row = record[`ABD_ACC_CELL_ROW];
+      wire [  PHI_WIDTH-1:0] phi = record[`ABD_ACC_CELL_PHI];
       wire [LAYER_WIDTH-1:0] layer = record[`ABD_ACC_CELL_LAYER];
 
       always @(posedge clk) begin
@@ -105,7 +105,9 @@ module abd_acc_merge (
       if (entry == 0) begin : g_first
         assign ends_chain[KEY_WIDTH-1:0] = {KEY_WIDTH{1'b0}};
       end else begin : g_other
-        assign ends_chain[entry*KEY_WIDTH+:KEY_WIDTH] = {{(KEY_WIDTH - 1) {1'b0}}, run_end_a_reg[entry-1]};
+        assign ends_chain[entry*KEY_WIDTH+:KEY_WIDTH] = {
+          {(KEY_WIDTH - 1) {1'b0}}, run_end_a_reg[entry-1]
+        };
       end
     end
 
@@ -208,19 +210,27 @@ module abd_acc_merge (
 
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_widen
-      assign energy_wide[entry*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5] =
-          {5'd0, energy_b_reg[entry*ENERGY_WIDTH+:ENERGY_WIDTH]};
+      assign energy_wide[entry*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5] = {
+        5'd0, energy_b_reg[entry*ENERGY_WIDTH+:ENERGY_WIDTH]
+      };
       assign ex_wide[entry*(EX_WIDTH+5)+:EX_WIDTH+5] = {5'd0, ex_b_reg[entry*EX_WIDTH+:EX_WIDTH]};
-      assign ex2_wide[entry*(EX2_WIDTH+5)+:EX2_WIDTH+5] = {5'd0, ex2_b_reg[entry*EX2_WIDTH+:EX2_WIDTH]};
+      assign ex2_wide[entry*(EX2_WIDTH+5)+:EX2_WIDTH+5] = {
+        5'd0, ex2_b_reg[entry*EX2_WIDTH+:EX2_WIDTH]
+      };
       assign ey_wide[entry*(EY_WIDTH+5)+:EY_WIDTH+5] = {5'd0, ey_b_reg[entry*EY_WIDTH+:EY_WIDTH]};
-      assign ey2_wide[entry*(EY2_WIDTH+5)+:EY2_WIDTH+5] = {5'd0, ey2_b_reg[entry*EY2_WIDTH+:EY2_WIDTH]};
+      assign ey2_wide[entry*(EY2_WIDTH+5)+:EY2_WIDTH+5] = {
+        5'd0, ey2_b_reg[entry*EY2_WIDTH+:EY2_WIDTH]
+      };
       assign el_wide[entry*(EL_WIDTH+5)+:EL_WIDTH+5] = {5'd0, el_b_reg[entry*EL_WIDTH+:EL_WIDTH]};
-      assign el2_wide[entry*(EL2_WIDTH+5)+:EL2_WIDTH+5] = {5'd0, el2_b_reg[entry*EL2_WIDTH+:EL2_WIDTH]};
+      assign el2_wide[entry*(EL2_WIDTH+5)+:EL2_WIDTH+5] = {
+        5'd0, el2_b_reg[entry*EL2_WIDTH+:EL2_WIDTH]
+      };
       assign count_one[entry*COUNT_WIDTH+:COUNT_WIDTH] = {{(COUNT_WIDTH - 1) {1'b0}}, 1'b1};
 
       for (level = 0; level < 3; level = level + 1) begin : g_region
-        assign region_wide[(level*ENTRIES+entry)*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5] =
-            {5'd0, region_energy_b_reg[(entry*3+level)*ENERGY_WIDTH+:ENERGY_WIDTH]};
+        assign region_wide[(level*ENTRIES+entry)*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5] = {
+          5'd0, region_energy_b_reg[(entry*3+level)*ENERGY_WIDTH+:ENERGY_WIDTH]
+        };
       end
     end
 

@@ -4,34 +4,40 @@
 
 module abd_acc_resolve (
     input  wire [`ABD_ACC_RAW_WIDTH-1:0] raw,
-    output wire [    `ABD_CSUM_WIDTH-1:0] csum
+    output wire [   `ABD_CSUM_WIDTH-1:0] csum
 );
 
-  wire [`ABD_SUM_EX_WIDTH:0] ex = raw[`ABD_ACC_RAW_EX];
+  wire [ `ABD_SUM_EX_WIDTH:0] ex = raw[`ABD_ACC_RAW_EX];
   wire [`ABD_SUM_EX2_WIDTH:0] ex2 = raw[`ABD_ACC_RAW_EX2];
-  wire [`ABD_SUM_EY_WIDTH:0] ey = raw[`ABD_ACC_RAW_EY];
+  wire [ `ABD_SUM_EY_WIDTH:0] ey = raw[`ABD_ACC_RAW_EY];
   wire [`ABD_SUM_EY2_WIDTH:0] ey2 = raw[`ABD_ACC_RAW_EY2];
-  wire [`ABD_SUM_EL_WIDTH:0] el = raw[`ABD_ACC_RAW_EL];
+  wire [ `ABD_SUM_EL_WIDTH:0] el = raw[`ABD_ACC_RAW_EL];
   wire [`ABD_SUM_EL2_WIDTH:0] el2 = raw[`ABD_ACC_RAW_EL2];
 
   // HELD CARRIES
   assign csum[`ABD_CSUM_EX] = {
-    ex[`ABD_SUM_EX_WIDTH-1:32] + {{(`ABD_SUM_EX_WIDTH - 33) {1'b0}}, ex[`ABD_SUM_EX_WIDTH]}, ex[31:0]
+    ex[`ABD_SUM_EX_WIDTH-1:32] + {{(`ABD_SUM_EX_WIDTH - 33) {1'b0}}, ex[`ABD_SUM_EX_WIDTH]},
+    ex[31:0]
   };
   assign csum[`ABD_CSUM_EX2] = {
-    ex2[`ABD_SUM_EX2_WIDTH-1:32] + {{(`ABD_SUM_EX2_WIDTH - 33) {1'b0}}, ex2[`ABD_SUM_EX2_WIDTH]}, ex2[31:0]
+    ex2[`ABD_SUM_EX2_WIDTH-1:32] + {{(`ABD_SUM_EX2_WIDTH - 33) {1'b0}}, ex2[`ABD_SUM_EX2_WIDTH]},
+    ex2[31:0]
   };
   assign csum[`ABD_CSUM_EY] = {
-    ey[`ABD_SUM_EY_WIDTH-1:32] + {{(`ABD_SUM_EY_WIDTH - 33) {1'b0}}, ey[`ABD_SUM_EY_WIDTH]}, ey[31:0]
+    ey[`ABD_SUM_EY_WIDTH-1:32] + {{(`ABD_SUM_EY_WIDTH - 33) {1'b0}}, ey[`ABD_SUM_EY_WIDTH]},
+    ey[31:0]
   };
   assign csum[`ABD_CSUM_EY2] = {
-    ey2[`ABD_SUM_EY2_WIDTH-1:32] + {{(`ABD_SUM_EY2_WIDTH - 33) {1'b0}}, ey2[`ABD_SUM_EY2_WIDTH]}, ey2[31:0]
+    ey2[`ABD_SUM_EY2_WIDTH-1:32] + {{(`ABD_SUM_EY2_WIDTH - 33) {1'b0}}, ey2[`ABD_SUM_EY2_WIDTH]},
+    ey2[31:0]
   };
   assign csum[`ABD_CSUM_EL] = {
-    el[`ABD_SUM_EL_WIDTH-1:32] + {{(`ABD_SUM_EL_WIDTH - 33) {1'b0}}, el[`ABD_SUM_EL_WIDTH]}, el[31:0]
+    el[`ABD_SUM_EL_WIDTH-1:32] + {{(`ABD_SUM_EL_WIDTH - 33) {1'b0}}, el[`ABD_SUM_EL_WIDTH]},
+    el[31:0]
   };
   assign csum[`ABD_CSUM_EL2] = {
-    el2[`ABD_SUM_EL2_WIDTH-1:32] + {{(`ABD_SUM_EL2_WIDTH - 33) {1'b0}}, el2[`ABD_SUM_EL2_WIDTH]}, el2[31:0]
+    el2[`ABD_SUM_EL2_WIDTH-1:32] + {{(`ABD_SUM_EL2_WIDTH - 33) {1'b0}}, el2[`ABD_SUM_EL2_WIDTH]},
+    el2[31:0]
   };
 
   // DIRECT FIELDS

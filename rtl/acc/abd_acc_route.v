@@ -5,11 +5,11 @@ module abd_acc_route #(
     input  wire                     clk,
     input  wire                     rst,
     input  wire [             31:0] s_valid,
-    input  wire [           32*5-1:0] s_compact_shift,  // entries left of it that are not run ends
-    input  wire [           32*5-1:0] s_expand_shift,   // bank minus its rank among the run ends
-    input  wire [  32*DATA_WIDTH-1:0] s_data,
+    input  wire [         32*5-1:0] s_compact_shift,  // entries left of it that are not run ends
+    input  wire [         32*5-1:0] s_expand_shift,   // bank minus its rank among the run ends
+    input  wire [32*DATA_WIDTH-1:0] s_data,
     output wire [             31:0] m_valid,
-    output wire [  32*DATA_WIDTH-1:0] m_data
+    output wire [32*DATA_WIDTH-1:0] m_data
 );
 
   localparam ENTRIES = 32;

@@ -3,28 +3,28 @@
 `include "acc/abd_acc_defs.vh"
 
 module abd_acc_seeds (
-    input  wire                                            clk,
-    input  wire                                            rst,
-    input  wire                                            s_sed_valid,
-    input  wire [                     `ABD_SEQ_WIDTH-1:0]  s_sed_seq,
-    input  wire [                   `ABD_SEED_WINDOW-1:0]  s_sed_seed_valid,
-    input  wire [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0]  s_sed_seed_pos,
-    input  wire [                                    7:0]  s_sed_first_id,
-    input  wire                                            s_sed_event_end,
-    input  wire [                                    7:0]  s_sed_seed_count,
-    input  wire                                            s_sed_seed_cap,
-    input  wire                                            s_sed_window_cap,
-    input  wire [                                    1:0]  release_half,    // the close side is done with it
-    output wire [                                    1:0]  live,
-    output wire [                   2*`ABD_SEQ_WIDTH-1:0]  seq,
-    output wire [                                 2*8-1:0]  known_count,     // IDs seen so far
-    output wire [                                    1:0]  count_final,
-    output wire [                                 2*8-1:0]  count,
-    output wire [                                    1:0]  seed_cap,
-    output wire [                                    1:0]  window_cap,
-    input  wire                                            read_half,
-    input  wire [                 `ABD_SEED_ID_WIDTH-1:0]  read_id,
-    output wire [                     `ABD_ROW_WIDTH-1:0]  read_row
+    input wire clk,
+    input wire rst,
+    input wire s_sed_valid,
+    input wire [`ABD_SEQ_WIDTH-1:0] s_sed_seq,
+    input wire [`ABD_SEED_WINDOW-1:0] s_sed_seed_valid,
+    input wire [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input wire [7:0] s_sed_first_id,
+    input wire s_sed_event_end,
+    input wire [7:0] s_sed_seed_count,
+    input wire s_sed_seed_cap,
+    input wire s_sed_window_cap,
+    input wire [1:0] release_half,  // the close side is done with it
+    output wire [1:0] live,
+    output wire [2*`ABD_SEQ_WIDTH-1:0] seq,
+    output wire [2*8-1:0] known_count,  // IDs seen so far
+    output wire [1:0] count_final,
+    output wire [2*8-1:0] count,
+    output wire [1:0] seed_cap,
+    output wire [1:0] window_cap,
+    input wire read_half,
+    input wire [`ABD_SEED_ID_WIDTH-1:0] read_id,
+    output wire [`ABD_ROW_WIDTH-1:0] read_row
 );
 
   localparam SEQ_WIDTH = `ABD_SEQ_WIDTH;
@@ -43,15 +43,15 @@ module abd_acc_seeds (
   reg seed_cap_reg;
   reg window_cap_reg;
 
-  integer lane;
+  genvar lane_index;
 
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= 1'b0;
-      end_reg <= 1'b0;
+      end_reg   <= 1'b0;
     end else begin
       valid_reg <= s_sed_valid;
-      end_reg <= s_sed_event_end;
+      end_reg   <= s_sed_event_end;
     end
   end
 
@@ -62,10 +62,17 @@ module abd_acc_seeds (
     seed_count_reg <= s_sed_seed_count;
     seed_cap_reg <= s_sed_seed_cap;
     window_cap_reg <= s_sed_window_cap;
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      seed_row_reg[lane*ROW_WIDTH+:ROW_WIDTH] <= s_sed_seed_pos[lane*POS_WIDTH+8+:ROW_WIDTH];
-    end
   end
+
+  generate
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_seed_row
+      wire [POS_WIDTH-1:0] position = s_sed_seed_pos[lane_index*POS_WIDTH+:POS_WIDTH];
+
+      always @(posedge clk) begin
+        seed_row_reg[lane_index*ROW_WIDTH+:ROW_WIDTH] <= position[`ABD_SEED_ROW];
+      end
+    end
+  endgenerate
 
   // EVENT STATE PER HALF
   wire half = seq_in_reg[0];
@@ -89,6 +96,7 @@ module abd_acc_seeds (
   reg [6:0] valid_lanes;
 
   integer bit_index;
+  integer lane;
 
   always @(*) begin
     valid_lanes = 7'd0;
@@ -153,12 +161,12 @@ module abd_acc_seeds (
 
       reg [ROW_WIDTH-1:0] row_reg[0:7];
 
-      wire [4:0] lane_index = COLUMN - first_id_reg[4:0];
-      wire [7:0] id = first_id_reg + {3'd0, lane_index};
-      wire write = valid_reg && seed_valid_reg[lane_index] && !id[7];
+      wire [4:0] source_lane = COLUMN - first_id_reg[4:0];
+      wire [7:0] id = first_id_reg + {3'd0, source_lane};
+      wire write = valid_reg && seed_valid_reg[source_lane] && !id[7];
 
       always @(posedge clk) begin
-        if (write) row_reg[{half, id[6:5]}] <= seed_row_reg[lane_index*ROW_WIDTH+:ROW_WIDTH];
+        if (write) row_reg[{half, id[6:5]}] <= seed_row_reg[source_lane*ROW_WIDTH+:ROW_WIDTH];
       end
 
       assign column_row[column*ROW_WIDTH+:ROW_WIDTH] = row_reg[{read_half, read_id[6:5]}];

@@ -1,6 +1,6 @@
 // Segmented prefix minimum or maximum over 32 sorted entries.
 module abd_acc_segment_extreme #(
-    parameter WIDTH = 6,
+    parameter WIDTH   = 6,
     parameter MAXIMUM = 0
 ) (
     input  wire [32*WIDTH-1:0] value,

@@ -2,9 +2,9 @@
 module abd_acc_segment_sum #(
     parameter WIDTH = 32
 ) (
-    input  wire [ 32*WIDTH-1:0] value,
-    input  wire [      5*32-1:0] join_left,  // bit 32*level+i: entry i takes entry i-2^level
-    output wire [ 32*WIDTH-1:0] total
+    input  wire [32*WIDTH-1:0] value,
+    input  wire [    5*32-1:0] join_left,  // bit 32*level+i: entry i takes entry i-2^level
+    output wire [32*WIDTH-1:0] total
 );
 
   localparam ENTRIES = 32;

@@ -17,9 +17,9 @@ module abd_acc_send (
     // Seed state
     input  wire [                                  1:0] seed_live,
     input  wire [                 2*`ABD_SEQ_WIDTH-1:0] seed_seq,
-    input  wire [                                2*8-1:0] seed_known_count,
+    input  wire [                              2*8-1:0] seed_known_count,
     input  wire [                                  1:0] seed_count_final,
-    input  wire [                                2*8-1:0] seed_count,
+    input  wire [                              2*8-1:0] seed_count,
     input  wire [                                  1:0] seed_cap,
     input  wire [                                  1:0] seed_window_cap,
     output wire [                                  1:0] seed_release,
@@ -27,13 +27,13 @@ module abd_acc_send (
     output wire [               `ABD_SEED_ID_WIDTH-1:0] seed_read_id,
     input  wire [                   `ABD_ROW_WIDTH-1:0] seed_read_row,
     // Bank read
-    output wire [                    `ABD_ACC_BANKS-1:0] bank_send_valid,
+    output wire [                   `ABD_ACC_BANKS-1:0] bank_send_valid,
     output wire [               `ABD_ACC_TAG_WIDTH-1:0] bank_send_tag,
     output wire [                                  1:0] bank_send_slot,
-    input  wire [                    `ABD_ACC_BANKS-1:0] bank_send_held,
-    input  wire [                    `ABD_ACC_BANKS-1:0] bank_send_stored,
-    input  wire [ `ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_held_raw,
-    input  wire [ `ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_store_raw,
+    input  wire [                   `ABD_ACC_BANKS-1:0] bank_send_held,
+    input  wire [                   `ABD_ACC_BANKS-1:0] bank_send_stored,
+    input  wire [`ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_held_raw,
+    input  wire [`ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_store_raw,
     // Hand-off
     output wire                                         m_acc_valid,
     output wire [                   `ABD_SEQ_WIDTH-1:0] m_acc_seq,
@@ -92,24 +92,17 @@ module abd_acc_send (
   wire [SEQ_WIDTH-1:0] live_seq = word_seq_reg[half];
   wire [7:0] ended_count = ended_count_reg[half];
 
-  // Groups close in ID order, so only the highest existing ID of the group is compared
   wire [7:0] remaining = (ended_reg[half] ? ended_count : known) - base;
   wire tail = final_count && remaining < 8'd4;
-  wire [6:0] last_id = tail ? known[6:0] - 7'd1 : base[6:0] + 7'd3;
-  wire same_event = word_live_reg[half] && seed_live[half] && seed_seq[half*SEQ_WIDTH+:SEQ_WIDTH] == live_seq;
-  wire enough = final_count ? base < known : {1'b0, base} + 9'd4 <= {1'b0, known};
-  wire floor_passed = floor_reg[half] > {1'b0, seed_read_row} + 7'd3;
+  reg closed_reg;  // the current group is closed by the floor
 
   wire send_ended = armed_reg && ended_reg[half] && base < ended_count;
-  wire send_open = armed_reg && !ended_reg[half] && same_event && enough && floor_passed;
+  wire send_open = armed_reg && !ended_reg[half] && closed_reg;
   wire send_group = send_ended || send_open;
   wire send_end = armed_reg && ended_reg[half] && !(base < ended_count);
   wire [3:0] lane_valid = (ended_reg[half] || tail) ?
       {remaining > 8'd3, remaining > 8'd2, remaining > 8'd1, remaining > 8'd0} : 4'b1111;
   wire [SEQ_WIDTH-1:0] send_seq = ended_reg[half] ? ended_seq_reg[half] : live_seq;
-
-  assign seed_read_half = half;
-  assign seed_read_id = last_id;
 
   // CLOSE STATE UPDATE
   reg [1:0] word_live_next;
@@ -145,6 +138,24 @@ module abd_acc_send (
     end
   end
 
+  // FLOOR CLOSE
+  // Groups close in ID order, so only the highest existing ID of a group is compared. The test is
+  // made for the group of the next cycle and registered, to keep the row table off the bank read
+  // path. Its inputs are then one cycle old, which can only delay a close.
+  wire [7:0] next_base = {group_next, 2'b00};
+  wire [7:0] next_known = seed_known_count[half_next*8+:8];
+  wire next_final = seed_count_final[half_next];
+  wire [7:0] next_remaining = next_known - next_base;
+  wire next_tail = next_final && next_remaining < 8'd4;
+  wire [6:0] next_last_id = next_tail ? next_known[6:0] - 7'd1 : next_base[6:0] + 7'd3;
+  wire next_same_event = word_live_reg[half_next] && seed_live[half_next] &&
+      seed_seq[half_next*SEQ_WIDTH+:SEQ_WIDTH] == word_seq_reg[half_next];
+  wire next_enough = next_final ? next_base < next_known : {1'b0, next_base} + 9'd4 <= {1'b0, next_known};
+  wire next_floor_passed = floor_reg[half_next] > {1'b0, seed_read_row} + 7'd3;
+
+  assign seed_read_half = half_next;
+  assign seed_read_id   = next_last_id;
+
   always @(posedge clk) begin
     if (rst) begin
       word_live_reg <= 2'b00;
@@ -152,12 +163,14 @@ module abd_acc_send (
       armed_reg <= 1'b0;
       half_reg <= 1'b0;
       group_reg <= 6'd0;
+      closed_reg <= 1'b0;
     end else begin
       word_live_reg <= word_live_next;
       ended_reg <= ended_next;
       armed_reg <= armed_next;
       half_reg <= half_next;
       group_reg <= group_next;
+      closed_reg <= next_same_event && next_enough && next_floor_passed;
     end
   end
 
@@ -213,10 +226,10 @@ module abd_acc_send (
   always @(posedge clk) begin
     if (rst) begin
       request_valid_reg <= 1'b0;
-      request_end_reg <= 1'b0;
+      request_end_reg   <= 1'b0;
     end else begin
       request_valid_reg <= send_group;
-      request_end_reg <= send_end;
+      request_end_reg   <= send_end;
     end
   end
 
@@ -282,10 +295,10 @@ module abd_acc_send (
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
-      out_end_reg <= 1'b0;
+      out_end_reg   <= 1'b0;
     end else begin
       out_valid_reg <= request_valid_reg;
-      out_end_reg <= request_end_reg;
+      out_end_reg   <= request_end_reg;
     end
   end
 
