@@ -23,6 +23,9 @@ module abd_acc_bank (
   localparam LAYER_WIDTH = `ABD_LAYER_WIDTH;
 
   // HELD CLUSTER
+  // A cluster gets no more cells once the cluster 32 IDs above it has some, because the seed cap
+  // allows 32 seeds in 8 rows. The held register therefore stands in for the read of the
+  // read-modify-write, and the RAM read port belongs to the hand-off alone.
   reg held_valid_reg;
   reg [TAG_WIDTH-1:0] held_tag_reg;
   reg [1:0] held_slot_reg;

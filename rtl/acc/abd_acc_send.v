@@ -104,7 +104,7 @@ module abd_acc_send (
       {remaining > 8'd3, remaining > 8'd2, remaining > 8'd1, remaining > 8'd0} : 4'b1111;
   wire [SEQ_WIDTH-1:0] send_seq = ended_reg[half] ? ended_seq_reg[half] : live_seq;
 
-  // CLOSE STATE UPDATE
+  // STATE UPDATE
   reg [1:0] word_live_next;
   reg [1:0] ended_next;
   reg armed_next;

@@ -303,6 +303,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--tight-margin", type=int, default=20,
+                        help="cycles from a clu event end to the words of the event two later")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -325,7 +327,7 @@ def main():
             tight.append(sparse(rng))
         else:
             tight.append(empty(rng))
-    write(args.out, "tight", tight, rng, store_margin=20)
+    write(args.out, "tight", tight, rng, store_margin=args.tight_margin)
 
     write(args.out, "random", [random_event(rng) for _ in range(60)], rng)
 
