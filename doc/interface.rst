@@ -37,12 +37,17 @@ through a two-flop synchronizer.
   reset, PREADY stays low for a new access until the core's acknowledge has been
   seen idle.
 * An access that an APB reset cuts short took effect if and only if the core had
-  sampled it. ``STATUS.CUT_SEEN`` is set when an APB reset ended a handshake,
-  and ``STATUS.CUT_APPLIED`` tells whether that access was performed. Both
-  clear when ``STATUS`` is read.
-* After a core reset, the core accepts an APB request only after it has seen the
-  request line low, so a request raised before the core reset ended is
-  completed by the APB side with PSLVERR and never performed.
+  sampled it. ``STATUS.CUT_SEEN`` is set when an APB reset ended a transfer in
+  progress, including one whose request had not yet reached the core, and
+  ``STATUS.CUT_APPLIED`` tells whether that access was performed. A cut transfer
+  took effect if and only if both bits are set. An access that the core sampled
+  and refused counts as performed. Both bits clear when ``STATUS`` is read.
+* After a core reset, the core accepts an APB request only after the APB side
+  has seen the core reset both rise and fall and the request line is low, so a
+  request raised before the core reset ended is completed by the APB side with
+  PSLVERR and never performed, however short the core reset was.
+* ``pclk`` must not be faster than ``clk``. ``rst`` must be held for at least two
+  ``pclk`` periods and ``presetn`` for at least eight ``clk`` cycles.
 
 Top-level ports
 ---------------
@@ -988,7 +993,7 @@ write of 1 to ``STAT_CLEAR``.
      - 11:0 signed leaf value (tree tables reset to 0)
 
 A write with a field value outside its stated range completes with PSLVERR and
-has no effect. Reserved bits read as zero and are ignored on write. When an APB
+has no effect. Reads of ``COMMIT`` and ``STAT_CLEAR`` return zero. Reserved bits read as zero and are ignored on write. When an APB
 write and a commit meet (the write sampled by the core on the cycle the banks
 swap), the write is refused, because a pending commit refuses writes from the
 moment it is requested. A core-side update of a statistic and ``STAT_CLEAR`` on
