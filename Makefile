@@ -76,12 +76,13 @@ endef
 -include syn/syn.mk
 
 # TARGETS
-.PHONY: help lint elab test clean $(TESTS)
+.PHONY: help lint elab test mutants clean $(TESTS)
 
 help:
 	@echo "make lint   Verilator -Wall and slang on $(TOP_F), with and without RAM macros"
 	@echo "make test   every unit and top-level test, then a pass and fail count"
 	@echo "make elab   Yosys elaboration, failing on latches, loops, undriven or multiply driven nets"
+	@echo "make mutants  run the listed deliberate test bugs of MUTANT_UNITS against their tests"
 	@echo "make clean  remove $(BUILD)/"
 	@echo "Tests: $(TESTS)"
 	@echo "Variables: SEED=$(SEED) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON)"
@@ -123,6 +124,11 @@ elab: $(TOP_F)
 	  { grep -iE -A8 '^(warning|error)' $(INFRA)/elab.log | tail -n 60; \
 	    echo "elab failed, see $(INFRA)/elab.log"; exit 1; }
 	@echo "elab: no latch, loop, undriven or multiply driven net in $(TOP)"
+
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test
+MUTANT_UNITS ?= unp rdo clu acc prp out
+mutants:
+	@$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
 
 # Every test runs even when another fails, so the count is complete.
 test:

@@ -18,8 +18,8 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 OPERATORS = [
     (r"==", "!="),
     (r"!=", "=="),
-    (r"<=(?!\s*[a-zA-Z_(]*\s*;)", "<"),
-    (r"(?<![<=!>])<(?![<=])", "<="),
+    (r"<=", "<"),
+    (r"(?<![<=])<(?![<=])", "<="),
     (r">=", ">"),
     (r"(?<![>=-])>(?![>=])", ">="),
     (r"&&", "||"),
@@ -33,9 +33,13 @@ OPERATORS = [
     (r"1'b0", "1'b1"),
     (r"!(?!=)", ""),
     (r"~", ""),
-    (r"\+(?!:)", "-"),
+    (r"(?<![+:])\+(?![+:])", "-"),
     (r">>", "<<"),
 ]
+
+# The part of a line that a fault may change: the condition of an if, else the right-hand side
+REGION = re.compile(r"^(?P<head>.*?\bif\s*)(?P<body>\(.*\))(?P<tail>.*)$|"
+                    r"^(?P<lhs>[^=<>!]*?(?:<=|(?<![=!<>])=(?!=)))(?P<rhs>.*)$")
 
 # Units tested together with another unit's testbench
 TEST_OF_UNIT = {"sed": "hst"}
@@ -63,11 +67,20 @@ def logic_lines(path):
 
 def mutate(text):
     code, _, comment = text.partition("//")
+    if re.search(r"\bfor\s*\(", code):
+        return None
+    match = REGION.match(code)
+    if not match:
+        return None
+    if match.group("body") is not None:
+        head, body, tail = match.group("head"), match.group("body"), match.group("tail")
+    else:
+        head, body, tail = match.group("lhs"), match.group("rhs"), ""
     for pattern, replacement in OPERATORS:
-        if re.search(pattern, code):
-            mutated = re.sub(pattern, replacement, code, count=1)
-            if mutated != code:
-                return mutated + ("//" + comment if comment else "")
+        if re.search(pattern, body):
+            mutated = re.sub(pattern, replacement, body, count=1)
+            if mutated != body:
+                return head + mutated + tail + ("//" + comment if comment else "")
     return None
 
 
