@@ -346,8 +346,10 @@ A lane delivers one word per cycle on average. Word ``j`` of a slot must arrive
 ``s_lane_valid`` low delivers no word. The FIFO keeps the order of the words that
 arrive, so a word lost on the link makes every later word of the lane be read
 one cycle early relative to its packet (a slipped word), and a word that arrives
-too late makes the read find the FIFO empty. An aligned lane is read on every
-cycle, tail gaps included.
+too late makes the read find the FIFO empty. A word can be read from the
+second cycle after the cycle on which it arrives; a read one cycle after its
+arrival finds the FIFO empty. An aligned lane is read on every cycle, tail gaps
+included.
 Words in the orbit tail gap and before the schedule locks carry anything and are
 discarded.
 
