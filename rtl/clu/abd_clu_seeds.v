@@ -245,19 +245,25 @@ module abd_clu_seeds (
   wire [COUNT_WIDTH-1:0] lookup_base = prefix_set_reg[lookup_slot][lookup_row] ?
       {1'b0, prefix_id_reg[{lookup_slot, lookup_row}]} : lookup_count;
 
+  // The count is subtracted a stage later, so the word RAM output only meets the table read here
   reg base_slot_reg;
-  reg [ID_WIDTH-1:0] base_reg;
-  reg [COUNT_WIDTH-1:0] available_reg;
+  reg base_match_reg;
+  reg [COUNT_WIDTH-1:0] base_reg;
+  reg [COUNT_WIDTH-1:0] base_count_reg;
 
   always @(posedge clk) begin
     base_slot_reg <= lookup_slot;
-    base_reg <= lookup_base[ID_WIDTH-1:0];
-    available_reg <= lookup_match ? lookup_count - lookup_base : {COUNT_WIDTH{1'b0}};
+    base_match_reg <= lookup_match;
+    base_reg <= lookup_base;
+    base_count_reg <= lookup_count;
   end
+
+  wire [COUNT_WIDTH-1:0] available = base_match_reg ? base_count_reg - base_reg :
+      {COUNT_WIDTH{1'b0}};
 
   // WINDOW READ
   reg [SEEDS*POS_WIDTH-1:0] window_table;
-  reg [         WINDOW-1:0] window_seed_valid;
+  reg [WINDOW-1:0] window_seed_valid;
 
   always @* begin : window_rotate
     integer entry;
@@ -280,12 +286,12 @@ module abd_clu_seeds (
     integer lane;
 
     for (lane = 0; lane < WINDOW; lane = lane + 1) begin
-      window_seed_valid[lane] = lane[COUNT_WIDTH-1:0] < available_reg;
+      window_seed_valid[lane] = lane[COUNT_WIDTH-1:0] < available;
     end
   end
 
   always @(posedge clk) begin
-    window_base_reg <= base_reg;
+    window_base_reg <= base_reg[ID_WIDTH-1:0];
     window_seed_valid_reg <= window_seed_valid;
     window_seed_pos_reg <= window_table[WINDOW*POS_WIDTH-1:0];
   end
