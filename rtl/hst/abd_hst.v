@@ -2,40 +2,40 @@
 `include "abd_ctp_defs.vh"
 
 module abd_hst (
-    input                                                       clk,
-    input                                                       rst,
+    input                                                   clk,
+    input                                                   rst,
     // unpacker
-    input                                                       s_unp_valid,
-    input                                                       s_unp_first,
-    input      [                         `ABD_SEQ_WIDTH-1:0]    s_unp_seq,
-    input                                                       s_unp_epoch,
-    input                                                       s_unp_tc,
-    input                                                       s_unp_tc_end,
-    input      [                                        6:0]    s_unp_open_row,
-    input      [                                        6:0]    s_unp_open_next,
-    input      [                         `ABD_ROW_WIDTH-1:0]    s_unp_pair,
-    input      [                 `ABD_RECORDS_PER_CYCLE-1:0]    s_unp_cell_valid,
-    input      [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0]     s_unp_cell,
+    input                                                   s_unp_valid,
+    input                                                   s_unp_first,
+    input      [                        `ABD_SEQ_WIDTH-1:0] s_unp_seq,
+    input                                                   s_unp_epoch,
+    input                                                   s_unp_tc,
+    input                                                   s_unp_tc_end,
+    input      [                                       6:0] s_unp_open_row,
+    input      [                                       6:0] s_unp_open_next,
+    input      [                        `ABD_ROW_WIDTH-1:0] s_unp_pair,
+    input      [                `ABD_RECORDS_PER_CYCLE-1:0] s_unp_cell_valid,
+    input      [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
     // configuration
-    input                                                       cfg_valid,
-    input                                                       cfg_write,
-    input      [                     `ABD_CFG_ADDR_WIDTH-1:0]   cfg_addr,
-    input      [                     `ABD_CFG_DATA_WIDTH-1:0]   cfg_wdata,
-    input                                                       cfg_bank,
-    input                                                       cfg_copy,
-    output reg [                     `ABD_CFG_DATA_WIDTH-1:0]   cfg_rdata,
-    output reg                                                  cfg_hit,
-    input      [                          `ABD_CS_WIDTH-1:0]    cfg_scalars0,
-    input      [                          `ABD_CS_WIDTH-1:0]    cfg_scalars1,
+    input                                                   cfg_valid,
+    input                                                   cfg_write,
+    input      [                   `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input      [                   `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input                                                   cfg_bank,
+    input                                                   cfg_copy,
+    output reg [                   `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output reg                                              cfg_hit,
+    input      [                         `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    input      [                         `ABD_CS_WIDTH-1:0] cfg_scalars1,
     // smoothed rows to the seed finder
-    output                                                      m_hst_valid,
-    output                                                      m_hst_first,
-    output     [                         `ABD_SEQ_WIDTH-1:0]    m_hst_seq,
-    output                                                      m_hst_epoch,
-    output     [                                        1:0]    m_hst_row_valid,
-    output     [                                        7:0]    m_hst_row,
-    output     [   2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0]       m_hst_smooth,
-    output                                                      m_hst_event_end
+    output                                                  m_hst_valid,
+    output                                                  m_hst_first,
+    output     [                        `ABD_SEQ_WIDTH-1:0] m_hst_seq,
+    output                                                  m_hst_epoch,
+    output     [                                       1:0] m_hst_row_valid,
+    output     [                                       7:0] m_hst_row,
+    output     [     2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] m_hst_smooth,
+    output                                                  m_hst_event_end
 );
 
   localparam ENTRIES = `ABD_RECORDS_PER_CYCLE;
@@ -54,7 +54,7 @@ module abd_hst (
   localparam SORT_LEVELS_PER_STAGE = 5;
   localparam SORT_LATENCY = (15 + SORT_LEVELS_PER_STAGE - 1) / SORT_LEVELS_PER_STAGE;
 
-  // ROW mod 3
+  // ROW MODULO 3
   function [1:0] modulo3;
     input [6:0] value;
     reg [3:0] folded;
@@ -102,10 +102,10 @@ module abd_hst (
   always @(posedge clk) begin
     if (rst) begin
       cfg_rdata <= {`ABD_CFG_DATA_WIDTH{1'b0}};
-      cfg_hit <= 1'b0;
+      cfg_hit   <= 1'b0;
     end else begin
       cfg_rdata <= {`ABD_CFG_DATA_WIDTH{1'b0}};
-      cfg_hit <= cfg_row_access;
+      cfg_hit   <= cfg_row_access;
       if (cfg_row_access && !cfg_write) begin
         cfg_rdata[`ABD_ROWREG_HALF_WIDTH] <=
             half_width_reg[cfg_bank][cfg_row*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH];
@@ -130,7 +130,9 @@ module abd_hst (
       };
 
       // Cells lie in {c, c+1}, so the row parity against c tells the two rows apart
-      assign sort_key_in[entry*KEY_WIDTH+:KEY_WIDTH] = {row[0] ^ s_unp_pair[0], record[`ABD_CELL_PHI]};
+      assign sort_key_in[entry*KEY_WIDTH+:KEY_WIDTH] = {
+        row[0] ^ s_unp_pair[0], record[`ABD_CELL_PHI]
+      };
       assign sort_energy_in[entry*`ABD_ENERGY_WIDTH+:`ABD_ENERGY_WIDTH] = record[`ABD_CELL_HIST];
     end
   endgenerate
@@ -255,14 +257,15 @@ module abd_hst (
 
   // ROW ENGINE TAKE
   // Rows are taken in order, up to two per cycle, in the cycle after they close. Once every row
-  // is closed, the rows past the last touched one are zero and are taken without a read,
-  // including two past row 63 so that the seeds of the last rows see their zero neighbours.
+  // is closed, the rows past the last touched one are zero and are taken without a read, also
+  // past row 63. The engine stops two rows past the touched rows: the smoothed row just above
+  // them never exceeds the row below it, so it can hold no seed.
   wire all_closed = closed_reg == ALL_ROWS;
   wire [6:0] pending_rows = closed_reg - next_row_reg;
   wire [1:0] take_count = !engine_active_reg ? 2'd0 :
       all_closed || pending_rows >= 7'd2 ? 2'd2 : pending_rows[1:0];
   wire [6:0] taken_end = next_row_reg + {5'd0, take_count};
-  wire engine_end = engine_active_reg && all_closed && taken_end >= touched_end_reg + 7'd3;
+  wire engine_end = engine_active_reg && all_closed && taken_end >= touched_end_reg + 7'd2;
   wire engine_first = next_row_reg == 7'd0;
   wire [1:0] second_slot = next_slot(next_slot_reg);
 
@@ -293,8 +296,9 @@ module abd_hst (
       end else begin
         if (engine_end) engine_active_reg <= 1'b0;
         next_row_reg <= taken_end;
-        next_slot_reg <= take_count == 2'd2 ? next_slot(second_slot) :
-            take_count == 2'd1 ? second_slot : next_slot_reg;
+        next_slot_reg <= take_count == 2'd2 ? next_slot(
+            second_slot
+        ) : take_count == 2'd1 ? second_slot : next_slot_reg;
         if (event_message && message_touched_end > touched_end_reg)
           touched_end_reg <= message_touched_end;
       end
@@ -305,7 +309,7 @@ module abd_hst (
 
   always @(posedge clk) begin
     if (event_start) begin
-      event_seq_reg <= message_seq;
+      event_seq_reg   <= message_seq;
       event_epoch_reg <= message_epoch;
     end
   end
@@ -331,8 +335,7 @@ module abd_hst (
       for (bin = 0; bin < BINS; bin = bin + 1) begin
         base = slot_taken[slot] ? {HIST_WIDTH{1'b0}} :
             accumulator_reg[slot][bin*HIST_WIDTH+:HIST_WIDTH];
-        if (accumulate && slot[1:0] == low_slot)
-          addend = pair_add[bin*TOTAL_WIDTH+:TOTAL_WIDTH];
+        if (accumulate && slot[1:0] == low_slot) addend = pair_add[bin*TOTAL_WIDTH+:TOTAL_WIDTH];
         else if (accumulate && slot[1:0] == high_slot)
           addend = pair_add[(BINS+bin)*TOTAL_WIDTH+:TOTAL_WIDTH];
         else addend = {TOTAL_WIDTH{1'b0}};

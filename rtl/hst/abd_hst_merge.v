@@ -5,14 +5,14 @@ module abd_hst_merge #(
     parameter KEY_WIDTH   = 9,
     parameter TOTAL_WIDTH = 21
 ) (
-    input                                                  clk,
-    input                                                  rst,
-    input      [         `ABD_RECORDS_PER_CYCLE-1:0]       s_valid,
-    input      [`ABD_RECORDS_PER_CYCLE*KEY_WIDTH-1:0]      s_key,
+    input                                                     clk,
+    input                                                     rst,
+    input      [                  `ABD_RECORDS_PER_CYCLE-1:0] s_valid,
+    input      [        `ABD_RECORDS_PER_CYCLE*KEY_WIDTH-1:0] s_key,
     input      [`ABD_RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] s_energy,
-    output reg [         `ABD_RECORDS_PER_CYCLE-1:0]       m_end,
-    output reg [`ABD_RECORDS_PER_CYCLE*KEY_WIDTH-1:0]      m_key,
-    output reg [`ABD_RECORDS_PER_CYCLE*TOTAL_WIDTH-1:0]    m_total
+    output reg [                  `ABD_RECORDS_PER_CYCLE-1:0] m_end,
+    output reg [        `ABD_RECORDS_PER_CYCLE*KEY_WIDTH-1:0] m_key,
+    output reg [      `ABD_RECORDS_PER_CYCLE*TOTAL_WIDTH-1:0] m_total
 );
 
   localparam ENTRIES = `ABD_RECORDS_PER_CYCLE;

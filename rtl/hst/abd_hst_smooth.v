@@ -2,27 +2,27 @@
 `include "abd_ctp_defs.vh"
 
 module abd_hst_smooth (
-    input                                                   clk,
-    input                                                   rst,
-    input                                                   s_valid,
-    input                                                   s_first,
-    input                                                   s_end,
-    input      [                                       1:0] s_count,
-    input      [                                       6:0] s_row,
-    input      [                     `ABD_SEQ_WIDTH-1:0]    s_seq,
-    input                                                   s_epoch,
-    input      [2*`ABD_PHI_BINS*`ABD_HIST_WIDTH-1:0]        s_hist,
-    input      [           2*`ABD_HALF_WIDTH_WIDTH-1:0]     s_half_width,
-    input      [                                       6:0] s_rows,
-    input      [                  `ABD_PHI_WIDTH-1:0]       s_phi_bins,
-    output reg                                              m_valid,
-    output reg                                              m_first,
-    output reg                                              m_end,
-    output reg [                                       1:0] m_row_valid,
-    output reg [                                       7:0] m_row,
-    output reg [                     `ABD_SEQ_WIDTH-1:0]    m_seq,
-    output reg                                              m_epoch,
-    output reg [2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0]      m_smooth
+    input                                              clk,
+    input                                              rst,
+    input                                              s_valid,
+    input                                              s_first,
+    input                                              s_end,
+    input      [                                  1:0] s_count,
+    input      [                                  6:0] s_row,
+    input      [                   `ABD_SEQ_WIDTH-1:0] s_seq,
+    input                                              s_epoch,
+    input      [  2*`ABD_PHI_BINS*`ABD_HIST_WIDTH-1:0] s_hist,
+    input      [          2*`ABD_HALF_WIDTH_WIDTH-1:0] s_half_width,
+    input      [                                  6:0] s_rows,
+    input      [                   `ABD_PHI_WIDTH-1:0] s_phi_bins,
+    output reg                                         m_valid,
+    output reg                                         m_first,
+    output reg                                         m_end,
+    output reg [                                  1:0] m_row_valid,
+    output reg [                                  7:0] m_row,
+    output reg [                   `ABD_SEQ_WIDTH-1:0] m_seq,
+    output reg                                         m_epoch,
+    output reg [2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] m_smooth
 );
 
   localparam BINS = `ABD_PHI_BINS;
@@ -43,9 +43,9 @@ module abd_hst_smooth (
     reg [SUM_WIDTH-1:0] sum;
     reg [SUM_WIDTH-1:0] carry;
     begin
-      sum = a ^ b ^ c;
+      sum   = a ^ b ^ c;
       carry = ((a & b) | (a & c) | (b & c)) << 1;
-      csa = {carry, sum};
+      csa   = {carry, sum};
     end
   endfunction
 
@@ -57,26 +57,41 @@ module abd_hst_smooth (
     reg [PAIR_WIDTH-1:0] level3_0, level3_1;
     reg [PAIR_WIDTH-1:0] level4_0;
     begin
-      level1_0 = csa(terms[0*SUM_WIDTH+:SUM_WIDTH], terms[1*SUM_WIDTH+:SUM_WIDTH],
-                     terms[2*SUM_WIDTH+:SUM_WIDTH]);
-      level1_1 = csa(terms[3*SUM_WIDTH+:SUM_WIDTH], terms[4*SUM_WIDTH+:SUM_WIDTH],
-                     terms[5*SUM_WIDTH+:SUM_WIDTH]);
-      level1_2 = csa(terms[6*SUM_WIDTH+:SUM_WIDTH], terms[7*SUM_WIDTH+:SUM_WIDTH],
-                     terms[8*SUM_WIDTH+:SUM_WIDTH]);
-      level1_3 = csa(terms[9*SUM_WIDTH+:SUM_WIDTH], terms[10*SUM_WIDTH+:SUM_WIDTH],
-                     terms[11*SUM_WIDTH+:SUM_WIDTH]);
+      level1_0 = csa(
+          terms[0*SUM_WIDTH+:SUM_WIDTH],
+          terms[1*SUM_WIDTH+:SUM_WIDTH],
+          terms[2*SUM_WIDTH+:SUM_WIDTH]
+      );
+      level1_1 = csa(
+          terms[3*SUM_WIDTH+:SUM_WIDTH],
+          terms[4*SUM_WIDTH+:SUM_WIDTH],
+          terms[5*SUM_WIDTH+:SUM_WIDTH]
+      );
+      level1_2 = csa(
+          terms[6*SUM_WIDTH+:SUM_WIDTH],
+          terms[7*SUM_WIDTH+:SUM_WIDTH],
+          terms[8*SUM_WIDTH+:SUM_WIDTH]
+      );
+      level1_3 = csa(
+          terms[9*SUM_WIDTH+:SUM_WIDTH],
+          terms[10*SUM_WIDTH+:SUM_WIDTH],
+          terms[11*SUM_WIDTH+:SUM_WIDTH]
+      );
 
-      level2_0 = csa(level1_0[0+:SUM_WIDTH], level1_0[SUM_WIDTH+:SUM_WIDTH], level1_1[0+:SUM_WIDTH]);
+      level2_0 =
+          csa(level1_0[0+:SUM_WIDTH], level1_0[SUM_WIDTH+:SUM_WIDTH], level1_1[0+:SUM_WIDTH]);
       level2_1 = csa(level1_1[SUM_WIDTH+:SUM_WIDTH], level1_2[0+:SUM_WIDTH],
                      level1_2[SUM_WIDTH+:SUM_WIDTH]);
       level2_2 = csa(level1_3[0+:SUM_WIDTH], level1_3[SUM_WIDTH+:SUM_WIDTH],
                      terms[12*SUM_WIDTH+:SUM_WIDTH]);
 
-      level3_0 = csa(level2_0[0+:SUM_WIDTH], level2_0[SUM_WIDTH+:SUM_WIDTH], level2_1[0+:SUM_WIDTH]);
+      level3_0 =
+          csa(level2_0[0+:SUM_WIDTH], level2_0[SUM_WIDTH+:SUM_WIDTH], level2_1[0+:SUM_WIDTH]);
       level3_1 = csa(level2_1[SUM_WIDTH+:SUM_WIDTH], level2_2[0+:SUM_WIDTH],
                      level2_2[SUM_WIDTH+:SUM_WIDTH]);
 
-      level4_0 = csa(level3_0[0+:SUM_WIDTH], level3_0[SUM_WIDTH+:SUM_WIDTH], level3_1[0+:SUM_WIDTH]);
+      level4_0 =
+          csa(level3_0[0+:SUM_WIDTH], level3_0[SUM_WIDTH+:SUM_WIDTH], level3_1[0+:SUM_WIDTH]);
 
       reduce_terms = csa(level4_0[0+:SUM_WIDTH], level4_0[SUM_WIDTH+:SUM_WIDTH],
                          level3_1[SUM_WIDTH+:SUM_WIDTH]);
@@ -93,12 +108,15 @@ module abd_hst_smooth (
     reg [1:0] unused_fraction;
     begin
       first_pair = csa(above[0+:SUM_WIDTH], above[SUM_WIDTH+:SUM_WIDTH], centre[0+:SUM_WIDTH] << 1);
-      second_pair = csa(centre[SUM_WIDTH+:SUM_WIDTH] << 1, below[0+:SUM_WIDTH],
-                        below[SUM_WIDTH+:SUM_WIDTH]);
+      second_pair =
+          csa(centre[SUM_WIDTH+:SUM_WIDTH] << 1, below[0+:SUM_WIDTH], below[SUM_WIDTH+:SUM_WIDTH]);
       third_pair = csa(first_pair[0+:SUM_WIDTH], first_pair[SUM_WIDTH+:SUM_WIDTH],
                        second_pair[0+:SUM_WIDTH]);
-      fourth_pair = csa(third_pair[0+:SUM_WIDTH], third_pair[SUM_WIDTH+:SUM_WIDTH],
-                        second_pair[SUM_WIDTH+:SUM_WIDTH]);
+      fourth_pair = csa(
+          third_pair[0+:SUM_WIDTH],
+          third_pair[SUM_WIDTH+:SUM_WIDTH],
+          second_pair[SUM_WIDTH+:SUM_WIDTH]
+      );
       total = fourth_pair[0+:SUM_WIDTH] + fourth_pair[SUM_WIDTH+:SUM_WIDTH];
       {vertical, unused_fraction} = total;
     end
@@ -141,16 +159,17 @@ module abd_hst_smooth (
         end
 
         // Bins past the geometry are zero after smoothing as well
-        assign phi_pair[(lane*BINS+bin)*PAIR_WIDTH+:PAIR_WIDTH] =
-            bin < s_phi_bins ? reduce_terms(terms) : {PAIR_WIDTH{1'b0}};
+        assign phi_pair[(lane*BINS+bin)*PAIR_WIDTH+:PAIR_WIDTH] = bin < s_phi_bins ? reduce_terms(
+            terms
+        ) : {PAIR_WIDTH{1'b0}};
       end
     end
   endgenerate
 
   // ROW WINDOW
   // The two previous rows of the event in carry-save form; the first rows of an event see zero.
-  reg  [BINS*PAIR_WIDTH-1:0] previous_reg;  // row s_row - 1
-  reg  [BINS*PAIR_WIDTH-1:0] before_previous_reg;  // row s_row - 2
+  reg [BINS*PAIR_WIDTH-1:0] previous_reg;  // row s_row - 1
+  reg [BINS*PAIR_WIDTH-1:0] before_previous_reg;  // row s_row - 2
 
   localparam [BINS*PAIR_WIDTH-1:0] ZERO_ROW = 0;
 
@@ -181,12 +200,16 @@ module abd_hst_smooth (
 
   always @(*) begin
     for (index = 0; index < BINS; index = index + 1) begin
-      smooth_next[index*SMOOTH_WIDTH+:SMOOTH_WIDTH] = lane0_inside ?
-          vertical(before_previous[index*PAIR_WIDTH+:PAIR_WIDTH], previous[index*PAIR_WIDTH+:PAIR_WIDTH],
-                   lane0_pair[index*PAIR_WIDTH+:PAIR_WIDTH]) : {SMOOTH_WIDTH{1'b0}};
-      smooth_next[(BINS+index)*SMOOTH_WIDTH+:SMOOTH_WIDTH] = lane1_inside ?
-          vertical(previous[index*PAIR_WIDTH+:PAIR_WIDTH], lane0_pair[index*PAIR_WIDTH+:PAIR_WIDTH],
-                   lane1_pair[index*PAIR_WIDTH+:PAIR_WIDTH]) : {SMOOTH_WIDTH{1'b0}};
+      smooth_next[index*SMOOTH_WIDTH+:SMOOTH_WIDTH] = lane0_inside ? vertical(
+        before_previous[index*PAIR_WIDTH+:PAIR_WIDTH],
+        previous[index*PAIR_WIDTH+:PAIR_WIDTH],
+        lane0_pair[index*PAIR_WIDTH+:PAIR_WIDTH]
+      ) : {SMOOTH_WIDTH{1'b0}};
+      smooth_next[(BINS+index)*SMOOTH_WIDTH+:SMOOTH_WIDTH] = lane1_inside ? vertical(
+        previous[index*PAIR_WIDTH+:PAIR_WIDTH],
+        lane0_pair[index*PAIR_WIDTH+:PAIR_WIDTH],
+        lane1_pair[index*PAIR_WIDTH+:PAIR_WIDTH]
+      ) : {SMOOTH_WIDTH{1'b0}};
     end
   end
 

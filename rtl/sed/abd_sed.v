@@ -2,40 +2,40 @@
 `include "abd_ctp_defs.vh"
 
 module abd_sed (
-    input                                                   clk,
-    input                                                   rst,
+    input                                                 clk,
+    input                                                 rst,
     // smoothed rows
-    input                                                   s_hst_valid,
-    input                                                   s_hst_first,
-    input      [                     `ABD_SEQ_WIDTH-1:0]    s_hst_seq,
-    input                                                   s_hst_epoch,
-    input      [                                       1:0] s_hst_row_valid,
-    input      [                                       7:0] s_hst_row,
-    input      [2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0]      s_hst_smooth,
-    input                                                   s_hst_event_end,
+    input                                                 s_hst_valid,
+    input                                                 s_hst_first,
+    input      [                      `ABD_SEQ_WIDTH-1:0] s_hst_seq,
+    input                                                 s_hst_epoch,
+    input      [                                     1:0] s_hst_row_valid,
+    input      [                                     7:0] s_hst_row,
+    input      [   2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] s_hst_smooth,
+    input                                                 s_hst_event_end,
     // configuration and statistics
-    input                                                   cfg_valid,
-    input                                                   cfg_write,
-    input      [                `ABD_CFG_ADDR_WIDTH-1:0]    cfg_addr,
-    input      [                `ABD_CFG_DATA_WIDTH-1:0]    cfg_wdata,
-    input                                                   cfg_bank,
-    input                                                   cfg_copy,
-    input                                                   stat_clear,
-    output reg [                `ABD_CFG_DATA_WIDTH-1:0]    cfg_rdata,
-    output reg                                              cfg_hit,
-    input      [                      `ABD_CS_WIDTH-1:0]    cfg_scalars0,
-    input      [                      `ABD_CS_WIDTH-1:0]    cfg_scalars1,
+    input                                                 cfg_valid,
+    input                                                 cfg_write,
+    input      [                 `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input      [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input                                                 cfg_bank,
+    input                                                 cfg_copy,
+    input                                                 stat_clear,
+    output reg [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output reg                                            cfg_hit,
+    input      [                       `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    input      [                       `ABD_CS_WIDTH-1:0] cfg_scalars1,
     // seeds
-    output reg                                              m_sed_valid,
-    output reg [                     `ABD_SEQ_WIDTH-1:0]    m_sed_seq,
-    output reg [                   `ABD_SEED_WINDOW-1:0]    m_sed_seed_valid,
-    output reg [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0]   m_sed_seed_pos,
-    output reg [                                       7:0] m_sed_first_id,
-    output reg [                                       6:0] m_sed_rows_done,
-    output reg                                              m_sed_event_end,
-    output reg [                                       7:0] m_sed_seed_count,
-    output reg                                              m_sed_seed_cap,
-    output reg                                              m_sed_window_cap
+    output reg                                            m_sed_valid,
+    output reg [                      `ABD_SEQ_WIDTH-1:0] m_sed_seq,
+    output reg [                    `ABD_SEED_WINDOW-1:0] m_sed_seed_valid,
+    output reg [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] m_sed_seed_pos,
+    output reg [                                     7:0] m_sed_first_id,
+    output reg [                                     6:0] m_sed_rows_done,
+    output reg                                            m_sed_event_end,
+    output reg [                                     7:0] m_sed_seed_count,
+    output reg                                            m_sed_seed_cap,
+    output reg                                            m_sed_window_cap
 );
 
   localparam BINS = `ABD_PHI_BINS;
@@ -139,12 +139,14 @@ module abd_sed (
   // the window cap; the second row sees the first row's result.
   wire [7:0] count0 = rank_count[7:0];
   wire [7:0] count1 = rank_count[15:8];
-  wire [7:0] kept0 = !rank_row_valid[0] ? 8'd0 :
-      smallest(count0, SEEDS_MAX - kept, {2'd0, WINDOW_MAX - window});
+  wire [7:0] kept0 = !rank_row_valid[0] ? 8'd0 : smallest(
+      count0, SEEDS_MAX - kept, {2'd0, WINDOW_MAX - window}
+  );
   wire [7:0] kept_after0 = kept + kept0;
   wire [5:0] window1 = window - history[6*6+:6] + kept0[5:0];
-  wire [7:0] kept1 = !rank_row_valid[1] ? 8'd0 :
-      smallest(count1, SEEDS_MAX - kept_after0, {2'd0, WINDOW_MAX - window1});
+  wire [7:0] kept1 = !rank_row_valid[1] ? 8'd0 : smallest(
+      count1, SEEDS_MAX - kept_after0, {2'd0, WINDOW_MAX - window1}
+  );
   wire [7:0] kept_after1 = kept_after0 + kept1;
   wire [5:0] window_after1 = window1 - history[5*6+:6] + kept1[5:0];
 
@@ -168,10 +170,10 @@ module abd_sed (
       window_cap_reg <= window_cap_next;
       if (rank_row_valid == 2'b01) begin
         history_reg <= {history[0+:(HISTORY-1)*6], kept0[5:0]};
-        window_reg <= window1;
+        window_reg  <= window1;
       end else if (rank_row_valid == 2'b11) begin
         history_reg <= {history[0+:(HISTORY-2)*6], kept0[5:0], kept1[5:0]};
-        window_reg <= window_after1;
+        window_reg  <= window_after1;
       end
     end
   end
@@ -255,7 +257,7 @@ module abd_sed (
 
   always @(posedge clk) begin
     if (rst || stat_clear) begin
-      seed_cap_events_reg <= 32'd0;
+      seed_cap_events_reg   <= 32'd0;
       window_cap_events_reg <= 32'd0;
     end else if (event_done) begin
       if (seed_cap_next && seed_cap_events_reg != STAT_MAX)
@@ -272,7 +274,7 @@ module abd_sed (
   always @(posedge clk) begin
     if (rst) begin
       cfg_rdata <= {`ABD_CFG_DATA_WIDTH{1'b0}};
-      cfg_hit <= 1'b0;
+      cfg_hit   <= 1'b0;
     end else begin
       cfg_hit <= cfg_valid && (cfg_addr == seed_cap_address || cfg_addr == window_cap_address);
       if (cfg_valid && !cfg_write && cfg_addr == seed_cap_address) cfg_rdata <= seed_cap_events_reg;

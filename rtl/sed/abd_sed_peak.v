@@ -2,23 +2,23 @@
 `include "abd_ctp_defs.vh"
 
 module abd_sed_peak (
-    input                                                clk,
-    input                                                rst,
-    input                                                s_valid,
-    input                                                s_first,
-    input                                                s_end,
-    input      [                                    1:0] s_row_valid,
-    input      [                                    7:0] s_row,
-    input      [                  `ABD_SEQ_WIDTH-1:0]    s_seq,
-    input      [2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0]   s_smooth,
-    input      [              `ABD_SMOOTH_WIDTH-1:0]     s_threshold,
-    output reg                                           m_valid,
-    output reg                                           m_first,
-    output reg                                           m_end,
-    output reg [                                    1:0] m_row_valid,
-    output reg [                                    7:0] m_row,
-    output reg [                  `ABD_SEQ_WIDTH-1:0]    m_seq,
-    output reg [                  2*`ABD_PHI_BINS-1:0]   m_candidate
+    input                                              clk,
+    input                                              rst,
+    input                                              s_valid,
+    input                                              s_first,
+    input                                              s_end,
+    input      [                                  1:0] s_row_valid,
+    input      [                                  7:0] s_row,
+    input      [                   `ABD_SEQ_WIDTH-1:0] s_seq,
+    input      [2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] s_smooth,
+    input      [                `ABD_SMOOTH_WIDTH-1:0] s_threshold,
+    output reg                                         m_valid,
+    output reg                                         m_first,
+    output reg                                         m_end,
+    output reg [                                  1:0] m_row_valid,
+    output reg [                                  7:0] m_row,
+    output reg [                   `ABD_SEQ_WIDTH-1:0] m_seq,
+    output reg [                  2*`ABD_PHI_BINS-1:0] m_candidate
 );
 
   localparam BINS = `ABD_PHI_BINS;
@@ -57,8 +57,8 @@ module abd_sed_peak (
   endfunction
 
   // ROW WINDOW
-  reg [ROW_BUS-1:0] older_reg;  // smoothed row s_row - 2
-  reg [ROW_BUS-1:0] old_reg;  // smoothed row s_row - 1
+  reg  [ROW_BUS-1:0] older_reg;  // smoothed row s_row - 2
+  reg  [ROW_BUS-1:0] old_reg;  // smoothed row s_row - 1
 
   wire [ROW_BUS-1:0] older = s_first ? {ROW_BUS{1'b0}} : older_reg;
   wire [ROW_BUS-1:0] old = s_first ? {ROW_BUS{1'b0}} : old_reg;
@@ -68,10 +68,10 @@ module abd_sed_peak (
   always @(posedge clk) begin
     if (s_valid && s_row_valid == 2'b01) begin
       older_reg <= old;
-      old_reg <= lane0;
+      old_reg   <= lane0;
     end else if (s_valid && s_row_valid == 2'b11) begin
       older_reg <= lane0;
-      old_reg <= lane1;
+      old_reg   <= lane1;
     end
   end
 

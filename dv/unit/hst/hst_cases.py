@@ -13,7 +13,7 @@ H_MAX = (1 << 16) - 1
 ROW_CLOSED = 64
 
 # Packed unpacker bus, most significant field first
-UNP_FIELDS = [("valid", 1), ("first", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
+UNP_FIELDS = [("reset", 1), ("valid", 1), ("first", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
               ("open_row", 7), ("open_next", 7), ("pair", 6), ("cell_valid", 32),
               ("cells", 32 * 54)]
 
@@ -93,6 +93,21 @@ def schedule(cells, rng, mode, rows):
     return cycles
 
 
+def three_open_tail(cycles, cells, rng, row):
+    """Ends the TC section with rows row, row+1 and row+2 all open and holding cells."""
+    open_row = cycles[-1][1] if cycles else 0
+    while open_row < row:
+        step = min(2, row - open_row)
+        cycles.append((open_row, open_row + step, open_row, []))
+        open_row += step
+    low = [cell for cell in cells if cell[0] in (row, row + 1)]
+    high = [cell for cell in cells if cell[0] == row + 2]
+    rng.shuffle(low)
+    cycles.append((row, row, row, low[:CELLS]))
+    cycles.append((row, row, row + 1, [cell for cell in low[CELLS:] if cell[0] == row + 1] + high))
+    return cycles
+
+
 # EVENT SHAPES
 def random_cells(rng, count, rows, phi_bins, h_max=4000, row_range=None, phi_range=None):
     low_row, high_row = row_range or (0, rows - 1)
@@ -118,7 +133,11 @@ def make_events(rng):
     add("dense_rows", 0, random_cells(rng, 600, 64, 192, row_range=(5, 30)), "eager", 12)
     add("shower_columns", 0, random_cells(rng, 400, 64, 192, 60000, (20, 31), (90, 93)), "eager", 12)
     add("full_occupancy", 0, random_cells(rng, 32 * 100, 64, 192, H_MAX), "eager", 12)
-    add("saturation", 0, [(7, 100, H_MAX)] * 96 + [(7, 101, 3)], "eager")
+    # Saturated bins next to bins just below the limit, so a wrapped sum moves the seed
+    near_limit = [(row, phi + 1, H_MAX) for row, phi in ((7, 100), (30, 10))] * 15
+    near_limit += [(7, 101, 56975), (30, 11, 56975)]
+    add("saturation", 0, [(7, 100, H_MAX)] * 16 + [(7, 100, 1016)] + [(30, 10, H_MAX)] * 96 +
+        near_limit, "eager")
     plateau = [(row, phi, 500) for row in range(10, 21) for phi in range(50, 71)]
     add("plateau", 1, plateau, "eager", 12)
     add("seed_cap", 0, isolated(range(0, 64, 3), 12, 4, 900), "eager", 12)
@@ -131,6 +150,11 @@ def make_events(rng):
     add("wide_open_rows", 0, random_cells(rng, 400, 64, 192, 5000), "wide", 12)
     add("last_rows_open", 0, random_cells(rng, 90, 64, 192, 3000, (61, 63)), "eager")
     add("single_cell", 0, [(0, 0, 300)], "eager")
+    add("three_open_at_end", 0, random_cells(rng, 60, 64, 192, 4000, (20, 29)) +
+        isolated([30, 32], 8, 9, 2000) + isolated([31], 8, 9, 2000, 5), "three_open_at_end")
+    add("before_reset", 0, [], "eager")
+    add("cut_by_reset", 0, random_cells(rng, 300, 64, 192), "reset")
+    add("after_reset", 1, random_cells(rng, 100, 48, 160, 4000), "eager")
     add("corner_cell", 1, [(47, 159, 3000)], "eager")
     for index in range(24):
         epoch = rng.randrange(2)
@@ -153,7 +177,11 @@ def build(rng, out):
     seq = rng.randrange(1 << 16)
     for name, epoch, p, cells, mode in make_events(rng):
         cfg = banks[epoch]
-        cycles = schedule(cells, rng, mode, cfg.rows)
+        if mode == "three_open_at_end":
+            cycles = three_open_tail(schedule([c for c in cells if c[0] < 30], rng, "eager", 30),
+                                     cells, rng, 30)
+        else:
+            cycles = schedule(cells, rng, "eager" if mode == "reset" else mode, cfg.rows)
         words = 9 * p
         while len(cycles) > words - 2:
             p += 6
@@ -162,8 +190,11 @@ def build(rng, out):
         base = {"valid": 1, "seq": seq, "epoch": epoch}
         lines.append(pack(UNP_FIELDS, dict(base, first=1, tc_end=int(not cycles),
                                            open_next=ROW_CLOSED if not cycles else 0)))
+        if mode == "reset":
+            # The core is reset on the sixth TC word and the rest of the packet never arrives
+            cycles = cycles[:5]
         for index, (open_row, open_next, pair, taken) in enumerate(cycles):
-            last = index == len(cycles) - 1
+            last = index == len(cycles) - 1 and mode != "reset"
             slots = rng.sample(range(CELLS), len(taken))
             cell_valid = 0
             cell_bus = 0
@@ -174,6 +205,9 @@ def build(rng, out):
                                                open_next=ROW_CLOSED if last else open_next,
                                                pair=pair, cell_valid=cell_valid,
                                                cells=cell_bus)))
+        if mode == "reset":
+            lines.append(pack(UNP_FIELDS, {"reset": 1}))
+            continue
         for _ in range(words - 1 - len(cycles)):
             lines.append(pack(UNP_FIELDS, base))
 

@@ -4,7 +4,7 @@ module tb_hst;
 
   localparam int S = `ABD_SEED_DELAY;
   localparam int CELLS = `ABD_RECORDS_PER_CYCLE;
-  localparam int UNP_WIDTH = 1 + 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + CELLS + CELLS * `ABD_CELL_WIDTH;
+  localparam int UNP_WIDTH = 1 + 1 + 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + CELLS + CELLS * `ABD_CELL_WIDTH;
   localparam int SMOOTH_BUS = 2 * `ABD_PHI_BINS * `ABD_SMOOTH_WIDTH;
   localparam int WATCHDOG = 200000;
 
@@ -161,8 +161,8 @@ module tb_hst;
     int handle;
     int seq;
     int count;
-    int seed_cap;
-    int window_cap;
+    logic seed_cap;
+    logic window_cap;
     int row;
     int phi;
     handle = $fopen(path, "r");
@@ -171,15 +171,13 @@ module tb_hst;
       event_t item;
       item.seq = seq;
       item.count = count;
-      item.seed_cap = seed_cap[0];
-      item.window_cap = window_cap[0];
+      item.seed_cap = seed_cap;
+      item.window_cap = window_cap;
       for (int index = 0; index < count; index++) begin
         void'($fscanf(handle, "%h %h", row, phi));
         item.rows.push_back(row);
         item.phis.push_back(phi);
       end
-      seed_cap_events += seed_cap;
-      window_cap_events += window_cap;
       expected.push_back(item);
     end
     $fclose(handle);
@@ -250,7 +248,11 @@ module tb_hst;
 
   initial forever begin
     @(posedge clk);
-    if (!rst && sed_valid) begin
+    if (rst) begin
+      collected_rows.delete();
+      collected_phis.delete();
+      collected_seq = -1;
+    end else if (sed_valid) begin
       if (collected_seq < 0) begin
         collected_seq = int'(sed_seq);
         last_rows_done = 0;
@@ -293,6 +295,8 @@ module tb_hst;
     if (expected.size() == 0) return;
     item = expected.pop_front();
     events_checked++;
+    seed_cap_events += int'(item.seed_cap);
+    window_cap_events += int'(item.window_cap);
     if (sed_rows_done != 7'd64) fail($sformatf("event %h ended at row %0d", item.seq, sed_rows_done));
     if (sed_seed_count != item.count[7:0])
       fail($sformatf("event %h: seed count %0d, expected %0d", item.seq, sed_seed_count, item.count));
@@ -376,8 +380,10 @@ module tb_hst;
     logic [31:0] data;
     logic hit;
     int lines;
+    int resets;
 
     lines = 0;
+    resets = 0;
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "+cases=<folder> is required");
     load_config({cases, "/config.hex"});
     load_expected({cases, "/expected.hex"});
@@ -390,10 +396,22 @@ module tb_hst;
     handle = $fopen({cases, "/stimulus.hex"}, "r");
     if (handle == 0) $fatal(1, "cannot open the stimulus");
     while ($fscanf(handle, "%h", line) == 1) begin
-      {unp_valid, unp_first, unp_seq, unp_epoch, unp_tc, unp_tc_end, unp_open_row, unp_open_next,
-       unp_pair, unp_cell_valid, unp_cell} <= line;
-      lines++;
-      @(posedge clk);
+      if (line[UNP_WIDTH-1]) begin
+        // Core reset in mid-event, then the table is written again from the first free cycle
+        unp_valid <= 1'b0;
+        rst <= 1'b1;
+        repeat (3) @(posedge clk);
+        rst <= 1'b0;
+        seed_cap_events = 0;
+        window_cap_events = 0;
+        resets++;
+        configure();
+      end else begin
+        {unp_valid, unp_first, unp_seq, unp_epoch, unp_tc, unp_tc_end, unp_open_row, unp_open_next,
+         unp_pair, unp_cell_valid, unp_cell} <= line[UNP_WIDTH-2:0];
+        lines++;
+        @(posedge clk);
+      end
     end
     $fclose(handle);
     repeat (3 * S) @(posedge clk);
@@ -424,8 +442,8 @@ module tb_hst;
       if (data != (half_width[1][row] << 8)) fail($sformatf("row %0d not copied", row));
     end
 
-    $display("tb_hst: %0d cycles, %0d events, %0d seeds checked", lines, events_checked,
-             seeds_checked);
+    $display("tb_hst: %0d cycles, %0d events, %0d seeds checked, %0d resets", lines, events_checked,
+             seeds_checked, resets);
     $display("tb_hst: worst row close to rows_done %0d cycles, TC end to event end %0d cycles (S = %0d allows %0d)",
              worst_close, worst_end, S, S - 1);
     if (errors == 0) $display("PASS tb_hst");
