@@ -152,6 +152,9 @@ def make_events(rng):
     add("single_cell", 0, [(0, 0, 300)], "eager")
     add("three_open_at_end", 0, random_cells(rng, 60, 64, 192, 4000, (20, 29)) +
         isolated([30, 32], 8, 9, 2000) + isolated([31], 8, 9, 2000, 5), "three_open_at_end")
+    add("full_packet", 0, random_cells(rng, 60, 64, 192, 4000, (20, 29)) +
+        isolated([30, 32], 8, 9, 2000) + isolated([31], 8, 9, 2000, 5), "full_packet")
+    add("right_after_full_packet", 1, random_cells(rng, 64, 48, 160, 4000, (0, 1)), "eager")
     add("before_reset", 0, [], "eager")
     add("cut_by_reset", 0, random_cells(rng, 300, 64, 192), "reset")
     add("after_reset", 1, random_cells(rng, 100, 48, 160, 4000), "eager")
@@ -177,9 +180,13 @@ def build(rng, out):
     seq = rng.randrange(1 << 16)
     for name, epoch, p, cells, mode in make_events(rng):
         cfg = banks[epoch]
-        if mode == "three_open_at_end":
+        if mode in ("three_open_at_end", "full_packet"):
             cycles = three_open_tail(schedule([c for c in cells if c[0] < 30], rng, "eager", 30),
                                      cells, rng, 30)
+            if mode == "full_packet":
+                # Idle TC words keep row 30 open until the TC section fills the packet
+                while len(cycles) < 9 * p - 2:
+                    cycles.insert(len(cycles) - 2, (30, 30, 30, []))
         else:
             cycles = schedule(cells, rng, "eager" if mode == "reset" else mode, cfg.rows)
         words = 9 * p
