@@ -37,7 +37,7 @@ module abd_sed_checker (
 
   event_end_finishes_rows :
   assert property (@(posedge clk) disable iff (rst)
-    m_sed_event_end |-> m_sed_valid && m_sed_rows_done == 7'd64);
+    m_sed_valid |-> m_sed_event_end == (m_sed_rows_done == 7'd64));
 
   seeds_are_a_prefix :
   assert property (@(posedge clk) disable iff (rst)
@@ -52,7 +52,7 @@ module abd_sed_checker (
   wire [7:0] seed_rows_ready = s_hst_row + {7'd0, s_hst_row_valid[0]} + {7'd0, s_hst_row_valid[1]} -
       8'd1;
   wire [6:0] expected_rows_done = seed_rows_ready[7] ? 7'd0 :
-      seed_rows_ready[6] ? 7'd64 : seed_rows_ready[6:0];
+      seed_rows_ready[6] ? 7'd63 : seed_rows_ready[6:0];
 
   rows_done_follows_smoothing :
   assert property (@(posedge clk) disable iff (rst)

@@ -217,11 +217,11 @@ module abd_sed (
   end
 
   // ROWS FINISHED
-  // The first messages of an event carry rows -2 and -1 and the last ones rows past 63, so the
-  // count is clamped to the table.
+  // The first messages of an event carry rows -2 and -1 and the flush carries rows past 63. The
+  // count is clamped to 0 and to 63 so that 64 appears with the event end only.
   wire [7:0] rows_after = rank_row + {6'd0, rank_row_valid[0]} + {6'd0, rank_row_valid[1]};
-  wire [6:0] rows_done_next = rank_end || (!rows_after[7] && rows_after[6]) ? 7'd64 :
-      rows_after[7] ? 7'd0 : rows_after[6:0];
+  wire [6:0] rows_done_next = rank_end ? 7'd64 : rows_after[7] ? 7'd0 :
+      rows_after[6] ? 7'd63 : rows_after[6:0];
 
   // OUTPUT REGISTER
   always @(posedge clk) begin
