@@ -167,8 +167,9 @@ module abd_tfc (
   reg        commit_done_reg;
   wire [1:0] epoch_in_flight;
 
+  // A request on the last cycle of the orbit still applies at its boundary
   wire       commit_now = commit_req && !locked_reg;
-  wire       commit_flip = orbit_boundary && commit_pending_reg;
+  wire       commit_flip = orbit_boundary && (commit_pending_reg || commit_req);
   wire       epoch_swap = commit_now || commit_flip;
   wire       old_in_flight = epoch_in_flight[!active_epoch_reg];
 

@@ -447,18 +447,18 @@ module tb_tfc;
         model_spacing_errors = 0;
         model_events = 0;
       end
+      // A commit on the cycle of a bunch-0 crossing applies at that crossing
+      if (commit_now && model_locked) begin
+        model_pending = 1'b1;
+        change_pending[cycle+1] = 1'b1;
+      end
       model_cycle(valid, bc0, l1a, resync);
-      if (commit_now) begin
-        if (!model_locked) begin
-          model_epoch = !model_epoch;
-          change_epoch[cycle+1] = model_epoch;
-          change_busy[cycle+1] = 1'b1;
-          change_busy[cycle+2] = 1'b0;
-          exp_done[cycle+2] = 1'b1;
-        end else begin
-          model_pending = 1'b1;
-          change_pending[cycle+1] = 1'b1;
-        end
+      if (commit_now && !model_locked) begin
+        model_epoch = !model_epoch;
+        change_epoch[cycle+1] = model_epoch;
+        change_busy[cycle+1] = 1'b1;
+        change_busy[cycle+2] = 1'b0;
+        exp_done[cycle+2] = 1'b1;
       end
     end
     commit_now = 1'b0;
@@ -512,6 +512,17 @@ module tb_tfc;
     int done_before;
     write_shadow(p, latency, orbit_length);
     run(20);
+    done_before = done_seen;
+    commit_now  = 1'b1;
+    while (done_seen == done_before) step();
+  endtask
+
+  // A commit placed on a given cycle relative to the port cycle of the next bunch 0
+  task automatic commit_near_boundary(int p, int latency, int offset);
+    int done_before;
+    write_shadow(p, latency, ORBIT);
+    run_to_bunch(ORBIT - 1);
+    run(8 + offset);
     done_before = done_seen;
     commit_now  = 1'b1;
     while (done_seen == done_before) step();
@@ -630,6 +641,11 @@ module tb_tfc;
     commit_and_wait(6, 60, ORBIT);
     run_to_bunch(50);
     read_counters();
+
+    // Requests on the bunch-0 cycle itself and on the cycle after it
+    commit_near_boundary(12, 126, 0);
+    commit_near_boundary(6, 100, 1);
+    commit_near_boundary(9, 80, -1);
 
     // Reset with events in flight and a commit pending
     write_shadow(6, 126, ORBIT);
