@@ -210,26 +210,37 @@ module abd_hst (
 
   // SCATTER INTO THE PAIR ROWS
   // Merged keys are distinct, so each bin takes at most one entry and an AND-OR select suffices.
-  reg [2*BINS*TOTAL_WIDTH-1:0] pair_add;
-  reg [TOTAL_WIDTH-1:0] selected;
+  wire [2*BINS*TOTAL_WIDTH-1:0] pair_add;
   reg [1:0] rows_touched;
 
-  integer lane;
   integer bin;
   integer index;
 
-  always @(*) begin
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      for (bin = 0; bin < BINS; bin = bin + 1) begin
-        selected = {TOTAL_WIDTH{1'b0}};
-        for (index = 0; index < ENTRIES; index = index + 1) begin
-          if (merged_end[index] && merged_key[index*KEY_WIDTH+:KEY_WIDTH] == {lane[0], bin[7:0]})
-            selected = selected | merged_total[index*TOTAL_WIDTH+:TOTAL_WIDTH];
+  genvar pair_lane;
+  genvar pair_bin;
+
+  generate
+    for (pair_lane = 0; pair_lane < 2; pair_lane = pair_lane + 1) begin : g_pair_lane
+      for (pair_bin = 0; pair_bin < BINS; pair_bin = pair_bin + 1) begin : g_pair_bin
+        localparam [KEY_WIDTH-1:0] KEY = (pair_lane << `ABD_PHI_WIDTH) + pair_bin;
+
+        reg [TOTAL_WIDTH-1:0] selected;
+        integer entry_index;
+
+        always @(*) begin
+          selected = {TOTAL_WIDTH{1'b0}};
+          for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+            if (merged_end[entry_index] && merged_key[entry_index*KEY_WIDTH+:KEY_WIDTH] == KEY)
+              selected = selected | merged_total[entry_index*TOTAL_WIDTH+:TOTAL_WIDTH];
+          end
         end
-        pair_add[(lane*BINS+bin)*TOTAL_WIDTH+:TOTAL_WIDTH] = selected;
+
+        assign pair_add[(pair_lane*BINS+pair_bin)*TOTAL_WIDTH+:TOTAL_WIDTH] = selected;
       end
     end
+  endgenerate
 
+  always @(*) begin
     rows_touched = 2'b00;
     for (index = 0; index < ENTRIES; index = index + 1) begin
       if (merged_end[index]) rows_touched[merged_key[index*KEY_WIDTH+KEY_WIDTH-1]] = 1'b1;

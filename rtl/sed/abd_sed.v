@@ -181,28 +181,39 @@ module abd_sed (
   // COMPACTION
   // Each lane lists the phi of its first 32 candidates; the second lane's list follows the kept
   // part of the first.
-  reg [SLOTS*POS_WIDTH-1:0] lane_list[0:1];
-  reg [`ABD_PHI_WIDTH-1:0] phi;
+  wire [2*SLOTS*POS_WIDTH-1:0] lane_list;
 
-  integer lane;
   integer slot;
-  integer bin;
 
-  always @(*) begin
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        phi = {`ABD_PHI_WIDTH{1'b0}};
-        for (bin = 0; bin < BINS; bin = bin + 1) begin
-          if (rank_candidate[lane*BINS+bin] &&
-              rank[(lane*BINS+bin)*RANK_WIDTH+:RANK_WIDTH] == slot[RANK_WIDTH-1:0])
-            phi = phi | bin[`ABD_PHI_WIDTH-1:0];
+  genvar list_lane;
+  genvar list_slot;
+
+  generate
+    for (list_lane = 0; list_lane < 2; list_lane = list_lane + 1) begin : g_list_lane
+      for (list_slot = 0; list_slot < SLOTS; list_slot = list_slot + 1) begin : g_list_slot
+        localparam [RANK_WIDTH-1:0] RANK = list_slot;
+
+        reg [`ABD_PHI_WIDTH-1:0] phi;
+        integer bin;
+
+        always @(*) begin
+          phi = {`ABD_PHI_WIDTH{1'b0}};
+          for (bin = 0; bin < BINS; bin = bin + 1) begin
+            if (rank_candidate[list_lane*BINS+bin] &&
+                rank[(list_lane*BINS+bin)*RANK_WIDTH+:RANK_WIDTH] == RANK)
+              phi = phi | bin[`ABD_PHI_WIDTH-1:0];
+          end
         end
-        lane_list[lane][slot*POS_WIDTH+:POS_WIDTH] = {rank_row[5:0] + lane[5:0], phi};
+
+        assign lane_list[(list_lane*SLOTS+list_slot)*POS_WIDTH+:POS_WIDTH] = {
+          rank_row[5:0] + list_lane[5:0], phi
+        };
       end
     end
-  end
+  endgenerate
 
-  wire [SLOTS*POS_WIDTH-1:0] second_shifted = lane_list[1] << (kept0 * POS_WIDTH);
+  wire [SLOTS*POS_WIDTH-1:0] second_list = lane_list[SLOTS*POS_WIDTH+:SLOTS*POS_WIDTH];
+  wire [SLOTS*POS_WIDTH-1:0] second_shifted = second_list << (kept0 * POS_WIDTH);
   reg [SLOTS*POS_WIDTH-1:0] position_next;
   reg [SLOTS-1:0] valid_next;
 
@@ -211,7 +222,7 @@ module abd_sed (
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       position_next[slot*POS_WIDTH+:POS_WIDTH] = slot < kept0 ?
-          lane_list[0][slot*POS_WIDTH+:POS_WIDTH] : second_shifted[slot*POS_WIDTH+:POS_WIDTH];
+          lane_list[slot*POS_WIDTH+:POS_WIDTH] : second_shifted[slot*POS_WIDTH+:POS_WIDTH];
       valid_next[slot] = slot < kept_here;
     end
   end
