@@ -85,3 +85,6 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_word*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_last*"
 // The accumulator keeps only the row of each seed
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_seeds.v" -match "*'position'*"
+
+// The lane checker binds to each of the sixteen lane instances and sits beside the unit checker
+lint_off -rule DECLFILENAME -file "*dv/checkers/abd_lnk_checker.sv"

@@ -1,0 +1,153 @@
+`include "abd_ctp_defs.vh"
+
+module abd_lnk_checker (
+    input logic                             clk,
+    input logic                             rst,
+    input logic                             s_sch_valid,
+    input logic [`ABD_WORD_INDEX_WIDTH-1:0] s_sch_word,
+    input logic                             m_lnk_valid,
+    input logic [`ABD_WORD_INDEX_WIDTH-1:0] m_lnk_word,
+    input logic                             m_lnk_first,
+    input logic                             m_lnk_last,
+    input logic [           `ABD_LANES-1:0] m_lnk_lane_usable,
+    input logic [           `ABD_LANES-1:0] m_lnk_lane_tc,
+    input logic [           `ABD_LANES-1:0] m_lnk_lane_tower,
+    input logic [           `ABD_LANES-1:0] m_lnk_lane_header_error,
+    input logic [           `ABD_LANES-1:0] m_lnk_lane_crc_error,
+    input logic [           `ABD_LANES-1:0] m_lnk_lane_align_error
+);
+
+  localparam int LATENCY = 4;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // FIXED LATENCY
+  lnk_latency :
+  assert property (s_sch_valid |-> ##LATENCY m_lnk_valid && m_lnk_word == $past(
+      s_sch_word, LATENCY
+  ));
+
+  lnk_no_extra_words :
+  assert property (m_lnk_valid |-> $past(s_sch_valid, LATENCY));
+
+  // LANE FLAGS
+  lnk_idle_flags :
+  assert property (!m_lnk_valid |-> m_lnk_lane_usable == 0 && m_lnk_lane_tc == 0
+      && m_lnk_lane_tower == 0);
+
+  lnk_sections_exclusive :
+  assert property ((m_lnk_lane_tc & m_lnk_lane_tower) == 0);
+
+  lnk_sections_usable :
+  assert property (((m_lnk_lane_tc | m_lnk_lane_tower) & ~m_lnk_lane_usable) == 0);
+
+  lnk_header_error_on_first :
+  assert property (m_lnk_lane_header_error != 0 |-> m_lnk_valid && m_lnk_first);
+
+  lnk_header_error_not_usable :
+  assert property ((m_lnk_lane_header_error & m_lnk_lane_usable) == 0);
+
+  lnk_crc_error_on_last :
+  assert property (m_lnk_lane_crc_error != 0 |-> m_lnk_valid && m_lnk_last);
+
+  lnk_crc_error_usable :
+  assert property ((m_lnk_lane_crc_error & ~m_lnk_lane_usable) == 0);
+
+  lnk_align_error_on_last :
+  assert property (m_lnk_lane_align_error != 0 |-> m_lnk_valid && m_lnk_last);
+
+  lnk_align_error_not_usable :
+  assert property ((m_lnk_lane_align_error & m_lnk_lane_usable) == 0);
+
+  // A lane becomes usable only at word 0
+  lnk_usable_from_first :
+  assert property (m_lnk_valid && !m_lnk_first |-> (m_lnk_lane_usable & ~$past(
+      m_lnk_lane_usable
+  )) == 0);
+
+endmodule
+
+module abd_lnk_lane_checker (
+    input logic       clk,
+    input logic       rst,
+    input logic [1:0] state_reg,
+    input logic [5:0] occupancy,
+    input logic       full,
+    input logic       empty,
+    input logic       write_enable,
+    input logic       pop,
+    input logic       flush,
+    input logic       header_fail,
+    input logic       read_ok
+);
+
+  localparam logic [1:0] STATE_WAIT = 2'd1;
+  localparam logic [1:0] STATE_ALIGNED = 2'd2;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // DESKEW FIFO
+  fifo_occupancy_bound :
+  assert property (occupancy <= `ABD_DESKEW_DEPTH);
+
+  // A write on a full FIFO only follows a header error, which empties it on the same edge
+  fifo_no_write_when_full :
+  assert property (write_enable && full |-> header_fail);
+
+  fifo_no_read_when_empty :
+  assert property (pop |-> !empty);
+
+  fifo_flush_empties :
+  assert property (flush && !write_enable |=> empty);
+
+  // ALIGNMENT
+  lane_state_legal :
+  assert property (state_reg != 2'd3);
+
+  lane_read_when_aligned :
+  assert property (read_ok |-> state_reg == STATE_ALIGNED || state_reg == STATE_WAIT);
+
+  lane_flush_leaves_alignment :
+  assert property (flush |=> state_reg != STATE_ALIGNED);
+
+  lane_wait_holds_words :
+  assert property (state_reg == STATE_WAIT |-> !empty);
+
+endmodule
+
+bind abd_lnk abd_lnk_checker u_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_sch_valid(s_sch_valid),
+    .s_sch_word(s_sch_word),
+    .m_lnk_valid(m_lnk_valid),
+    .m_lnk_word(m_lnk_word),
+    .m_lnk_first(m_lnk_first),
+    .m_lnk_last(m_lnk_last),
+    .m_lnk_lane_usable(m_lnk_lane_usable),
+    .m_lnk_lane_tc(m_lnk_lane_tc),
+    .m_lnk_lane_tower(m_lnk_lane_tower),
+    .m_lnk_lane_header_error(m_lnk_lane_header_error),
+    .m_lnk_lane_crc_error(m_lnk_lane_crc_error),
+    .m_lnk_lane_align_error(m_lnk_lane_align_error)
+);
+
+bind abd_lnk_lane abd_lnk_lane_checker u_checker (
+    .clk(clk),
+    .rst(rst),
+    .state_reg(state_reg),
+    .occupancy(occupancy),
+    .full(full),
+    .empty(empty),
+    .write_enable(write_enable),
+    .pop(pop),
+    .flush(flush),
+    .header_fail(header_fail),
+    .read_ok(read_ok)
+);

@@ -1,0 +1,412 @@
+#!/usr/bin/env python3
+"""Stimulus and expected outputs for the lane unit test, from the lane rules of doc/interface.rst.
+
+The schedule is driven directly: word j of a slot starting on port cycle T is strobed on
+s_sch at T + 2 + j, so the read cycle of the specification is the strobe cycle minus 2.
+Outputs appear 4 cycles after the strobe. A row-vote pulse on cycle v acts as a loss at read
+v - 2 and withdraws the words read from v - 5 on.
+"""
+
+import argparse
+import random
+import zlib
+from collections import deque
+from pathlib import Path
+
+LANES = 16
+DEPTH = 32
+MARKER = 0xD5
+SCH_OFFSET = 2
+OUT_OFFSET = 4
+ORBIT = 40
+START = 200
+MASK = (0x7FFF, 0xBFFF)  # lane mask of epoch 0 and epoch 1
+P_OF_EPOCH = (6, 7)
+HUNT, WAIT, ALIGNED = 0, 1, 2
+
+# Statistic indices
+WORDS, PACKETS, HEADER_ERRORS, CRC_ERRORS, LOSSES = 0, 1, 2, 3, 4
+STAT_BASE = 0x200
+
+
+def random_word(rng):
+    value = rng.getrandbits(64)
+    if value >> 56 == MARKER:
+        value ^= 1 << 63
+    return value
+
+
+def header(bunch, tc_count, tower_count, marker=MARKER, bc0=None):
+    bc0 = int(bunch == 0) if bc0 is None else bc0
+    return marker << 56 | bc0 << 55 | bunch << 36 | tc_count << 8 | tower_count
+
+
+def build_packet(rng, p, bunch, fault=None):
+    size = 9 * p
+    tower_count = rng.randint(0, 8)
+    tc_count = rng.randint(0, size - 2 - tower_count)
+    words = [header(bunch, tc_count, tower_count)]
+    if fault == "marker":
+        words[0] = header(bunch, tc_count, tower_count, marker=0xD4)
+    elif fault == "tag":
+        words[0] = header((bunch + 1) % 4096, tc_count, tower_count)
+    elif fault == "counts":
+        words[0] = header(bunch, size - 1 - tower_count, tower_count)
+    elif fault == "bc0":
+        words[0] = header(bunch, tc_count, tower_count, bc0=1 - int(bunch == 0))
+    words += [random_word(rng) for _ in range(size - 2)]
+    crc = zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words))
+    words.append(rng.getrandbits(32) << 32 | crc)
+    if fault == "crc":
+        words[1 + rng.randint(0, size - 3)] ^= 1 << rng.randint(0, 63)
+    return words
+
+
+class Scenario:
+    """Slots, lane streams, vote pulses, resets and register reads, all by port cycle."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.sch = {}          # strobe cycle -> (word, first, last, seq, epoch, p, bunch, orbit)
+        self.slots = []        # (T, p, bunch, orbit, epoch, seq, words per lane)
+        self.lanes = [dict() for _ in range(LANES)]   # arrival cycle -> word
+        self.votes = {}        # cycle -> lane bits
+        self.resets = set()
+        self.reads = {}        # cycle -> address
+        self.clears = set()
+
+    def crossing(self, orbit, bunch):
+        return START + 9 * (ORBIT * orbit + bunch)
+
+    def schedule(self, orbits, faults):
+        seq = 0
+        for orbit in orbits:
+            epoch = 1 if orbit in (2, 3, 4) else 0
+            p = P_OF_EPOCH[epoch]
+            bunch = 0
+            while bunch + p <= ORBIT:
+                start = self.crossing(orbit, bunch)
+                packets = [build_packet(self.rng, p, bunch, faults.get((orbit, bunch, lane)))
+                           for lane in range(LANES)]
+                self.slots.append((start, p, bunch, orbit, epoch, seq, packets))
+                for j in range(9 * p):
+                    self.sch[start + SCH_OFFSET + j] = (
+                        j, j == 0, j == 9 * p - 1, seq, epoch, p, bunch, orbit)
+                seq += 1
+                bunch += p
+
+    def send(self, skews, first, last, lost):
+        """Every lane sends on every port cycle of [first, last): the word of its read cycle
+        arrival + skew, gap words in between. lost[lane] lists arrival cycles dropped."""
+        words = {}
+        for start, p, _, _, _, _, packets in self.slots:
+            for j in range(9 * p):
+                words[start + j] = [packets[lane][j] for lane in range(LANES)]
+        for lane in range(LANES):
+            for arrival in range(first, last):
+                if arrival in lost.get(lane, ()):
+                    continue
+                read = arrival + skews[lane]
+                value = words[read][lane] if read in words else random_word(self.rng)
+                self.lanes[lane][arrival] = value
+
+
+class Model:
+    """The lanes at the level of the specification, with the unit's documented timing."""
+
+    def __init__(self, scenario, cycles):
+        self.s = scenario
+        self.cycles = cycles
+        self.expected = {}
+        self.increments = []   # (cycle of the update, lane, index)
+        self.status = {}       # cycle -> per-lane status bits seen by a read on that cycle
+        self.reset_lanes()
+
+    def reset_lanes(self):
+        self.state = [HUNT] * LANES
+        self.fifo = [deque() for _ in range(LANES)]
+        self.mask_hold = 0
+        self.event = None
+        self.usable_hold = [False] * LANES
+
+    def flush(self, lane):
+        self.fifo[lane].clear()
+        self.state[lane] = HUNT
+
+    def count(self, cycle, lane, index, active=True):
+        if active:
+            self.increments.append((cycle, lane, index))
+
+    def run(self):
+        s = self.s
+        reset_end = -1
+        for c in range(-SCH_OFFSET, self.cycles):
+            port = c + SCH_OFFSET
+            if port in s.resets:
+                self.reset_lanes()
+                reset_end = port
+                self.drop_outputs_after(port)
+                continue
+            self.read(c, s.sch.get(port), s.votes.get(port, 0))
+            for lane in range(LANES):
+                if c > reset_end and c in s.lanes[lane]:
+                    self.arrive(c, lane, s.lanes[lane][c])
+            self.status[port + 1] = [
+                (self.state[lane] == ALIGNED) | (self.usable_hold[lane]
+                                                  and self.state[lane] == ALIGNED) << 1
+                for lane in range(LANES)]
+
+    def drop_outputs_after(self, port):
+        for cycle in [cycle for cycle in self.expected if cycle > port]:
+            del self.expected[cycle]
+
+    def read(self, c, sch, votes):
+        """Read cycle c, strobed on port cycle c + 2."""
+        strobe = c + SCH_OFFSET
+        mask = MASK[sch[4]] if sch else self.mask_hold
+        if sch:
+            self.mask_hold = mask
+        values = [None] * LANES
+        read_ok = [False] * LANES
+        for lane in range(LANES):
+            active = bool(mask >> lane & 1)
+            if votes >> lane & 1:
+                self.withdraw(c, lane)
+                if self.state[lane] == ALIGNED:
+                    self.count(strobe, lane, LOSSES, active)
+                    self.flush(lane)
+            fifo = self.fifo[lane]
+            if self.state[lane] == ALIGNED:
+                if fifo and fifo[0][0] <= c - 2:
+                    value = fifo.popleft()[1]
+                    if sch:
+                        values[lane] = value
+                        read_ok[lane] = True
+                else:
+                    self.count(strobe, lane, LOSSES, active)
+                    self.flush(lane)
+            elif (self.state[lane] == WAIT and sch and sch[1] and sch[6] == 0
+                  and fifo and fifo[0][0] <= c - 2):
+                values[lane] = fifo.popleft()[1]
+                read_ok[lane] = True
+                self.state[lane] = ALIGNED
+        if sch:
+            self.word(c, sch, mask, values, read_ok)
+
+    def withdraw(self, c, lane):
+        """A vote pulse on port cycle c + 2 clears the lane in the three words behind the read."""
+        for read in (c - 3, c - 2, c - 1):
+            item = self.expected.get(read + SCH_OFFSET + OUT_OFFSET)
+            if item is None or not item["usable"] >> lane & 1:
+                continue
+            assert not item["sch"][1] and not item["sch"][2], "vote window holds a first or last word"
+            for key in ("usable", "tc", "tower"):
+                item[key] &= ~(1 << lane)
+            self.increments.remove((read + SCH_OFFSET + OUT_OFFSET - 1, lane, WORDS))
+        if self.event is not None:
+            self.event["usable"][lane] = False
+
+    def arrive(self, c, lane, value):
+        fifo = self.fifo[lane]
+        if self.state[lane] == HUNT:
+            if value >> 56 == MARKER and value >> 55 & 1:
+                fifo.append((c, value))
+                self.state[lane] = WAIT
+            return
+        fifo.append((c, value))
+        if len(fifo) > DEPTH:
+            if self.state[lane] == ALIGNED:
+                sch = self.s.sch.get(c + 1 + SCH_OFFSET)
+                mask = MASK[sch[4]] if sch else self.mask_hold
+                self.count(c + 3, lane, LOSSES, bool(mask >> lane & 1))
+            self.flush(lane)
+
+    def word(self, c, sch, mask, values, read_ok):
+        j, first, last, seq, epoch, p, bunch, orbit = sch
+        out = c + SCH_OFFSET + OUT_OFFSET
+        if first or self.event is None:
+            self.event = {"usable": [False] * LANES, "t": [0] * LANES, "w": [0] * LANES,
+                          "words": [[] for _ in range(LANES)], "t_max": 0}
+        event = self.event
+        usable = [False] * LANES
+        header_error = [False] * LANES
+        for lane in range(LANES):
+            active = bool(mask >> lane & 1)
+            value = values[lane]
+            if first and read_ok[lane]:
+                tc_count = value >> 8 & 0xFF
+                tower_count = value & 0xFF
+                good = (value >> 56 == MARKER and (value >> 55 & 1) == int(bunch == 0)
+                        and (value >> 36 & 0xFFF) == bunch
+                        and tc_count + tower_count + 2 <= 9 * p)
+                event["t"][lane] = tc_count
+                event["w"][lane] = tower_count
+                if active and not good:
+                    header_error[lane] = True
+                    self.count(c + 3, lane, LOSSES)
+                    self.flush(lane)
+                usable[lane] = active and good
+            elif not first:
+                usable[lane] = event["usable"][lane] and read_ok[lane]
+            if usable[lane]:
+                event["words"][lane].append(value)
+        event["usable"] = usable
+        self.usable_hold = list(usable)
+        if first:
+            event["t_max"] = max([event["t"][k] for k in range(LANES) if usable[k]] + [0])
+
+        tc = [usable[k] and 1 <= j <= event["t"][k] for k in range(LANES)]
+        tower = [usable[k] and event["t"][k] < j <= event["t"][k] + event["w"][k]
+                 for k in range(LANES)]
+        crc_error = [False] * LANES
+        align_error = [False] * LANES
+        if last:
+            for lane in range(LANES):
+                if usable[lane]:
+                    words = event["words"][lane]
+                    crc = zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words[:-1]))
+                    crc_error[lane] = words[-1] & 0xFFFFFFFF != crc
+                align_error[lane] = bool(mask >> lane & 1) and not usable[lane]
+
+        for lane in range(LANES):
+            active = bool(mask >> lane & 1)
+            if active and (usable[lane] or header_error[lane]):
+                self.count(out - 1, lane, WORDS)
+            if first and usable[lane]:
+                self.count(out - 1, lane, PACKETS)
+            if header_error[lane]:
+                self.count(out - 1, lane, HEADER_ERRORS)
+            if crc_error[lane]:
+                self.count(out - 1, lane, CRC_ERRORS)
+
+        def bits(flags):
+            return sum(1 << k for k in range(LANES) if flags[k])
+
+        self.expected[out] = {
+            "sch": sch, "usable": bits(usable), "tc": bits(tc), "tower": bits(tower),
+            "t_max": event["t_max"], "header": bits(header_error), "crc": bits(crc_error),
+            "align": bits(align_error), "data": [values[k] or 0 for k in range(LANES)]}
+
+    def register(self, cycle, address, clears):
+        """Value of a LANE_STAT read on port cycle cycle, answered on the next cycle."""
+        lane = (address - STAT_BASE) >> 3
+        index = address & 7
+        if index == 6:
+            return True, self.status[cycle][lane]
+        if index in (5, 7):
+            return False, 0
+        floor = max([q for q in clears if q < cycle] + [-1])
+        value = sum(1 for (when, number, kind) in self.increments
+                    if number == lane and kind == index and floor < when < cycle)
+        return True, value
+
+
+def build(seed):
+    rng = random.Random(seed)
+    s = Scenario(rng)
+
+    # Faults of orbit 1 (epoch 0, P = 6, slots at bunches 0, 6, 12, 18, 24, 30)
+    faults = {
+        (1, 6, 1): "crc",
+        (1, 12, 2): "marker",
+        (1, 12, 3): "tag",
+        (1, 12, 4): "counts",
+        (1, 12, 5): "bc0",
+        (1, 12, 15): "marker",   # inactive in epoch 0: ignored
+        (4, 7, 14): "crc",       # inactive in epoch 1
+        (4, 14, 14): "marker",
+    }
+    s.schedule(range(0, 6), faults)
+
+    # Skews: the window edges on alternate lanes, swapped after the reset
+    skews1 = [2 if lane % 2 == 0 else 28 for lane in range(LANES)]
+    skews1[8] = 28
+    skews1[13] = 3
+    skews1[10] = 15
+    skews2 = [30 - skew for skew in skews1]
+    skews2[4] = 9
+    reset_at = s.crossing(3, 14) + 20
+    switch = reset_at + 2
+
+    lost = {}
+    slot3 = s.crossing(1, 18)
+    lost[6] = list(range(slot3 + 20 - 2, slot3 + 20 - 2 + 6))          # outage: empty read
+    lost[8] = [slot3 + 15 - 28]                                          # slip at skew 28
+    lost[13] = [slot3 + 12 - 3]                                          # slip at skew 3
+    lost[0] = [slot3 + 25 - 2]                                           # slip at skew 2
+    s.send(skews1, 0, switch, lost)
+    s.send(skews2, switch, s.crossing(6, 0), {})
+    s.votes[s.crossing(1, 24) + SCH_OFFSET + 17] = 1 << 9
+
+    s.resets.update(range(0, 4))
+    s.resets.update(range(reset_at, reset_at + 4))
+
+    # Register reads: a sweep in orbit 2, a clear, a few lanes, and a final sweep
+    addresses = [STAT_BASE + 8 * lane + index for lane in range(LANES) for index in range(8)]
+    sweep1 = s.crossing(2, 21)
+    for offset, address in enumerate(addresses):
+        s.reads[sweep1 + offset] = address
+    clear_at = sweep1 + len(addresses) + 3
+    s.clears.add(clear_at)
+    for offset, address in enumerate(addresses[:32]):
+        s.reads[clear_at + 5 + offset] = address
+    final = s.crossing(5, 14)
+    for offset, address in enumerate(addresses):
+        s.reads[final + offset] = address
+    cycles = s.crossing(6, 0) + 40
+    return s, cycles
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    s, cycles = build(args.seed)
+    model = Model(s, cycles)
+    model.run()
+
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    with open(out / "lnk_stimulus.hex", "w") as stim, open(out / "lnk_expected.hex", "w") as exp:
+        stim.write(f"{cycles:x} {MASK[0]:04x} {MASK[1]:04x}\n")
+        for cycle in range(cycles):
+            rst = int(cycle in s.resets)
+            valid = 0
+            data = []
+            for lane in range(LANES):
+                word = s.lanes[lane].get(cycle)
+                valid |= (word is not None) << lane
+                data.append(word or 0)
+            sch = s.sch.get(cycle)
+            if rst or sch is None:
+                sch_fields = [0] * 9
+            else:
+                sch_fields = [1, sch[0], int(sch[1]), int(sch[2]), sch[3], sch[4], sch[5], sch[6],
+                              sch[7]]
+            read = s.reads.get(cycle)
+            stim.write(" ".join(f"{v:x}" for v in [rst, valid, s.votes.get(cycle, 0)] + sch_fields
+                                + [int(read is not None), read or 0, int(cycle in s.clears)]
+                                + data) + "\n")
+
+            item = model.expected.get(cycle)
+            response = None
+            if cycle - 1 in s.reads and cycle - 1 not in s.resets:
+                response = model.register(cycle - 1, s.reads[cycle - 1], s.clears | s.resets)
+            hit, rdata = response if response else (False, 0)
+            if item:
+                j, first, last, seq, epoch, p, bunch, orbit = item["sch"]
+                fields = [1, j, int(first), int(last), seq, epoch, p, bunch, orbit, item["usable"],
+                          item["tc"], item["tower"], item["t_max"], item["header"], item["crc"],
+                          item["align"]]
+                data = item["data"]
+            else:
+                fields = [0] * 16
+                data = [0] * LANES
+            exp.write(" ".join(f"{v:x}" for v in fields + [int(hit), rdata] + data) + "\n")
+    print(f"lnk stimulus: {cycles} cycles, {len(s.slots)} slots, {len(model.increments)} counts")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,12 @@
+LNK_TB_SOURCES := +incdir+rtl -f rtl/lnk/abd_lnk.f \
+  dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/checkers/abd_lnk_checker.sv \
+  dv/unit/lnk/tb_lnk.sv
+
+TESTS += test-lnk
+
+test-lnk:
+	@mkdir -p $(BUILD)/frontend/lnk
+	@$(PYTHON) dv/unit/lnk/gen_lnk.py --out $(BUILD)/frontend/lnk --seed $(SEED) \
+	  > $(BUILD)/frontend/lnk/gen.log
+	$(call verilator_test,frontend/lnk,tb_lnk,$(LNK_TB_SOURCES),+cases=$(BUILD)/frontend/lnk)

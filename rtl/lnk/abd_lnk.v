@@ -1,0 +1,319 @@
+// Sixteen input lanes read in lockstep on the event schedule.
+`include "abd_ctp_defs.vh"
+
+module abd_lnk (
+    input  wire                                  clk,
+    input  wire                                  rst,
+    input  wire [`ABD_LANES*`ABD_LANE_WIDTH-1:0] s_lane_data,
+    input  wire [                `ABD_LANES-1:0] s_lane_valid,
+    input  wire                                  s_sch_valid,
+    input  wire [     `ABD_WORD_INDEX_WIDTH-1:0] s_sch_word,
+    input  wire                                  s_sch_first,
+    input  wire                                  s_sch_last,
+    input  wire [            `ABD_SEQ_WIDTH-1:0] s_sch_seq,
+    input  wire                                  s_sch_epoch,
+    input  wire [              `ABD_P_WIDTH-1:0] s_sch_p,
+    input  wire [          `ABD_BUNCH_WIDTH-1:0] s_sch_bunch,
+    input  wire [          `ABD_ORBIT_WIDTH-1:0] s_sch_orbit,
+    input  wire [             `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    input  wire [             `ABD_CS_WIDTH-1:0] cfg_scalars1,
+    input  wire                                  cfg_valid,
+    input  wire                                  cfg_write,
+    input  wire [       `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input  wire [       `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    output wire [       `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output wire                                  cfg_hit,
+    input  wire                                  stat_clear,
+    input  wire [                `ABD_LANES-1:0] s_unp_lane_misaligned,
+    output wire                                  m_lnk_valid,
+    output wire [     `ABD_WORD_INDEX_WIDTH-1:0] m_lnk_word,
+    output wire                                  m_lnk_first,
+    output wire                                  m_lnk_last,
+    output wire [            `ABD_SEQ_WIDTH-1:0] m_lnk_seq,
+    output wire                                  m_lnk_epoch,
+    output wire [              `ABD_P_WIDTH-1:0] m_lnk_p,
+    output wire [          `ABD_BUNCH_WIDTH-1:0] m_lnk_bunch,
+    output wire [          `ABD_ORBIT_WIDTH-1:0] m_lnk_orbit,
+    output wire [`ABD_LANES*`ABD_LANE_WIDTH-1:0] m_lnk_data,
+    output wire [                `ABD_LANES-1:0] m_lnk_lane_usable,
+    output wire [                `ABD_LANES-1:0] m_lnk_lane_tc,
+    output wire [                `ABD_LANES-1:0] m_lnk_lane_tower,
+    output wire [     `ABD_WORD_INDEX_WIDTH-1:0] m_lnk_tc_max,
+    output wire [                `ABD_LANES-1:0] m_lnk_lane_header_error,
+    output wire [                `ABD_LANES-1:0] m_lnk_lane_crc_error,
+    output wire [                `ABD_LANES-1:0] m_lnk_lane_align_error
+);
+
+  localparam LANES = `ABD_LANES;
+  localparam WORD_WIDTH = `ABD_WORD_INDEX_WIDTH;
+  localparam TAG_WIDTH = `ABD_SEQ_WIDTH + 1 + `ABD_P_WIDTH + `ABD_BUNCH_WIDTH + `ABD_ORBIT_WIDTH;
+
+  // READ STAGE
+  reg [LANES-1:0] mask_hold_reg;
+
+  wire [      LANES-1:0] read_mask = s_sch_epoch ? cfg_scalars1[`ABD_CS_LANE_MASK]
+                                                 : cfg_scalars0[`ABD_CS_LANE_MASK];
+  wire [LANES-1:0] read_active = s_sch_valid ? read_mask : mask_hold_reg;
+  wire read_bc0_slot = s_sch_first && s_sch_bunch == {`ABD_BUNCH_WIDTH{1'b0}};
+  wire [7:0] nine_p = {s_sch_p, 3'b000} + {3'b000, s_sch_p};
+  wire [TAG_WIDTH-1:0] read_tag = {s_sch_seq, s_sch_epoch, s_sch_p, s_sch_bunch, s_sch_orbit};
+
+  always @(posedge clk) begin
+    if (rst) mask_hold_reg <= {LANES{1'b0}};
+    else if (s_sch_valid) mask_hold_reg <= read_mask;
+  end
+
+  // CHECK STAGE
+  reg                  check_valid_reg;
+  reg                  check_first_reg;
+  reg                  check_last_reg;
+  reg [WORD_WIDTH-1:0] check_word_reg;
+  reg [           7:0] check_limit_reg;
+  reg [     LANES-1:0] check_mask_reg;
+  reg [ TAG_WIDTH-1:0] check_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      check_valid_reg <= 1'b0;
+      check_first_reg <= 1'b0;
+      check_last_reg  <= 1'b0;
+    end else begin
+      check_valid_reg <= s_sch_valid;
+      check_first_reg <= s_sch_valid && s_sch_first;
+      check_last_reg  <= s_sch_valid && s_sch_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    check_word_reg  <= s_sch_word;
+    check_limit_reg <= nine_p - 8'd2;
+    check_mask_reg  <= read_mask;
+    check_tag_reg   <= read_tag;
+  end
+
+  wire [`ABD_BUNCH_WIDTH-1:0] check_bunch = check_tag_reg[`ABD_BUNCH_WIDTH+`ABD_ORBIT_WIDTH-1:`ABD_ORBIT_WIDTH];
+
+  // USABLE STAGE
+  reg usable_valid_reg;
+  reg usable_first_reg;
+  reg usable_last_reg;
+  reg [WORD_WIDTH-1:0] usable_word_reg;
+  reg [LANES-1:0] usable_mask_reg;
+  reg [TAG_WIDTH-1:0] usable_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      usable_valid_reg <= 1'b0;
+      usable_first_reg <= 1'b0;
+      usable_last_reg  <= 1'b0;
+    end else begin
+      usable_valid_reg <= check_valid_reg;
+      usable_first_reg <= check_first_reg;
+      usable_last_reg  <= check_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    usable_word_reg <= check_word_reg;
+    usable_mask_reg <= check_mask_reg;
+    usable_tag_reg  <= check_tag_reg;
+  end
+
+  // OUTPUT STAGE
+  reg                  out_valid_reg;
+  reg                  out_first_reg;
+  reg                  out_last_reg;
+  reg [WORD_WIDTH-1:0] out_word_reg;
+  reg [     LANES-1:0] out_mask_reg;
+  reg [ TAG_WIDTH-1:0] out_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg <= 1'b0;
+      out_first_reg <= 1'b0;
+      out_last_reg  <= 1'b0;
+    end else begin
+      out_valid_reg <= usable_valid_reg;
+      out_first_reg <= usable_first_reg;
+      out_last_reg  <= usable_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_word_reg <= usable_word_reg;
+    out_mask_reg <= usable_mask_reg;
+    out_tag_reg  <= usable_tag_reg;
+  end
+
+  // LANES
+  wire [              LANES*8-1:0] tc_count;
+  wire [LANES*`ABD_LANE_WIDTH-1:0] lane_data;
+  wire [                LANES-1:0] lane_usable;
+  wire [                LANES-1:0] lane_tc;
+  wire [                LANES-1:0] lane_tower;
+  wire [                LANES-1:0] lane_header_error;
+  wire [                LANES-1:0] lane_crc_error;
+  wire [                LANES-1:0] lane_align_error;
+  wire [             LANES*32-1:0] lane_stat;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      abd_lnk_lane u_lane (
+          .clk(clk),
+          .rst(rst),
+          .s_data(s_lane_data[lane*`ABD_LANE_WIDTH+:`ABD_LANE_WIDTH]),
+          .s_valid(s_lane_valid[lane]),
+          .misaligned(s_unp_lane_misaligned[lane]),
+          .stat_clear(stat_clear),
+          .read_valid(s_sch_valid),
+          .read_bc0_slot(read_bc0_slot),
+          .read_active(read_active[lane]),
+          .check_valid(check_valid_reg),
+          .check_first(check_first_reg),
+          .check_last(check_last_reg),
+          .check_bunch(check_bunch),
+          .check_limit(check_limit_reg),
+          .check_active(check_mask_reg[lane]),
+          .usable_valid(usable_valid_reg),
+          .usable_first(usable_first_reg),
+          .usable_active(usable_mask_reg[lane]),
+          .usable_tc_count(tc_count[lane*8+:8]),
+          .out_valid(out_valid_reg),
+          .out_first(out_first_reg),
+          .out_last(out_last_reg),
+          .out_active(out_mask_reg[lane]),
+          .out_word(out_word_reg),
+          .out_data(lane_data[lane*`ABD_LANE_WIDTH+:`ABD_LANE_WIDTH]),
+          .out_usable(lane_usable[lane]),
+          .out_tc(lane_tc[lane]),
+          .out_tower(lane_tower[lane]),
+          .out_header_error(lane_header_error[lane]),
+          .out_crc_error(lane_crc_error[lane]),
+          .out_align_error(lane_align_error[lane]),
+          .stat_index(cfg_addr[2:0]),
+          .stat_value(lane_stat[lane*32+:32])
+      );
+    end
+  endgenerate
+
+  // LARGEST TC COUNT
+  // Two levels of the 16-input maximum per stage, the first on the usable stage.
+  wire [31:0] tc_quarter;
+  wire [15:0] tc_half;
+  wire [ 7:0] tc_all;
+  reg  [31:0] tc_quarter_reg;
+  reg  [ 7:0] tc_max_reg;
+
+  genvar quarter;
+  generate
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
+      wire [7:0] low = tc_count[quarter*32+:8] > tc_count[quarter*32+8+:8] ?
+          tc_count[quarter*32+:8] : tc_count[quarter*32+8+:8];
+      wire [7:0] high = tc_count[quarter*32+16+:8] > tc_count[quarter*32+24+:8] ?
+          tc_count[quarter*32+16+:8] : tc_count[quarter*32+24+:8];
+
+      assign tc_quarter[quarter*8+:8] = low > high ? low : high;
+    end
+  endgenerate
+
+  assign tc_half[7:0] = tc_quarter_reg[7:0] > tc_quarter_reg[15:8] ?
+      tc_quarter_reg[7:0] : tc_quarter_reg[15:8];
+  assign tc_half[15:8] = tc_quarter_reg[23:16] > tc_quarter_reg[31:24] ?
+      tc_quarter_reg[23:16] : tc_quarter_reg[31:24];
+  assign tc_all = tc_half[7:0] > tc_half[15:8] ? tc_half[7:0] : tc_half[15:8];
+
+  always @(posedge clk) begin
+    tc_quarter_reg <= tc_quarter;
+  end
+
+  always @(posedge clk) begin
+    if (rst) tc_max_reg <= 8'd0;
+    else if (out_valid_reg && out_first_reg) tc_max_reg <= tc_all;
+  end
+
+  // OUTPUT REGISTERS
+  reg                             m_valid_reg;
+  reg                             m_first_reg;
+  reg                             m_last_reg;
+  reg [           WORD_WIDTH-1:0] m_word_reg;
+  reg [            TAG_WIDTH-1:0] m_tag_reg;
+  reg [LANES*`ABD_LANE_WIDTH-1:0] m_data_reg;
+  reg [                LANES-1:0] m_usable_reg;
+  reg [                LANES-1:0] m_tc_reg;
+  reg [                LANES-1:0] m_tower_reg;
+  reg [                LANES-1:0] m_header_error_reg;
+  reg [                LANES-1:0] m_crc_error_reg;
+  reg [                LANES-1:0] m_align_error_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_valid_reg        <= 1'b0;
+      m_first_reg        <= 1'b0;
+      m_last_reg         <= 1'b0;
+      m_usable_reg       <= {LANES{1'b0}};
+      m_tc_reg           <= {LANES{1'b0}};
+      m_tower_reg        <= {LANES{1'b0}};
+      m_header_error_reg <= {LANES{1'b0}};
+      m_crc_error_reg    <= {LANES{1'b0}};
+      m_align_error_reg  <= {LANES{1'b0}};
+    end else begin
+      m_valid_reg        <= out_valid_reg;
+      m_first_reg        <= out_first_reg;
+      m_last_reg         <= out_last_reg;
+      m_usable_reg       <= out_valid_reg ? lane_usable : {LANES{1'b0}};
+      m_tc_reg           <= out_valid_reg ? lane_tc : {LANES{1'b0}};
+      m_tower_reg        <= out_valid_reg ? lane_tower : {LANES{1'b0}};
+      m_header_error_reg <= lane_header_error;
+      m_crc_error_reg    <= lane_crc_error;
+      m_align_error_reg  <= lane_align_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_word_reg <= out_word_reg;
+    m_tag_reg  <= out_tag_reg;
+    m_data_reg <= lane_data;
+  end
+
+  assign m_lnk_valid = m_valid_reg;
+  assign m_lnk_word = m_word_reg;
+  assign m_lnk_first = m_first_reg;
+  assign m_lnk_last = m_last_reg;
+  assign {m_lnk_seq, m_lnk_epoch, m_lnk_p, m_lnk_bunch, m_lnk_orbit} = m_tag_reg;
+  assign m_lnk_data = m_data_reg;
+  assign m_lnk_lane_usable = m_usable_reg;
+  assign m_lnk_lane_tc = m_tc_reg;
+  assign m_lnk_lane_tower = m_tower_reg;
+  assign m_lnk_tc_max = tc_max_reg;
+  assign m_lnk_lane_header_error = m_header_error_reg;
+  assign m_lnk_lane_crc_error = m_crc_error_reg;
+  assign m_lnk_lane_align_error = m_align_error_reg;
+
+  // CONFIGURATION PORT
+  // LANE_STAT[k][i] sits at word address 0x200 + 8k + i. Index 5 belongs to the unpacker.
+  localparam [`ABD_CFG_ADDR_WIDTH-1:0] LANE_STAT_BASE = `ABD_ADDR_LANE_STAT_BASE;
+  localparam [6:0] LANE_STAT_PAGE = LANE_STAT_BASE[13:7];
+
+  reg cfg_hit_reg;
+  reg [`ABD_CFG_DATA_WIDTH-1:0] cfg_rdata_reg;
+
+  wire [3:0] cfg_lane = cfg_addr[6:3];
+  wire [2:0] cfg_index = cfg_addr[2:0];
+  wire cfg_select = cfg_addr[13:7] == LANE_STAT_PAGE && cfg_index != 3'd5 && cfg_index != 3'd7;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cfg_hit_reg   <= 1'b0;
+      cfg_rdata_reg <= {`ABD_CFG_DATA_WIDTH{1'b0}};
+    end else begin
+      cfg_hit_reg <= cfg_valid && cfg_select;
+      cfg_rdata_reg <= cfg_valid && cfg_select && !cfg_write ? lane_stat[cfg_lane*32+:32]
+                                                           : {`ABD_CFG_DATA_WIDTH{1'b0}};
+    end
+  end
+
+  assign cfg_rdata = cfg_rdata_reg;
+  assign cfg_hit   = cfg_hit_reg;
+
+endmodule

@@ -1,0 +1,296 @@
+// One input lane: BC0 hunting, deskew FIFO, header and CRC checks, and its statistics.
+`include "abd_ctp_defs.vh"
+
+module abd_lnk_lane (
+    input wire                       clk,
+    input wire                       rst,
+    input wire [`ABD_LANE_WIDTH-1:0] s_data,
+    input wire                       s_valid,
+    input wire                       misaligned,
+    input wire                       stat_clear,
+
+    // Read stage
+    input wire read_valid,
+    input wire read_bc0_slot,  // word 0 of a slot at bunch 0
+    input wire read_active,
+
+    // Check stage, one cycle after the read
+    input wire                        check_valid,
+    input wire                        check_first,
+    input wire                        check_last,
+    input wire [`ABD_BUNCH_WIDTH-1:0] check_bunch,
+    input wire [                 7:0] check_limit,  // 9P - 2
+    input wire                        check_active,
+
+    // Usable stage, two cycles after the read
+    input  wire       usable_valid,
+    input  wire       usable_first,
+    input  wire       usable_active,
+    output wire [7:0] usable_tc_count, // T when usable at word 0, else 0
+
+    // Output stage, three cycles after the read
+    input  wire                             out_valid,
+    input  wire                             out_first,
+    input  wire                             out_last,
+    input  wire                             out_active,
+    input  wire [`ABD_WORD_INDEX_WIDTH-1:0] out_word,
+    output wire [      `ABD_LANE_WIDTH-1:0] out_data,
+    output wire                             out_usable,
+    output wire                             out_tc,
+    output wire                             out_tower,
+    output wire                             out_header_error,
+    output wire                             out_crc_error,
+    output wire                             out_align_error,
+
+    // Statistics read
+    input  wire [ 2:0] stat_index,
+    output reg  [31:0] stat_value
+);
+
+  localparam DEPTH = `ABD_DESKEW_DEPTH;
+  localparam ADDR_WIDTH = 5;
+  localparam STAT_WIDTH = 32;
+
+  localparam [1:0] STATE_HUNT = 2'd0;
+  localparam [1:0] STATE_WAIT = 2'd1;
+  localparam [1:0] STATE_ALIGNED = 2'd2;
+
+  // INPUT DELAY
+  // A word is decided on three cycles after it arrives, just after the read of its own cycle and
+  // before the next read, and is readable one cycle later. A word is therefore read only if it
+  // arrived at least two cycles before its read cycle, and a loss at a read drops exactly the
+  // words that arrived before that read.
+  localparam INPUT_STAGES = 3;
+
+  reg [INPUT_STAGES-1:0] in_valid_reg;
+  reg [`ABD_LANE_WIDTH-1:0] in_data_reg[0:INPUT_STAGES-1];
+
+  always @(posedge clk) begin
+    if (rst) in_valid_reg <= {INPUT_STAGES{1'b0}};
+    else in_valid_reg <= {in_valid_reg[INPUT_STAGES-2:0], s_valid};
+  end
+
+  integer stage;
+  always @(posedge clk) begin
+    in_data_reg[0] <= s_data;
+    for (stage = 1; stage < INPUT_STAGES; stage = stage + 1) begin
+      in_data_reg[stage] <= in_data_reg[stage-1];
+    end
+  end
+
+  wire word_valid = in_valid_reg[INPUT_STAGES-1];
+  wire [`ABD_LANE_WIDTH-1:0] word = in_data_reg[INPUT_STAGES-1];
+  wire header_seen = word[`ABD_HDR_MARKER_RANGE] == `ABD_HDR_MARKER && word[`ABD_HDR_BC0_BIT];
+
+  // FIFO POINTERS AND ALIGNMENT STATE
+  // An aligned lane pops one word on every cycle, packet word or gap word, so its occupancy stays
+  // equal to its skew. The pointers carry one extra bit to tell full from empty.
+  reg [1:0] state_reg;
+  reg [ADDR_WIDTH:0] write_pointer_reg;
+  reg [ADDR_WIDTH:0] read_pointer_reg;
+  wire header_fail;
+
+  wire [ADDR_WIDTH:0] occupancy = write_pointer_reg - read_pointer_reg;
+  wire empty = occupancy == 0;
+  wire full = occupancy[ADDR_WIDTH];
+  wire aligned = state_reg == STATE_ALIGNED;
+
+  // The word on hand arrived before the read of this cycle, so the read does not make room for
+  // it. A header error belongs to the read before that word and has already emptied the FIFO.
+  wire write_request = word_valid && (state_reg != STATE_HUNT || header_seen);
+  wire overflow = write_request && full && !header_fail;
+  wire pop_aligned = aligned && !empty;
+  wire pop_align = state_reg == STATE_WAIT && read_valid && read_bc0_slot && !empty;
+  wire pop = pop_aligned || pop_align;
+  wire empty_read = aligned && empty;
+  wire flush = overflow || empty_read || (aligned && misaligned) || header_fail;
+
+  // After a header error the word on hand is hunted; after any other loss it is dropped
+  wire write_enable = header_fail ? word_valid && header_seen : write_request && !flush;
+  wire read_ok = read_valid && pop && !flush;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg         <= STATE_HUNT;
+      write_pointer_reg <= {(ADDR_WIDTH + 1) {1'b0}};
+      read_pointer_reg  <= {(ADDR_WIDTH + 1) {1'b0}};
+    end else begin
+      write_pointer_reg <= write_pointer_reg + {{ADDR_WIDTH{1'b0}}, write_enable};
+      if (flush) read_pointer_reg <= write_pointer_reg;
+      else read_pointer_reg <= read_pointer_reg + {{ADDR_WIDTH{1'b0}}, pop};
+
+      if (flush) begin
+        state_reg <= write_enable ? STATE_WAIT : STATE_HUNT;
+      end else begin
+        case (state_reg)
+          STATE_HUNT: if (write_enable) state_reg <= STATE_WAIT;
+          STATE_WAIT: if (pop_align) state_reg <= STATE_ALIGNED;
+          default: state_reg <= STATE_ALIGNED;
+        endcase
+      end
+    end
+  end
+
+  // DESKEW FIFO
+  wire [`ABD_LANE_WIDTH-1:0] read_data;
+
+  abd_ram_1r1w #(
+      .WIDTH(`ABD_LANE_WIDTH),
+      .DEPTH(DEPTH),
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_fifo (
+      .clk(clk),
+      .write_enable(write_enable),
+      .write_address(write_pointer_reg[ADDR_WIDTH-1:0]),
+      .write_data(word),
+      .read_enable(pop),
+      .read_address(read_pointer_reg[ADDR_WIDTH-1:0]),
+      .read_data(read_data)
+  );
+
+  // HEADER CHECK
+  reg check_read_ok_reg;
+
+  always @(posedge clk) begin
+    if (rst) check_read_ok_reg <= 1'b0;
+    else check_read_ok_reg <= read_ok;
+  end
+
+  wire [8:0] packet_words = {1'b0, read_data[`ABD_HDR_TC_COUNT_RANGE]}
+      + {1'b0, read_data[`ABD_HDR_TOWER_COUNT_RANGE]};
+  wire header_pass = read_data[`ABD_HDR_MARKER_RANGE] ==
+  `ABD_HDR_MARKER
+  && read_data[`ABD_HDR_BC0_BIT] == (check_bunch == {`ABD_BUNCH_WIDTH{1'b0}}) &&
+      read_data[`ABD_HDR_TAG_RANGE] == check_bunch && packet_words <= {1'b0, check_limit};
+  wire header_error = check_read_ok_reg && check_first && !header_pass;
+
+  // Header errors of inactive lanes are not events, so they cost no alignment
+  assign header_fail = header_error && aligned && check_active;
+
+  // CRC
+  reg  [31:0] crc_reg;
+  wire [31:0] crc_next;
+
+  abd_lnk_crc u_crc (
+      .state(check_first ? 32'hFFFF_FFFF : crc_reg),
+      .data(read_data),
+      .state_next(crc_next)
+  );
+
+  always @(posedge clk) begin
+    if (check_valid) crc_reg <= crc_next;
+  end
+
+  wire                       crc_mismatch = ~crc_reg != read_data[31:0];
+
+  // USABLE STAGE
+  // A vote pulse clears the lane in every stage at once, so no later word of the lane is used.
+  reg                        usable_read_ok_reg;
+  reg                        usable_pass_reg;
+  reg                        usable_header_error_reg;
+  reg                        usable_mismatch_reg;
+  reg  [                7:0] usable_tc_reg;
+  reg  [                8:0] usable_tower_end_reg;
+  reg  [`ABD_LANE_WIDTH-1:0] usable_data_reg;
+  reg                        usable_event_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      usable_read_ok_reg <= 1'b0;
+    end else begin
+      usable_read_ok_reg <= check_read_ok_reg && !misaligned;
+    end
+  end
+
+  always @(posedge clk) begin
+    usable_pass_reg         <= header_pass;
+    usable_header_error_reg <= header_error;
+    usable_mismatch_reg     <= check_last && crc_mismatch;
+    usable_tc_reg           <= read_data[`ABD_HDR_TC_COUNT_RANGE];
+    usable_tower_end_reg    <= packet_words;
+    usable_data_reg         <= read_data;
+  end
+
+  wire usable_word = usable_read_ok_reg && !misaligned
+      && (usable_first ? usable_pass_reg && usable_active : usable_event_reg);
+
+  always @(posedge clk) begin
+    if (rst) usable_event_reg <= 1'b0;
+    else if (usable_valid) usable_event_reg <= usable_word;
+  end
+
+  assign usable_tc_count = usable_first && usable_word ? usable_tc_reg : 8'd0;
+
+  // OUTPUT STAGE
+  reg                       out_usable_reg;
+  reg                       out_header_error_reg;
+  reg                       out_mismatch_reg;
+  reg [                7:0] event_tc_reg;
+  reg [                8:0] event_tower_end_reg;
+  reg [`ABD_LANE_WIDTH-1:0] out_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) out_usable_reg <= 1'b0;
+    else out_usable_reg <= usable_valid && usable_word;
+  end
+
+  always @(posedge clk) begin
+    out_header_error_reg <= usable_header_error_reg;
+    out_mismatch_reg     <= usable_mismatch_reg;
+    out_data_reg         <= usable_data_reg;
+    if (usable_valid && usable_first) begin
+      event_tc_reg        <= usable_tc_reg;
+      event_tower_end_reg <= usable_tower_end_reg;
+    end
+  end
+
+  wire usable_now = out_usable_reg && !misaligned;
+
+  assign out_data = out_data_reg;
+  assign out_usable = usable_now;
+  assign out_tc = usable_now && out_word != 0 && out_word <= event_tc_reg;
+  assign out_tower = usable_now && out_word > event_tc_reg && {1'b0, out_word} <= event_tower_end_reg;
+  assign out_header_error = out_valid && out_first && out_active && out_header_error_reg;
+  assign out_crc_error = out_valid && out_last && usable_now && out_mismatch_reg;
+  assign out_align_error = out_valid && out_last && out_active && !usable_now;
+
+  // STATISTICS
+  reg [STAT_WIDTH-1:0] words_reg;
+  reg [STAT_WIDTH-1:0] packets_reg;
+  reg [STAT_WIDTH-1:0] header_errors_reg;
+  reg [STAT_WIDTH-1:0] crc_errors_reg;
+  reg [STAT_WIDTH-1:0] align_losses_reg;
+
+  wire count_word = out_valid && out_active && (usable_now || out_header_error);
+  wire count_packet = out_valid && out_first && usable_now;
+  wire count_loss = aligned && (read_active && (overflow || empty_read || misaligned) || header_fail);
+
+  always @(posedge clk) begin
+    if (rst || stat_clear) begin
+      words_reg         <= {STAT_WIDTH{1'b0}};
+      packets_reg       <= {STAT_WIDTH{1'b0}};
+      header_errors_reg <= {STAT_WIDTH{1'b0}};
+      crc_errors_reg    <= {STAT_WIDTH{1'b0}};
+      align_losses_reg  <= {STAT_WIDTH{1'b0}};
+    end else begin
+      if (count_word && ~&words_reg) words_reg <= words_reg + 1'b1;
+      if (count_packet && ~&packets_reg) packets_reg <= packets_reg + 1'b1;
+      if (out_header_error && ~&header_errors_reg) header_errors_reg <= header_errors_reg + 1'b1;
+      if (out_crc_error && ~&crc_errors_reg) crc_errors_reg <= crc_errors_reg + 1'b1;
+      if (count_loss && ~&align_losses_reg) align_losses_reg <= align_losses_reg + 1'b1;
+    end
+  end
+
+  always @* begin
+    case (stat_index)
+      3'd0: stat_value = words_reg;
+      3'd1: stat_value = packets_reg;
+      3'd2: stat_value = header_errors_reg;
+      3'd3: stat_value = crc_errors_reg;
+      3'd4: stat_value = align_losses_reg;
+      3'd6: stat_value = {30'd0, usable_event_reg && aligned, aligned};
+      default: stat_value = {STAT_WIDTH{1'b0}};
+    endcase
+  end
+
+endmodule
