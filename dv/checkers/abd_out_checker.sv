@@ -8,18 +8,23 @@ module abd_out_checker (
     input logic                          s_prp_event_end,
     input logic [`ABD_SEQ_WIDTH-1:0]     s_prp_event_seq,
     input logic                          s_unp_event_valid,
-    input logic [1:0]                    s_unp_event_set,
+    input logic [`ABD_SEQ_WIDTH-1:0]     s_unp_event_seq,
     input logic                          frm_start,
-    input logic [1:0]                    frm_set,
-    input logic                          group_set_owned,  // tags of the group's event are held
-    input logic                          end_set_owned,    // tags of the ended event are held
-    input logic                          energy_bank_busy,  // a sum still reads the group's bank
+    input logic [`ABD_SEQ_WIDTH-1:0]     frm_seq,
+    input logic                          sum_read,         // a sent-energy sum reads its energies
+    input logic [1:0]                    sum_read_set,
     input logic                          rank_update,
     input logic [1:0]                    rank_update_set,
     input logic [`ABD_OUT_WIDTH-1:0]     m_out_data,
     input logic                          m_out_valid,
     input logic                          m_out_sof
 );
+
+  logic [1:0] s_unp_event_set;
+  logic [1:0] frm_set;
+
+  assign s_unp_event_set = s_unp_event_seq[1:0];
+  assign frm_set = frm_seq[1:0];
 
   // EVENT ORDER
   logic                      open_reg;
@@ -43,12 +48,6 @@ module abd_out_checker (
       end
     end
   end
-
-  tags_before_clusters :
-  assert property (@(posedge clk) disable iff (rst) s_prp_valid |-> group_set_owned);
-
-  tags_before_event_end :
-  assert property (@(posedge clk) disable iff (rst) s_prp_event_end |-> end_set_owned);
 
   group_has_a_cluster :
   assert property (@(posedge clk) disable iff (rst) s_prp_valid |-> s_prp_lane_valid != 4'd0);
@@ -107,17 +106,97 @@ module abd_out_checker (
   assert property (@(posedge clk) disable iff (rst)
     s_prp_event_end |-> !frame_busy_reg[s_prp_event_seq[1:0]]);
 
-  // The energies of an event are read by its sent-energy sum after its end, so the next event that
-  // shares the bank must not have started
-  no_energy_write_under_sum :
-  assert property (@(posedge clk) disable iff (rst) s_prp_valid |-> !energy_bank_busy);
-
   no_tag_write_during_frame :
   assert property (@(posedge clk) disable iff (rst)
     s_unp_event_valid |-> !frame_busy_reg[s_unp_event_set]);
 
   no_rank_update_during_frame :
   assert property (@(posedge clk) disable iff (rst) rank_update |-> !frame_busy_reg[rank_update_set]);
+
+  // ENTRY OWNERSHIP
+  // An entry is taken by the first of an event's clusters, tags and event end, and is free again
+  // once the last slot of its frame has left the lanes.
+  logic [3:0]                owned_reg;
+  logic [`ABD_SEQ_WIDTH-1:0] owner_reg[4];
+  logic [3:0]                tags_reg;
+  logic [3:0]                ended_reg;
+  logic [3:0]                clusters_reg;
+  logic [3:0]                summed_reg;
+  logic [2:0]                age_reg[4];  // cycles with tags and event end both held, saturating
+  logic [3:0]                arrival;
+  logic [`ABD_SEQ_WIDTH-1:0] arrival_seq[4];
+  logic [3:0]                taken;
+
+  always_comb begin
+    arrival = '0;
+    for (int set = 0; set < 4; set++) arrival_seq[set] = '0;
+    if (s_unp_event_valid) begin
+      arrival[s_unp_event_set] = 1'b1;
+      arrival_seq[s_unp_event_set] = s_unp_event_seq;
+    end
+    if (s_prp_event_end) begin
+      arrival[s_prp_event_seq[1:0]] = 1'b1;
+      arrival_seq[s_prp_event_seq[1:0]] = s_prp_event_seq;
+    end
+    if (s_prp_valid) begin
+      arrival[s_prp_seq[1:0]] = 1'b1;
+      arrival_seq[s_prp_seq[1:0]] = s_prp_seq;
+    end
+    for (int set = 0; set < 4; set++) begin
+      taken[set] = arrival[set] && !(owned_reg[set] && owner_reg[set] == arrival_seq[set]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      owned_reg    <= '0;
+      tags_reg     <= '0;
+      ended_reg    <= '0;
+      clusters_reg <= '0;
+      summed_reg   <= '0;
+    end else begin
+      if (frame_done) owned_reg[m_out_sof ? start_set_reg[`ABD_FRAME_LEAD-1] : sending_set_reg] <= 1'b0;
+      for (int set = 0; set < 4; set++) begin
+        if (tags_reg[set] && ended_reg[set] && age_reg[set] != 3'd7) age_reg[set] <= age_reg[set] + 3'd1;
+        if (taken[set]) begin
+          owned_reg[set]    <= 1'b1;
+          owner_reg[set]    <= arrival_seq[set];
+          tags_reg[set]     <= 1'b0;
+          ended_reg[set]    <= 1'b0;
+          clusters_reg[set] <= 1'b0;
+          summed_reg[set]   <= 1'b0;
+          age_reg[set]      <= '0;
+        end
+      end
+      if (s_unp_event_valid) tags_reg[s_unp_event_set] <= 1'b1;
+      if (s_prp_event_end) ended_reg[s_prp_event_seq[1:0]] <= 1'b1;
+      if (s_prp_valid) clusters_reg[s_prp_seq[1:0]] <= 1'b1;
+      if (sum_read) summed_reg[sum_read_set] <= 1'b1;
+    end
+  end
+
+  entry_free_when_taken :
+  assert property (@(posedge clk) disable iff (rst) (taken & owned_reg) == 4'd0);
+
+  clusters_before_event_end :
+  assert property (@(posedge clk) disable iff (rst)
+    s_prp_valid |-> !(owned_reg[s_prp_seq[1:0]] && owner_reg[s_prp_seq[1:0]] == s_prp_seq &&
+                      ended_reg[s_prp_seq[1:0]]));
+
+  // Tags and event end are both in by five cycles before the frame start, that is nine cycles
+  // before the header is on the lanes
+  event_complete_before_frame :
+  assert property (@(posedge clk) disable iff (rst)
+    frm_start |-> owned_reg[frm_set] && owner_reg[frm_set] == frm_seq && tags_reg[frm_set] &&
+                  ended_reg[frm_set] && age_reg[frm_set] >= 3'd4);
+
+  // Two events share an energy bank, so an event must not write its first cluster energies
+  // before the other event of the bank has taken its sent-energy sum
+  no_energy_write_under_sum :
+  assert property (@(posedge clk) disable iff (rst)
+    s_prp_valid |-> !(owned_reg[s_prp_seq[1:0] ^ 2'd2] && clusters_reg[s_prp_seq[1:0] ^ 2'd2] &&
+                      !summed_reg[s_prp_seq[1:0] ^ 2'd2] &&
+                      !(sum_read && sum_read_set == (s_prp_seq[1:0] ^ 2'd2))));
 
   // FRAME TIMING
   header_after_frame_start :
@@ -152,17 +231,11 @@ bind abd_out abd_out_checker u_checker (
     .s_prp_event_end(s_prp_event_end),
     .s_prp_event_seq(s_prp_event_seq),
     .s_unp_event_valid(s_unp_event_valid),
-    .s_unp_event_set(s_unp_event_seq[1:0]),
+    .s_unp_event_seq(s_unp_event_seq),
     .frm_start(frm_start),
-    .frm_set(frm_seq[1:0]),
-    .group_set_owned(set_valid_reg[s_prp_seq[1:0]] && set_seq_reg[s_prp_seq[1:0]] == s_prp_seq),
-    .end_set_owned(set_valid_reg[s_prp_event_seq[1:0]] &&
-                   set_seq_reg[s_prp_event_seq[1:0]] == s_prp_event_seq),
-    .energy_bank_busy(
-        (s_prp_event_end && s_prp_event_seq[0] == s_prp_seq[0]) ||
-        (end_pipe_reg[1] && end_bank_pipe_reg[1] == s_prp_seq[0]) ||
-        (end_pipe_reg[2] && end_bank_pipe_reg[2] == s_prp_seq[0]) ||
-        (end_pipe_reg[3] && end_bank_pipe_reg[3] == s_prp_seq[0])),
+    .frm_seq(frm_seq),
+    .sum_read(u_rank.q2_valid_reg),
+    .sum_read_set(u_rank.q2_set_reg),
     .rank_update(u_rank.b2_valid_reg),
     .rank_update_set(u_rank.b2_set_reg),
     .m_out_data(m_out_data),

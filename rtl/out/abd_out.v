@@ -51,11 +51,15 @@ module abd_out (
   localparam LANES = 4;
   localparam E_WIDTH = `ABD_SUM_E_WIDTH;
   localparam STORE_DEPTH = SETS * `ABD_SEEDS_MAX / LANES;  // per bank, ID mod 4
-  localparam END_TO_SUM = 3;  // cycles from the event end until the last ranks are written
+  localparam QUALIFY_TO_COUNT = 2;  // eligible count of a qualified event is ready
+  localparam QUALIFY_TO_SUM = 5;  // sent energy of a qualified event is ready
 
   // EVENT STORE, ONE ENTRY PER SET (SEQ MOD 4)
-  reg set_valid_reg[0:SETS-1];
-  reg set_ready_reg[0:SETS-1];  // sent energy known
+  reg [SETS-1:0] owned_reg;
+  reg [SETS-1:0] tags_reg;  // tags and totals held
+  reg [SETS-1:0] ended_reg;  // every cluster and the event end held
+  reg [SETS-1:0] started_reg;  // eligibility taken
+  reg [SETS-1:0] ready_reg;  // sent energy known
   reg [`ABD_SEQ_WIDTH-1:0] set_seq_reg[0:SETS-1];
   reg set_epoch_reg[0:SETS-1];
   reg [`ABD_P_WIDTH-1:0] set_p_reg[0:SETS-1];
@@ -79,40 +83,38 @@ module abd_out (
   wire [8:0] period_slots = {1'b0, s_unp_event_p, 3'd0} + {4'd0, s_unp_event_p} - 9'd1;
   wire [7:0] count_capped = out_count > 8'd128 ? 8'd128 : out_count;
   wire [7:0] event_slots = {1'b0, count_capped} < period_slots ? count_capped : period_slots[7:0];
-  wire [1:0] unp_set = s_unp_event_seq[1:0];
 
-  // CLUSTER INTAKE
+  // ENTRY CLAIMS
+  // Clusters, tags and the event end come in any order. The first of them to arrive takes the
+  // entry of its set from whatever event held it before.
   wire [1:0] prp_set = s_prp_seq[1:0];
-  wire [E_WIDTH-1:0] threshold = set_threshold_reg[prp_set];
-  wire [LANES-1:0] lane_eligible;
+  wire [1:0] unp_set = s_unp_event_seq[1:0];
+  wire [1:0] end_set = s_prp_event_seq[1:0];
+  wire prp_held = owned_reg[prp_set] && set_seq_reg[prp_set] == s_prp_seq;
+  wire unp_held = owned_reg[unp_set] && set_seq_reg[unp_set] == s_unp_event_seq;
+  wire end_held = owned_reg[end_set] && set_seq_reg[end_set] == s_prp_event_seq;
+  wire [SETS-1:0] prp_claim = {{(SETS - 1) {1'b0}}, s_prp_valid && !prp_held} << prp_set;
+  wire [SETS-1:0] unp_claim = {{(SETS - 1) {1'b0}}, s_unp_event_valid && !unp_held} << unp_set;
+  wire [SETS-1:0] end_claim = {{(SETS - 1) {1'b0}}, s_prp_event_end && !end_held} << end_set;
+  wire [SETS-1:0] claim = prp_claim | unp_claim | end_claim;
+
+  // CLUSTER ENERGY
+  // Energy of every cluster, summed over three cycles
   wire [LANES*E_WIDTH-1:0] lane_energy;
-  wire [LANES-1:0] lane_counted = s_prp_valid ? s_prp_lane_valid & lane_eligible : 4'd0;
-  wire [2:0]                eligible_added = {2'd0, lane_counted[0]} + {2'd0, lane_counted[1]} +
-                                             {2'd0, lane_counted[2]} + {2'd0, lane_counted[3]};
+  reg [E_WIDTH:0] pair_low_reg;
+  reg [E_WIDTH:0] pair_high_reg;
+  reg pair_valid_reg;
+  reg [1:0] pair_set_reg;
+  reg [E_WIDTH+1:0] group_energy_reg;
+  reg group_valid_reg;
+  reg [1:0] group_set_reg;
+
+  wire [E_WIDTH-1:0] masked_energy[0:LANES-1];
 
   genvar lane;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_intake
-      wire [E_WIDTH-1:0] energy = s_prp_record[lane*`ABD_OUT_WIDTH+:E_WIDTH];
-
-      assign lane_energy[lane*E_WIDTH+:E_WIDTH] = energy;
-      assign lane_eligible[lane] = energy >= threshold;
-    end
-  endgenerate
-
-  // Energy of every cluster, summed over three cycles
-  reg  [  E_WIDTH:0] pair_low_reg;
-  reg  [  E_WIDTH:0] pair_high_reg;
-  reg                pair_valid_reg;
-  reg  [        1:0] pair_set_reg;
-  reg  [E_WIDTH+1:0] group_energy_reg;
-  reg                group_valid_reg;
-  reg  [        1:0] group_set_reg;
-
-  wire [E_WIDTH-1:0] masked_energy    [0:LANES-1];
-
-  generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_mask
+      assign lane_energy[lane*E_WIDTH+:E_WIDTH] = s_prp_record[lane*`ABD_OUT_WIDTH+:E_WIDTH];
       assign masked_energy[lane] = s_prp_lane_valid[lane] ? lane_energy[lane*E_WIDTH+:E_WIDTH] :
           {E_WIDTH{1'b0}};
     end
@@ -133,41 +135,11 @@ module abd_out (
     group_set_reg    <= pair_set_reg;
   end
 
-  // EVENT END AND SENT ENERGY
-  // The sum starts once the ranks of the last group are written and takes three cycles
-  reg     [             END_TO_SUM:1] end_pipe_reg;
-  reg     [                      1:0] end_set_pipe_reg [1:END_TO_SUM+3];
-  reg                                 end_bank_pipe_reg[  1:END_TO_SUM];
-  reg     [END_TO_SUM+3:END_TO_SUM+1] sum_pipe_reg;
-  integer                             step;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      end_pipe_reg <= {END_TO_SUM{1'b0}};
-      sum_pipe_reg <= 3'd0;
-    end else begin
-      end_pipe_reg <= {end_pipe_reg[END_TO_SUM-1:1], s_prp_event_end};
-      sum_pipe_reg <= {sum_pipe_reg[END_TO_SUM+2:END_TO_SUM+1], end_pipe_reg[END_TO_SUM]};
-    end
-    end_set_pipe_reg[1]  <= s_prp_event_seq[1:0];
-    end_bank_pipe_reg[1] <= s_prp_event_seq[0];
-    for (step = 2; step <= END_TO_SUM + 3; step = step + 1) begin
-      end_set_pipe_reg[step] <= end_set_pipe_reg[step-1];
-    end
-    for (step = 2; step <= END_TO_SUM; step = step + 1) begin
-      end_bank_pipe_reg[step] <= end_bank_pipe_reg[step-1];
-    end
-  end
-
-  wire [                   1:0] sum_set = end_set_pipe_reg[END_TO_SUM];
-  wire [`ABD_EVENT_E_WIDTH-1:0] sent_energy;
-  wire [                   1:0] done_set = end_set_pipe_reg[END_TO_SUM+3];
-
   // FRAME REQUESTS
-  reg                           frame1_valid_reg;
-  reg  [    `ABD_SEQ_WIDTH-1:0] frame1_seq_reg;
-  reg                           frame2_valid_reg;
-  reg  [    `ABD_SEQ_WIDTH-1:0] frame2_seq_reg;
+  reg                      frame1_valid_reg;
+  reg [`ABD_SEQ_WIDTH-1:0] frame1_seq_reg;
+  reg                      frame2_valid_reg;
+  reg [`ABD_SEQ_WIDTH-1:0] frame2_seq_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -181,12 +153,45 @@ module abd_out (
     frame2_seq_reg <= frame1_seq_reg;
   end
 
+  // QUALIFY
+  // An event is qualified once its tags and its end are both held. The ranks of its last group
+  // settle two cycles later, which is when the sent energy reads them. An event still open when
+  // its frame starts is qualified at once, so a late frame carries the clusters that had arrived.
+  wire [SETS-1:0] unqualified = owned_reg & tags_reg & ~started_reg;
+  wire [SETS-1:0] complete = unqualified & ended_reg;
+  wire forced = frm_start && unqualified[frm_seq[1:0]];
+  wire qualify_valid = forced || complete != {SETS{1'b0}};
+  wire [1:0] qualify_set = forced ? frm_seq[1:0] : complete[0] ? 2'd0 : complete[1] ? 2'd1 :
+      complete[2] ? 2'd2 : 2'd3;
+
+  reg [QUALIFY_TO_SUM:1] qualify_pipe_reg;
+  reg [1:0] qualify_set_pipe_reg[1:QUALIFY_TO_SUM];
+  integer step;
+
+  always @(posedge clk) begin
+    if (rst) qualify_pipe_reg <= {QUALIFY_TO_SUM{1'b0}};
+    else qualify_pipe_reg <= {qualify_pipe_reg[QUALIFY_TO_SUM-1:1], qualify_valid};
+    qualify_set_pipe_reg[1] <= qualify_set;
+    for (step = 2; step <= QUALIFY_TO_SUM; step = step + 1) begin
+      qualify_set_pipe_reg[step] <= qualify_set_pipe_reg[step-1];
+    end
+  end
+
+  wire                          count_valid = qualify_pipe_reg[QUALIFY_TO_COUNT];
+  wire [                   1:0] count_set = qualify_set_pipe_reg[QUALIFY_TO_COUNT];
+  wire                          sum_done = qualify_pipe_reg[QUALIFY_TO_SUM];
+  wire [                   1:0] done_set = qualify_set_pipe_reg[QUALIFY_TO_SUM];
+  wire [                   7:0] eligible_count;
+  wire [`ABD_EVENT_E_WIDTH-1:0] sent_energy;
+
   // SLOT ISSUE
-  reg        issue_active_reg;
-  reg  [1:0] issue_set_reg;
-  reg  [6:0] issue_rank_reg;
-  reg  [7:0] issue_left_reg;
-  wire [1:0] frame1_set = frame1_seq_reg[1:0];
+  reg                           issue_active_reg;
+  reg  [                   1:0] issue_set_reg;
+  reg  [    `ABD_SEQ_WIDTH-1:0] issue_seq_reg;
+  reg  [                   6:0] issue_rank_reg;
+  reg  [                   7:0] issue_left_reg;
+  wire [                   1:0] frame1_set = frame1_seq_reg[1:0];
+  wire [                   1:0] frame2_set = frame2_seq_reg[1:0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -201,32 +206,38 @@ module abd_out (
     end
     if (frame1_valid_reg) begin
       issue_set_reg  <= frame1_set;
+      issue_seq_reg  <= frame1_seq_reg;
       issue_rank_reg <= 7'd0;
     end else if (issue_active_reg) begin
       issue_rank_reg <= issue_rank_reg + 7'd1;
     end
   end
 
+  // The entry is released once its last slot has been looked up
+  wire free_header = frame2_valid_reg && set_slots_reg[frame2_set] == 8'd0;
+  wire free_valid = free_header || (issue_active_reg && issue_left_reg == 8'd1);
+  wire [1:0] free_set = free_header ? frame2_set : issue_set_reg;
+  wire [`ABD_SEQ_WIDTH-1:0] free_seq = free_header ? frame2_seq_reg : issue_seq_reg;
+
   // RANKS
-  wire                          lookup_found;
+  wire lookup_found;
   wire [`ABD_SEED_ID_WIDTH-1:0] lookup_id;
 
   abd_out_rank u_rank (
       .clk(clk),
       .rst(rst),
-      .init_valid(s_unp_event_valid),
-      .init_set(unp_set),
+      .claim_sets(claim),
       .group_valid(s_prp_valid),
       .group_set(prp_set),
       .group_bank(s_prp_seq[0]),
       .group_base(s_prp_base_id),
       .group_lanes(s_prp_lane_valid),
-      .group_eligible(lane_eligible),
       .group_energy(lane_energy),
-      .sum_valid(end_pipe_reg[END_TO_SUM]),
-      .sum_set(sum_set),
-      .sum_bank(end_bank_pipe_reg[END_TO_SUM]),
-      .sum_count(set_slots_reg[sum_set]),
+      .qualify_valid(qualify_valid),
+      .qualify_set(qualify_set),
+      .qualify_threshold(set_threshold_reg[qualify_set]),
+      .qualify_slots(set_slots_reg[qualify_set]),
+      .eligible_count(eligible_count),
       .sum_energy(sent_energy),
       .lookup_set(issue_set_reg),
       .lookup_rank(issue_rank_reg),
@@ -234,29 +245,45 @@ module abd_out (
       .lookup_id_reg(lookup_id)
   );
 
-  // EVENT STORE UPDATES
-  // Writes of one set never meet: an event's tags arrive before its clusters, its end after them,
-  // and the set is not reused until its frame has been sent.
+  // EVENT STATE
+  // A claim comes after the other updates, so a stale event finishing on the same cycle cannot
+  // mark the new one. Arrivals on the claim cycle are kept.
   integer set_index;
 
   always @(posedge clk) begin
     if (rst) begin
-      for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
-        set_valid_reg[set_index] <= 1'b0;
-        set_ready_reg[set_index] <= 1'b0;
-      end
+      owned_reg   <= {SETS{1'b0}};
+      tags_reg    <= {SETS{1'b0}};
+      ended_reg   <= {SETS{1'b0}};
+      started_reg <= {SETS{1'b0}};
+      ready_reg   <= {SETS{1'b0}};
     end else begin
-      if (s_unp_event_valid) begin
-        set_valid_reg[unp_set] <= 1'b1;
-        set_ready_reg[unp_set] <= 1'b0;
+      if (free_valid && set_seq_reg[free_set] == free_seq) owned_reg[free_set] <= 1'b0;
+      if (qualify_valid) started_reg[qualify_set] <= 1'b1;
+      if (sum_done) ready_reg[done_set] <= 1'b1;
+      for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
+        if (claim[set_index]) begin
+          owned_reg[set_index]   <= 1'b1;
+          tags_reg[set_index]    <= 1'b0;
+          ended_reg[set_index]   <= 1'b0;
+          started_reg[set_index] <= 1'b0;
+          ready_reg[set_index]   <= 1'b0;
+        end
       end
-      if (sum_pipe_reg[END_TO_SUM+3]) set_ready_reg[done_set] <= 1'b1;
+      if (s_unp_event_valid) tags_reg[unp_set] <= 1'b1;
+      if (s_prp_event_end) ended_reg[end_set] <= 1'b1;
     end
   end
 
+  // EVENT STORE UPDATES
   always @(posedge clk) begin
+    for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
+      if (prp_claim[set_index]) set_seq_reg[set_index] <= s_prp_seq;
+      else if (unp_claim[set_index]) set_seq_reg[set_index] <= s_unp_event_seq;
+      else if (end_claim[set_index]) set_seq_reg[set_index] <= s_prp_event_seq;
+    end
+
     if (s_unp_event_valid) begin
-      set_seq_reg[unp_set]       <= s_unp_event_seq;
       set_epoch_reg[unp_set]     <= s_unp_event_epoch;
       set_p_reg[unp_set]         <= s_unp_event_p;
       set_bunch_reg[unp_set]     <= s_unp_event_bunch;
@@ -268,40 +295,48 @@ module abd_out (
       set_threshold_reg[unp_set] <= event_scalars[`ABD_CS_OUT_THRESHOLD];
     end
 
-    // Flags of the tags and of the event end are merged
-    if (s_unp_event_valid) set_flags_reg[unp_set] <= s_unp_event_flags;
     if (s_prp_event_end) begin
-      set_flags_reg[s_prp_event_seq[1:0]] <= set_flags_reg[s_prp_event_seq[1:0]] | s_prp_event_flags;
+      set_clusters_reg[end_set]    <= s_prp_cluster_count;
+      set_unclustered_reg[end_set] <= s_prp_unclustered;
     end
 
-    if (s_prp_event_end) begin
-      set_clusters_reg[s_prp_event_seq[1:0]]    <= s_prp_cluster_count;
-      set_unclustered_reg[s_prp_event_seq[1:0]] <= s_prp_unclustered;
+    // Flags of the tags and of the event end are merged, whichever comes first
+    for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
+      set_flags_reg[set_index] <= (claim[set_index] ? {`ABD_FLAG_WIDTH{1'b0}} :
+                                   set_flags_reg[set_index]) |
+          (s_unp_event_valid && unp_set == set_index[1:0] ? s_unp_event_flags : {`ABD_FLAG_WIDTH{1'b0}}) |
+          (s_prp_event_end && end_set == set_index[1:0] ? s_prp_event_flags : {`ABD_FLAG_WIDTH{1'b0}});
     end
 
-    // An event's tags and another event's clusters can arrive together, so both are written
-    if (s_unp_event_valid) set_eligible_reg[unp_set] <= 8'd0;
-    if (s_prp_valid)
-      set_eligible_reg[prp_set] <= set_eligible_reg[prp_set] + {5'd0, eligible_added};
-
-    if (s_unp_event_valid) set_energy_reg[unp_set] <= {`ABD_EVENT_E_WIDTH{1'b0}};
-    if (group_valid_reg) begin
-      set_energy_reg[group_set_reg] <= set_energy_reg[group_set_reg] +
-          {{(`ABD_EVENT_E_WIDTH - E_WIDTH - 2) {1'b0}}, group_energy_reg};
+    // A group in the energy pipeline belongs to the event that claimed its set two cycles before
+    for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
+      if (claim[set_index]) begin
+        set_energy_reg[set_index]   <= {`ABD_EVENT_E_WIDTH{1'b0}};
+        set_eligible_reg[set_index] <= 8'd0;
+        set_not_sent_reg[set_index] <= {`ABD_EVENT_E_WIDTH{1'b0}};
+      end else begin
+        if (group_valid_reg && group_set_reg == set_index[1:0]) begin
+          set_energy_reg[set_index] <= set_energy_reg[set_index] +
+              {{(`ABD_EVENT_E_WIDTH - E_WIDTH - 2) {1'b0}}, group_energy_reg};
+        end
+        if (count_valid && count_set == set_index[1:0])
+          set_eligible_reg[set_index] <= eligible_count;
+        if (sum_done && done_set == set_index[1:0]) begin
+          set_not_sent_reg[set_index] <= set_energy_reg[set_index] - sent_energy;
+        end
+      end
     end
-
-    if (sum_pipe_reg[END_TO_SUM+3])
-      set_not_sent_reg[done_set] <= set_energy_reg[done_set] - sent_energy;
   end
 
   // HEADER
-  wire [1:0] frame2_set = frame2_seq_reg[1:0];
+  // The eligible count of an event forced at its frame start is taken straight from the counter
   wire [7:0] frame_slots = set_slots_reg[frame2_set];
-  wire [7:0] frame_eligible = set_eligible_reg[frame2_set];
+  wire [7:0] frame_eligible = count_valid && count_set == frame2_set ? eligible_count :
+      set_eligible_reg[frame2_set];
   wire [7:0] frame_sent = frame_eligible < frame_slots ? frame_eligible : frame_slots;
   wire frame_truncated = frame_eligible > frame_slots;
-  wire       frame_late = !(set_valid_reg[frame2_set] && set_ready_reg[frame2_set] &&
-                            set_seq_reg[frame2_set] == frame2_seq_reg);
+  wire frame_late = !(owned_reg[frame2_set] && ready_reg[frame2_set] &&
+                      set_seq_reg[frame2_set] == frame2_seq_reg);
   wire [`ABD_FLAG_WIDTH-1:0] frame_flags = set_flags_reg[frame2_set] |
       ({{(`ABD_FLAG_WIDTH - 1) {1'b0}}, frame_truncated} << `ABD_FLAG_OUT_TRUNC) |
       ({{(`ABD_FLAG_WIDTH - 1) {1'b0}}, frame_late} << `ABD_FLAG_LATE);
@@ -343,6 +378,7 @@ module abd_out (
   wire [`ABD_OUT_WIDTH-1:0] bank_read        [0:LANES-1];
   reg                       lookup_valid_reg;
   reg  [               1:0] lookup_set_reg;
+  reg  [               6:0] lookup_rank_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -352,9 +388,12 @@ module abd_out (
       lookup_valid_reg <= issue_active_reg;
       slot_valid_reg   <= lookup_valid_reg;
     end
-    lookup_set_reg <= issue_set_reg;
-    slot_found_reg <= lookup_found;
-    slot_bank_reg  <= lookup_id[1:0];
+    lookup_set_reg  <= issue_set_reg;
+    lookup_rank_reg <= issue_rank_reg;
+
+    // Eligible clusters hold the leading ranks
+    slot_found_reg  <= lookup_found && {1'b0, lookup_rank_reg} < set_eligible_reg[lookup_set_reg];
+    slot_bank_reg   <= lookup_id[1:0];
   end
 
   generate
@@ -427,7 +466,6 @@ module abd_out (
   end
 
   // Only the scalars of the output unit are used, and the unit has no tables to write or copy
-  wire unused_inputs = ^{cfg_wdata, cfg_bank, cfg_copy, event_scalars, period_slots[8],
-                         s_prp_seq[`ABD_SEQ_WIDTH-1:2], s_prp_event_seq[`ABD_SEQ_WIDTH-1:2]};
+  wire unused_inputs = ^{cfg_wdata, cfg_bank, cfg_copy, event_scalars, period_slots[8]};
 
 endmodule

@@ -1,26 +1,25 @@
-// Incremental ranks of the clusters of each event, with rank lookup and sent-energy sum.
+// Incremental ranks of the clusters of each event, with eligibility count, sent-energy sum and rank lookup.
 `include "abd_ctp_defs.vh"
 
 module abd_out_rank (
     input  wire                          clk,
     input  wire                          rst,
-    // set initialization
-    input  wire                          init_valid,
-    input  wire [                   1:0] init_set,
+    // entries taken by a new event
+    input  wire [                   3:0] claim_sets,
     // group of up to four clusters in ID order
     input  wire                          group_valid,
     input  wire [                   1:0] group_set,
     input  wire                          group_bank,
     input  wire [`ABD_SEED_ID_WIDTH-1:0] group_base,
-    input  wire [                   3:0] group_lanes,       // lane carries a cluster
-    input  wire [                   3:0] group_eligible,    // and its energy reaches the threshold
+    input  wire [                   3:0] group_lanes,        // lane carries a cluster
     input  wire [4*`ABD_SUM_E_WIDTH-1:0] group_energy,
-    // energy of the sent clusters, three cycles after the request
-    input  wire                          sum_valid,
-    input  wire [                   1:0] sum_set,
-    input  wire                          sum_bank,
-    input  wire [                   7:0] sum_count,
-    output wire [`ABD_EVENT_E_WIDTH-1:0] sum_energy,
+    // eligibility of a complete event
+    input  wire                          qualify_valid,
+    input  wire [                   1:0] qualify_set,
+    input  wire [  `ABD_SUM_E_WIDTH-1:0] qualify_threshold,
+    input  wire [                   7:0] qualify_slots,
+    output wire [                   7:0] eligible_count,     // two cycles after qualify_valid
+    output wire [`ABD_EVENT_E_WIDTH-1:0] sum_energy,         // five cycles after qualify_valid
     // cluster of a rank, one cycle after the request
     input  wire [                   1:0] lookup_set,
     input  wire [                   6:0] lookup_rank,
@@ -39,24 +38,24 @@ module abd_out_rank (
   reg [                   1:0] a_set_reg;
   reg                          a_bank_reg;
   reg [`ABD_SEED_ID_WIDTH-1:0] a_base_reg;
-  reg [             LANES-1:0] a_eligible_reg;
+  reg [             LANES-1:0] a_lanes_reg;
   reg [     LANES*E_WIDTH-1:0] a_energy_reg;
 
   always @(posedge clk) begin
     if (rst) a_valid_reg <= 1'b0;
     else a_valid_reg <= group_valid;
-    a_set_reg      <= group_set;
-    a_bank_reg     <= group_bank;
-    a_base_reg     <= group_base;
-    a_eligible_reg <= group_valid ? group_lanes & group_eligible : {LANES{1'b0}};
-    a_energy_reg   <= group_energy;
+    a_set_reg    <= group_set;
+    a_bank_reg   <= group_bank;
+    a_base_reg   <= group_base;
+    a_lanes_reg  <= group_valid ? group_lanes : {LANES{1'b0}};
+    a_energy_reg <= group_energy;
   end
 
   // STAGE B1 AND B2 CONTROL
   reg                          b1_valid_reg;
   reg [                   1:0] b1_set_reg;
   reg [`ABD_SEED_ID_WIDTH-1:0] b1_base_reg;
-  reg [             LANES-1:0] b1_eligible_reg;
+  reg [             LANES-1:0] b1_lanes_reg;
   reg                          b2_valid_reg;
   reg [                   1:0] b2_set_reg;
   reg [                   1:0] b2_base_reg;
@@ -69,20 +68,46 @@ module abd_out_rank (
       b1_valid_reg <= a_valid_reg;
       b2_valid_reg <= b1_valid_reg;
     end
-    b1_set_reg      <= a_set_reg;
-    b1_base_reg     <= a_base_reg;
-    b1_eligible_reg <= a_eligible_reg;
-    b2_set_reg      <= b1_set_reg;
-    b2_base_reg     <= b1_base_reg[1:0];
+    b1_set_reg   <= a_set_reg;
+    b1_base_reg  <= a_base_reg;
+    b1_lanes_reg <= a_lanes_reg;
+    b2_set_reg   <= b1_set_reg;
+    b2_base_reg  <= b1_base_reg[1:0];
+  end
+
+  // QUALIFY PIPELINE CONTROL
+  reg                q1_valid_reg;
+  reg [         1:0] q1_set_reg;
+  reg [         7:0] q1_slots_reg;
+  reg                q2_valid_reg;
+  reg [         1:0] q2_set_reg;
+  reg [         7:0] q2_slots_reg;
+  reg [CLUSTERS-1:0] qualified2_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      q1_valid_reg <= 1'b0;
+      q2_valid_reg <= 1'b0;
+    end else begin
+      q1_valid_reg <= qualify_valid;
+      q2_valid_reg <= q1_valid_reg;
+    end
+    q1_set_reg   <= qualify_set;
+    q1_slots_reg <= qualify_slots;
+    q2_set_reg   <= q1_set_reg;
+    q2_slots_reg <= q1_slots_reg;
   end
 
   // KEY STORE ENTRIES
-  // Energies are kept for the filling event and the one before it (bank = seq[0]), ranks and the
-  // ranked bit (present and eligible) for all four sets.
+  // Energies are kept for two events (bank = seq[0]), ranks and the present bit for all four sets.
+  // Every present cluster is ranked, because the threshold of an event is not known until its tags
+  // arrive. The eligible clusters are then exactly the leading ranks.
   wire [  LANES*CLUSTERS-1:0] beats;  // bit 4j+c: entry j ranks above group lane c
   wire [        CLUSTERS-1:0] mask;
   wire [        CLUSTERS-1:0] member;
   wire [      3*CLUSTERS-1:0] increment;
+  wire [        CLUSTERS-1:0] qualified;
+  reg  [        CLUSTERS-1:0] qualified_reg;
   wire [        CLUSTERS-1:0] sent;
   wire [CLUSTERS*E_WIDTH-1:0] sent_energy;
   wire [        CLUSTERS-1:0] match;
@@ -100,7 +125,7 @@ module abd_out_rank (
       localparam [`ABD_SEED_ID_WIDTH-1:0] ID = entry;
 
       reg [E_WIDTH-1:0] energy_reg[0:1];
-      reg [3:0] ranked_reg;
+      reg [3:0] present_reg;
       reg [6:0] rank_reg[0:3];
 
       // Arrival
@@ -111,12 +136,13 @@ module abd_out_rank (
         if (arrival) energy_reg[group_bank] <= group_energy[arrival_offset[1:0]*E_WIDTH+:E_WIDTH];
       end
 
+      // A claim clears the entry of its previous event, and a cluster arriving with it is kept
       always @(posedge clk) begin
         if (rst) begin
-          ranked_reg <= 4'd0;
+          present_reg <= 4'd0;
         end else begin
-          if (init_valid) ranked_reg[init_set] <= 1'b0;
-          if (arrival) ranked_reg[group_set] <= group_eligible[arrival_offset[1:0]];
+          present_reg <= present_reg & ~claim_sets;
+          if (arrival) present_reg[group_set] <= 1'b1;
         end
       end
 
@@ -135,22 +161,22 @@ module abd_out_rank (
         assign beats[entry*LANES+column] = stored > incoming || (stored == incoming && lower_id);
       end
 
-      assign mask[entry] = ranked_reg[a_set_reg];
+      assign mask[entry] = present_reg[a_set_reg];
 
       // Stage B1: the number of group clusters that overtake this entry
       wire [`ABD_SEED_ID_WIDTH-1:0] b1_offset = ID - b1_base_reg;
       wire [LANES-1:0] overtaken;
 
       for (column = 0; column < LANES; column = column + 1) begin : g_overtake
-        assign overtaken[column] = b1_eligible_reg[column] && !beats_reg[entry*LANES+column];
+        assign overtaken[column] = b1_lanes_reg[column] && !beats_reg[entry*LANES+column];
       end
 
-      assign member[entry] = b1_offset < 7'd4 && b1_eligible_reg[b1_offset[1:0]];
+      assign member[entry] = b1_offset < 7'd4 && b1_lanes_reg[b1_offset[1:0]];
       assign increment[3*entry+:3] = member[entry] ? 3'd0 :
           {2'd0, overtaken[0]} + {2'd0, overtaken[1]} + {2'd0, overtaken[2]} + {2'd0, overtaken[3]};
 
       // Stage B2: a new entry takes its count, every other entry moves down. Entries that are not
-      // ranked carry meaningless ranks and are masked on use.
+      // present carry meaningless ranks and are masked on use.
       wire [1:0] b2_offset = ID[1:0] - b2_base_reg;
 
       always @(posedge clk) begin
@@ -160,11 +186,14 @@ module abd_out_rank (
         end
       end
 
-      // Sent energy and rank lookup
-      assign sent[entry] = sum_valid && ranked_reg[sum_set] && {1'b0, rank_reg[sum_set]} < sum_count;
-      assign sent_energy[entry*E_WIDTH+:E_WIDTH] = sent[entry] ? energy_reg[sum_bank] :
+      // Eligibility, sent energy and rank lookup
+      assign qualified[entry] = present_reg[qualify_set] &&
+          energy_reg[qualify_set[0]] >= qualify_threshold;
+      assign sent[entry] = q2_valid_reg && qualified2_reg[entry] &&
+          {1'b0, rank_reg[q2_set_reg]} < q2_slots_reg;
+      assign sent_energy[entry*E_WIDTH+:E_WIDTH] = sent[entry] ? energy_reg[q2_set_reg[0]] :
           {E_WIDTH{1'b0}};
-      assign match[entry] = ranked_reg[lookup_set] && rank_reg[lookup_set] == lookup_rank;
+      assign match[entry] = present_reg[lookup_set] && rank_reg[lookup_set] == lookup_rank;
     end
   endgenerate
 
@@ -212,6 +241,31 @@ module abd_out_rank (
     end
   endgenerate
 
+  // ELIGIBLE COUNT
+  reg [5:0] eligible_partial[0:SEGMENTS-1];
+  reg [5:0] eligible_partial_reg[0:SEGMENTS-1];
+
+  always @(*) begin
+    for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin
+      eligible_partial[segment] = 6'd0;
+      for (position = 0; position < SEGMENT_SIZE; position = position + 1) begin
+        eligible_partial[segment] = eligible_partial[segment] +
+            {5'd0, qualified_reg[segment*SEGMENT_SIZE+position]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    qualified_reg  <= qualified;
+    qualified2_reg <= qualified_reg;
+    for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin
+      eligible_partial_reg[segment] <= eligible_partial[segment];
+    end
+  end
+
+  assign eligible_count = {2'd0, eligible_partial_reg[0]} + {2'd0, eligible_partial_reg[1]} +
+      {2'd0, eligible_partial_reg[2]} + {2'd0, eligible_partial_reg[3]};
+
   // SENT ENERGY
   abd_out_energy_sum #(
       .OPERANDS(CLUSTERS),
@@ -225,7 +279,7 @@ module abd_out_rank (
   );
 
   // RANK LOOKUP
-  // Ranks of ranked entries are distinct, so at most one entry matches
+  // Ranks of present entries are distinct, so at most one entry matches
   reg     [`ABD_SEED_ID_WIDTH-1:0] found_id;
   integer                          candidate;
 

@@ -27,6 +27,9 @@ class Timeline:
         self.lines = []
         self.expected = []
         self.truncated = 0
+        self.ends = []
+        self.frame_ends = []
+        self.early = dict(clusters_before_tags=0, end_before_tags=0, empty=0, during_frame=0)
 
     def extend(self, cycles):
         while len(self.lines) < cycles:
@@ -60,8 +63,12 @@ def groups_of(rng, count):
     return groups
 
 
-def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, seq):
-    """Back-to-back events at period 9P; config maps epoch to (out_count, threshold)."""
+def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, seq, early=False):
+    """Back-to-back events at period 9P; config maps epoch to (out_count, threshold).
+
+    With early set, clusters and the event end may come before the tags, as soon as the previous
+    event has ended, as they do when seeds lie in the first rows.
+    """
     timeline.extend(start)
     for cycle in range(start, start + events * 9 * p + latency + 9 * p + 10):
         timeline.at(cycle)["scalars"] = (scalars(p, *config[0]), scalars(p, *config[1]))
@@ -72,7 +79,9 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
         frame_start = last_word + latency - FRAME_LEAD
         epoch = event % 2 if epoch_mode == "alternate" else int(rng.integers(0, 2)) if epoch_mode == "random" else 0
         out_count, threshold = config[epoch]
-        if mode in ("full", "max"):
+        if early:
+            count = int(rng.choice([0, 0, 1, 4, 13, 44, 100, 128]))
+        elif mode in ("full", "max"):
             count = 128
         else:
             count = int(rng.choice([0, 1, 2, 3, 7, 16, 53, 100, 127, 128]))
@@ -90,6 +99,15 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
         end = frame_start - END_MARGIN - int(rng.integers(0, 3))
         first = max(last_word + 1, previous_end + 1)
         groups = groups_of(rng, count)
+        if early:
+            # The event that shares the energy bank takes its sum three cycles after its end
+            bank_free = timeline.ends[-2] + 4 if len(timeline.ends) >= 2 else start
+            first = max(last_word - 9 * p + 21, previous_end + 1, bank_free)
+            lowest_end = first + len(groups)
+            if rng.random() < 0.5:
+                end = min(end, lowest_end + int(rng.integers(0, 12)))
+            else:
+                end = int(rng.integers(min(lowest_end, end), end + 1))
         room = end - first - len(groups)
         assert room >= 0, "no room for the clusters of an event"
         cycle = first + int(rng.integers(0, min(room, 8) + 1)) if room else first
@@ -107,7 +125,15 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
             cycle += 1
         assert cycle <= end
         timeline.at(end)["end"] = dict(seq=seq, count=count & 0xFF, unclustered=unclustered, flags=prp_flags)
+        if early:
+            first_cluster = min((c for c in range(first, end) if timeline.lines[c]["prp"]), default=end)
+            timeline.early["clusters_before_tags"] += int(count > 0 and first_cluster < last_word)
+            timeline.early["end_before_tags"] += int(end < last_word)
+            timeline.early["empty"] += int(count == 0)
+            timeline.early["during_frame"] += int(count > 0 and bool(timeline.frame_ends) and
+                                                  first_cluster < timeline.frame_ends[-1])
         previous_end = end
+        timeline.ends.append(end)
         timeline.at(frame_start)["frm"] = seq
         frame_starts.append(frame_start)
 
@@ -125,6 +151,7 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
             usable=tags["usable"], error_lanes=tags["errors"])
         timeline.truncated += int(selection.truncated)
         header_cycle = frame_start + FRAME_LEAD
+        timeline.frame_ends.append(header_cycle + selection.n)
         timeline.extend(header_cycle + selection.n + 1)
         timeline.expected[header_cycle] = (1, 1, output.header_word(header), 0, 0)
         for slot in range(selection.n):
@@ -192,6 +219,14 @@ def main():
     cycle += 2
     cycle, seq, _ = segment(rng, timeline, cycle, 6, 70, 10, {0: (128, 0), 1: (16, 1 << 28)}, "max", "random", seq)
     cycle, seq, _ = segment(rng, timeline, cycle, 7, 126, 10, {0: (62, 3), 1: (40, 1000)}, "random", "random", seq)
+
+    # Clusters and event ends ahead of the tags, and events with no cluster
+    cycle, seq, _ = segment(rng, timeline, cycle, 12, 60, 12, {0: (128, 0), 1: (128, 0)}, "random", "none", seq,
+                            early=True)
+    cycle, seq, _ = segment(rng, timeline, cycle, 6, 126, 14, {0: (53, 0), 1: (53, 0)}, "random", "none", seq,
+                            early=True)
+    cycle, seq, _ = segment(rng, timeline, cycle, 24, 90, 12, {0: (128, 1000), 1: (5, 1 << 20)}, "random",
+                            "alternate", seq, early=True)
     timeline.at(cycle)["cfg"] = (1, 1, CHIP_STAT_BASE + STAT_TRUNCATED)
     timeline.extend(cycle + 2)
     timeline.expected[cycle + 1] = (0, 0, 0, 1, 0)
@@ -218,6 +253,7 @@ def main():
         "\n".join("%x %x %x %x %x" % item for item in timeline.expected) + "\n")
     frames = sum(1 for item in timeline.expected if item[1])
     print("%d cycles, %d frames" % (len(lines), frames))
+    print("early events: " + ", ".join("%s %d" % item for item in timeline.early.items()))
 
 
 if __name__ == "__main__":

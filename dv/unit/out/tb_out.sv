@@ -66,9 +66,11 @@ module tb_out;
     logic expected_valid, expected_sof, expected_hit;
     logic [`ABD_OUT_WIDTH-1:0] expected_data;
     logic [31:0] expected_rdata;
+    string folder;
 
-    stimulus_file = $fopen("build/prp_out/out_stimulus.txt", "r");
-    expected_file = $fopen("build/prp_out/out_expected.txt", "r");
+    if (!$value$plusargs("folder=%s", folder)) folder = "build/prp_out";
+    stimulus_file = $fopen({folder, "/out_stimulus.txt"}, "r");
+    expected_file = $fopen({folder, "/out_expected.txt"}, "r");
     if (stimulus_file == 0 || expected_file == 0) $fatal(1, "stimulus files missing");
     cycle = 0;
     errors = 0;

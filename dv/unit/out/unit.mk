@@ -7,5 +7,5 @@ test-out:
 	@mkdir -p $(BUILD)/prp_out
 	@$(PYTHON) dv/unit/out/out_stimulus.py $(BUILD)/prp_out > $(BUILD)/prp_out/out_stimulus.log
 	$(call verilator_build,prp_out/out,tb_out,$(OUT_SOURCES))
-	$(call sim_run,prp_out/out,tb_out,)
+	$(call sim_run,prp_out/out,tb_out,+folder=$(BUILD)/prp_out)
 	$(call test_pass)
