@@ -35,6 +35,7 @@ module abd_clu_control (
   localparam [LEVEL_WIDTH-1:0] LEVEL_DONE = 7'd127;  // every row closed by the TC end
   localparam [LEVEL_WIDTH-1:0] LEVEL_FIRST = 7'd6;  // g + 5 closed, lowest level releasing g = 0
   localparam [LEVEL_WIDTH-1:0] LEVEL_LAST = 7'd69;  // lowest level releasing g = 63, bar the TC end
+  localparam [`ABD_ROW_WIDTH-1:0] ROW_LAST = {`ABD_ROW_WIDTH{1'b1}};
   localparam [ADDR_WIDTH-1:0] ADDRESS_LAST = `ABD_CLU_FIFO_DEPTH - 1;
   localparam [COUNT_WIDTH-1:0] Q_CAP = `ABD_Q_CAP;
   localparam QUAD_WIDTH = `ABD_ENERGY_WIDTH + 2;
@@ -101,28 +102,23 @@ module abd_clu_control (
   reg [       COUNT_WIDTH-1:0] stored_by_row_next[0:SLOTS*ROWS-1];
 
   // RELEASABLE WORDS
-  reg [       COUNT_WIDTH-1:0] releasable        [     0:SLOTS-1];
+  // The releasable count is registered. Its next value selects the counter of the next level from
+  // the current counters and adds this cycle's word, so the storage cap loop holds one increment.
+  reg [       COUNT_WIDTH-1:0] releasable_reg    [     0:SLOTS-1];
+  reg [       COUNT_WIDTH-1:0] releasable_next   [     0:SLOTS-1];
   reg [       COUNT_WIDTH-1:0] stored            [     0:SLOTS-1];
-  reg [    `ABD_ROW_WIDTH-1:0] level_offset;
+  reg [    `ABD_ROW_WIDTH-1:0] level_row;
 
-  always @* begin : releasable_count
+  always @* begin : stored_count
     integer slot;
 
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       stored[slot] = stored_by_row_reg[slot*ROWS+ROWS-1];
-      level_offset = level_reg[slot][`ABD_ROW_WIDTH-1:0] - LEVEL_FIRST[`ABD_ROW_WIDTH-1:0];
-      if (level_reg[slot] < LEVEL_FIRST) begin
-        releasable[slot] = {COUNT_WIDTH{1'b0}};
-      end else if (level_reg[slot] > LEVEL_LAST) begin
-        releasable[slot] = stored[slot];
-      end else begin
-        releasable[slot] = stored_by_row_reg[{slot[0], level_offset}];
-      end
     end
   end
 
   // STORAGE CAP
-  wire [COUNT_WIDTH-1:0] waiting = stored[arrival_slot] - releasable[arrival_slot];
+  wire [COUNT_WIDTH-1:0] waiting = stored[arrival_slot] - releasable_reg[arrival_slot];
   wire store = word_present && (new_event || waiting < Q_CAP);
   wire drop = word_present && !store;
 
@@ -135,7 +131,7 @@ module abd_clu_control (
   wire                   ending = busy_reg[send_slot_reg] && level_reg[send_slot_reg] == LEVEL_DONE &&
       sent_reg[send_slot_reg] == stored[send_slot_reg];
   wire current_slot = ending ? !send_slot_reg : send_slot_reg;
-  wire send = busy_reg[current_slot] && sent_reg[current_slot] < releasable[current_slot];
+  wire send = busy_reg[current_slot] && sent_reg[current_slot] < releasable_reg[current_slot];
 
   always @* begin
     send_slot_next   = current_slot;
@@ -279,6 +275,14 @@ module abd_clu_control (
         dropped_next[slot] = {`ABD_EVENT_E_WIDTH{1'b0}};
       end
 
+      level_row = level_next[slot] > LEVEL_LAST ? ROW_LAST :
+          level_next[slot][`ABD_ROW_WIDTH-1:0] - LEVEL_FIRST[`ABD_ROW_WIDTH-1:0];
+      releasable_next[slot] = stored_by_row_reg[{slot[0], level_row}];
+      if (store && arrival_slot == slot[0] && level_row >= release_row_next) begin
+        releasable_next[slot] = releasable_next[slot] + 1'b1;
+      end
+      if (level_next[slot] < LEVEL_FIRST) releasable_next[slot] = {COUNT_WIDTH{1'b0}};
+
       for (row = 0; row < ROWS; row = row + 1) begin
         stored_by_row_next[slot*ROWS+row] = stored_by_row_reg[slot*ROWS+row];
         if (new_event && arrival_slot == slot[0]) begin
@@ -306,6 +310,7 @@ module abd_clu_control (
         busy_reg[slot] <= 1'b0;
         level_reg[slot] <= {LEVEL_WIDTH{1'b0}};
         sent_reg[slot] <= {COUNT_WIDTH{1'b0}};
+        releasable_reg[slot] <= {COUNT_WIDTH{1'b0}};
         q_cap_reg[slot] <= 1'b0;
         dropped_reg[slot] <= {`ABD_EVENT_E_WIDTH{1'b0}};
         for (row = 0; row < ROWS; row = row + 1) begin
@@ -322,6 +327,7 @@ module abd_clu_control (
         busy_reg[slot] <= busy_next[slot];
         level_reg[slot] <= level_next[slot];
         sent_reg[slot] <= sent_next[slot];
+        releasable_reg[slot] <= releasable_next[slot];
         q_cap_reg[slot] <= q_cap_next[slot];
         dropped_reg[slot] <= dropped_next[slot];
         for (row = 0; row < ROWS; row = row + 1) begin
