@@ -49,6 +49,7 @@ module abd_lnk (
   localparam TAG_WIDTH = `ABD_SEQ_WIDTH + 1 + `ABD_P_WIDTH + `ABD_BUNCH_WIDTH + `ABD_ORBIT_WIDTH;
 
   // READ STAGE
+  // A word leaves on m_lnk four cycles after its read strobe on s_sch.
   reg [LANES-1:0] mask_hold_reg;
 
   wire [      LANES-1:0] read_mask = s_sch_epoch ? cfg_scalars1[`ABD_CS_LANE_MASK]

@@ -237,6 +237,8 @@ module abd_tfc (
   end
 
   // WORD STROBE
+  // Word 0 of a slot is strobed two cycles after the port cycle of its first crossing, on the
+  // same cycle as phase0, and the lanes are read on that strobe.
   reg                              sch_valid_reg;
   reg                              sch_first_reg;
   reg                              sch_last_reg;
