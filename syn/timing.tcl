@@ -14,12 +14,11 @@ set report [open $report_file w]
 set unit $::env(ABD_SYN_UNIT)
 set block [ord::get_db_block]
 
-proc worst_path_slack {from to} {
-  set path [find_timing_paths -path_delay max -corner WC -from $from -to $to -group_path_count 1]
-  if {[llength $path] == 0} {
-    return "none"
-  }
-  return [format "%.1f ps" [get_property $path slack]]
+# Paths are classed from the unfiltered list, because -from filters on every register are slow
+proc path_class {path} {
+  set from [expr {[get_property [get_property $path startpoint] is_port] ? "input" : "register"}]
+  set to [expr {[get_property [get_property $path endpoint] is_port] ? "output" : "register"}]
+  return "$from to $to"
 }
 
 # DESIGN AND CELLS
@@ -43,15 +42,30 @@ puts $report "stage       synthesized netlist before placement, reset ports unti
 puts $report "cells       [expr {$standard_cells + $macros}] ($standard_cells standard cells, $macros RAM macros)"
 
 # SETUP SUMMARY
-set registers [all_registers -clock_pins]
-set register_inputs [all_registers -data_pins]
+set class_depth 500
+set class_paths [find_timing_paths -path_delay max -corner WC -group_path_count $class_depth \
+  -endpoint_path_count 1 -sort_by_slack]
+# Path ends do not outlive the next search, so keep the slack and the pins only
+set worst_by_class [dict create]
+foreach path $class_paths {
+  set class [path_class $path]
+  if {![dict exists $worst_by_class $class]} {
+    dict set worst_by_class $class [list [get_property $path slack] \
+      [get_property $path startpoint] [get_property $path endpoint]]
+  }
+}
+
 puts $report [format "worst setup slack %.1f ps" [sta::worst_slack -max -corner WC]]
 puts $report [format "total negative slack %.1f ps" [sta::total_negative_slack -max -corner WC]]
 puts $report "failing endpoints [sta::endpoint_violation_count max]"
-puts $report "  input to register     [worst_path_slack [all_inputs] $register_inputs]"
-puts $report "  register to register  [worst_path_slack $registers $register_inputs]"
-puts $report "  register to output    [worst_path_slack $registers [all_outputs]]"
-puts $report "  input to output       [worst_path_slack [all_inputs] [all_outputs]]"
+foreach class {"input to register" "register to register" "register to output" "input to output"} {
+  if {[dict exists $worst_by_class $class]} {
+    set slack [format "%.1f ps" [lindex [dict get $worst_by_class $class] 0]]
+  } else {
+    set slack "not among the $class_depth worst endpoints"
+  }
+  puts $report [format "  %-22s%s" $class $slack]
+}
 puts $report ""
 
 # WORST PATHS
@@ -82,5 +96,8 @@ if {[file size $report_file] == $size} {
 # Stage delays of the ten paths, then of the worst path between registers
 report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 >> $report_file
-report_checks -path_delay max -corner WC -from $registers -to $register_inputs \
-  -fields {fanout cap slew} -digits 1 >> $report_file
+if {[dict exists $worst_by_class "register to register"]} {
+  lassign [dict get $worst_by_class "register to register"] slack start end
+  report_checks -path_delay max -corner WC -from $start -to $end -fields {fanout cap slew} \
+    -digits 1 >> $report_file
+}
