@@ -65,6 +65,10 @@ module abd_clu_checker (
   tc_end_needs_valid :
   assert property (@(posedge clk) disable iff (rst) s_unp_tc_end |-> s_unp_valid);
 
+  pair_at_or_above_open_row :
+  assert property (@(posedge clk) disable iff (rst)
+    s_unp_valid && s_unp_tc && s_unp_cell_valid != 0 |-> 7'(s_unp_pair) >= s_unp_open_row);
+
   open_row_never_falls :
   assert property (@(posedge clk) disable iff (rst)
     s_unp_valid && s_unp_tc |-> s_unp_open_next >= s_unp_open_row);

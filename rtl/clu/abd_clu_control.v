@@ -102,8 +102,9 @@ module abd_clu_control (
   reg [       COUNT_WIDTH-1:0] stored_by_row_next[0:SLOTS*ROWS-1];
 
   // RELEASABLE WORDS
-  // The releasable count is registered. Its next value selects the counter of the next level from
-  // the current counters and adds this cycle's word, so the storage cap loop holds one increment.
+  // The releasable count is registered, taken from the counter of the next level. The word stored
+  // on this cycle never counts there: its rows are at or above the open row, so row g + 5 closes
+  // at least S cycles later.
   reg [       COUNT_WIDTH-1:0] releasable_reg    [     0:SLOTS-1];
   reg [       COUNT_WIDTH-1:0] releasable_next   [     0:SLOTS-1];
   reg [       COUNT_WIDTH-1:0] stored            [     0:SLOTS-1];
@@ -278,9 +279,6 @@ module abd_clu_control (
       level_row = level_next[slot] > LEVEL_LAST ? ROW_LAST :
           level_next[slot][`ABD_ROW_WIDTH-1:0] - LEVEL_FIRST[`ABD_ROW_WIDTH-1:0];
       releasable_next[slot] = stored_by_row_reg[{slot[0], level_row}];
-      if (store && arrival_slot == slot[0] && level_row >= release_row_next) begin
-        releasable_next[slot] = releasable_next[slot] + 1'b1;
-      end
       if (level_next[slot] < LEVEL_FIRST) releasable_next[slot] = {COUNT_WIDTH{1'b0}};
 
       for (row = 0; row < ROWS; row = row + 1) begin
