@@ -371,7 +371,11 @@ discarded.
 * Lanes whose bit is clear in ``LANE_MASK`` (inactive) are ignored by the
   events: they take no part in the vote, contribute nothing, set no flag and
   count no errors. Their alignment runs as for any lane, so a lane can be made
-  active without waiting for an orbit.
+  active without waiting for an orbit, but a failed header or an empty read
+  costs an inactive lane no alignment and counts nothing.
+* ``LANE_STAT`` words count the words read from an active lane while it is
+  usable, plus its header words that failed the check. Packets count the
+  packets whose lane was usable at word 0.
 
 A lane takes part in an event (is usable) from word 0 if it is active, aligned
 and its header passes. It stays usable until it loses alignment.
