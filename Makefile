@@ -130,17 +130,29 @@ MUTANT_UNITS ?= unp rdo clu acc prp out
 mutants:
 	@$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
 
-# Every test runs even when another fails, so the count is complete.
+# Every test runs even when another fails, so the count is complete. A test named in
+# dv/tests/known_failing.txt still runs; its failure is reported on its own line and, because
+# it is listed in doc/known_issues.rst, does not fail the target.
+KNOWN_FAILING := $(shell sed -e 's/\#.*//' dv/tests/known_failing.txt 2>/dev/null)
+
 test:
 	@rm -rf $(BUILD)/results
 	@mkdir -p $(BUILD)/results
 	@$(if $(TESTS),,echo "no test is registered"; exit 1)
 	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) $(TESTS) || true
-	@passed=0; \
+	@passed=0; failed=0; known=0; \
 	for name in $(TESTS); do \
-	  if [ -e $(BUILD)/results/$$name ]; then passed=$$((passed + 1)); else echo "failed: $$name"; fi; \
+	  listed=0; for other in $(KNOWN_FAILING); do [ "$$other" = "$$name" ] && listed=1; done; \
+	  if [ -e $(BUILD)/results/$$name ]; then \
+	    passed=$$((passed + 1)); \
+	    [ $$listed -eq 1 ] && echo "known failure now passes: $$name"; \
+	  elif [ $$listed -eq 1 ]; then \
+	    known=$$((known + 1)); echo "known failure, listed in doc/known_issues.rst: $$name"; \
+	  else \
+	    failed=$$((failed + 1)); echo "failed: $$name"; \
+	  fi; \
 	done; \
-	failed=$$(($(words $(TESTS)) - passed)); \
+	echo "$$known known failures ran and failed"; \
 	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test-summary.txt; \
 	[ $$failed -eq 0 ]
 

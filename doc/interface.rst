@@ -721,7 +721,7 @@ Header:
      - lanes usable at word 0
    * - 3
      - 15:0
-     - lanes with an error in this event (header, CRC, alignment loss or drop)
+     - lanes with an error in this event (below)
 
 Flags (bit of lane 0):
 
@@ -754,6 +754,11 @@ Flags (bit of lane 0):
 The late flag is set when the last cluster of the event has not reached the
 output unit 9 cycles before the frame header is due. The frame is sent on its
 cycle all the same, with the clusters that had arrived.
+
+The lanes with an error in this event are the active lanes with a header error
+at word 0, a CRC error, a loss of alignment at or after word 0 (an empty read at
+word 0 of a lane that was aligned counts) or a dropped record. A lane that is
+still hunting when the event starts is not among them; it sets flag 2 only.
 
 The sent cluster energies plus the energy of clusters not sent plus the
 unclustered energy equal the weighted input total.
