@@ -371,8 +371,9 @@ discarded.
 * Lanes whose bit is clear in ``LANE_MASK`` (inactive) are ignored by the
   events: they take no part in the vote, contribute nothing, set no flag and
   count no errors. Their alignment runs as for any lane, so a lane can be made
-  active without waiting for an orbit, but a failed header or an empty read
-  costs an inactive lane no alignment and counts nothing.
+  active without waiting for an orbit. A failed header costs an inactive lane
+  no alignment, an empty read or an overflow does, and an inactive lane counts
+  nothing in its statistics.
 * ``LANE_STAT`` words count the words read from an active lane while it is
   usable, plus its header words that failed the check. Packets count the
   packets whose lane was usable at word 0.

@@ -251,7 +251,7 @@ class Chip:
                 value = lane.read(cycle)
                 if value is None:
                     lane.flush()
-                    self.stats.alignment_losses[number] += 1
+                    self.count_loss(number)
                 if index is not None:
                     reads[number] = value
             elif index == 0 and event.bunch == 0:
@@ -267,6 +267,11 @@ class Chip:
         if index == 9 * event.p - 1:
             self.reading = None
             self.finish(event)
+
+    def count_loss(self, number):
+        # An inactive lane loses its alignment on an empty read or an overflow but counts nothing
+        if self.active.lane_mask >> number & 1:
+            self.stats.alignment_losses[number] += 1
 
     def finish(self, event):
         cfg = event.cfg
@@ -351,7 +356,7 @@ class Chip:
                 value = stimulus.lanes[number].get(cycle)
                 if value is not None and lane.arrive(cycle, value):
                     lane.flush()
-                    self.stats.alignment_losses[number] += 1
+                    self.count_loss(number)
 
         self.out = sorted(item for item in self.out if item[0] < stimulus.cycles)
         return self.out
