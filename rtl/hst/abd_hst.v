@@ -59,7 +59,9 @@ module abd_hst (
     input [6:0] value;
     reg [3:0] folded;
     begin
-      folded = value[0] + 2 * value[1] + value[2] + 2 * value[3] + value[4] + 2 * value[5] + value[6];
+      // Bit weights modulo 3 alternate 1, 2, 1, 2 ...
+      folded = value[0] + 2 * value[1] + value[2] + 2 * value[3] + value[4] + 2 * value[5] +
+          value[6];
       case (folded)
         4'd0, 4'd3, 4'd6, 4'd9: modulo3 = 2'd0;
         4'd1, 4'd4, 4'd7, 4'd10: modulo3 = 2'd1;
@@ -80,7 +82,8 @@ module abd_hst (
 
   localparam [`ABD_CFG_ADDR_WIDTH-1:0] ROW_BASE = `ABD_ADDR_ROW_BASE;
 
-  wire cfg_row_access = cfg_valid && cfg_addr[`ABD_CFG_ADDR_WIDTH-1:6] == ROW_BASE[`ABD_CFG_ADDR_WIDTH-1:6];
+  wire cfg_row_page = cfg_addr[`ABD_CFG_ADDR_WIDTH-1:6] == ROW_BASE[`ABD_CFG_ADDR_WIDTH-1:6];
+  wire cfg_row_access = cfg_valid && cfg_row_page;
   wire [5:0] cfg_row = cfg_addr[5:0];
 
   integer bank;
@@ -126,7 +129,11 @@ module abd_hst (
       wire [`ABD_CELL_WIDTH-1:0] record = s_unp_cell[entry*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
       wire [`ABD_ROW_WIDTH-1:0] row = record[`ABD_CELL_ROW];
       wire unused_fields = &{
-        1'b0, row[`ABD_ROW_WIDTH-1:1], record[`ABD_CELL_LAYER], record[`ABD_CELL_ENERGY], record[`ABD_CELL_REGION]
+        1'b0,
+        row[`ABD_ROW_WIDTH-1:1],
+        record[`ABD_CELL_LAYER],
+        record[`ABD_CELL_ENERGY],
+        record[`ABD_CELL_REGION]
       };
 
       // Cells lie in {c, c+1}, so the row parity against c tells the two rows apart
@@ -279,6 +286,17 @@ module abd_hst (
   wire engine_end = engine_active_reg && all_closed && taken_end >= touched_end_reg + 7'd2;
   wire engine_first = next_row_reg == 7'd0;
   wire [1:0] second_slot = next_slot(next_slot_reg);
+  wire [1:0] third_slot = next_slot(second_slot);
+
+  reg [1:0] slot_after_take;
+
+  always @(*) begin
+    case (take_count)
+      2'd1: slot_after_take = second_slot;
+      2'd2: slot_after_take = third_slot;
+      default: slot_after_take = next_slot_reg;
+    endcase
+  end
 
   reg [SLOTS-1:0] slot_taken;
 
@@ -306,10 +324,8 @@ module abd_hst (
         touched_end_reg <= message_touched_end;
       end else begin
         if (engine_end) engine_active_reg <= 1'b0;
-        next_row_reg <= taken_end;
-        next_slot_reg <= take_count == 2'd2 ? next_slot(
-            second_slot
-        ) : take_count == 2'd1 ? second_slot : next_slot_reg;
+        next_row_reg  <= taken_end;
+        next_slot_reg <= slot_after_take;
         if (event_message && message_touched_end > touched_end_reg)
           touched_end_reg <= message_touched_end;
       end
@@ -340,6 +356,7 @@ module abd_hst (
   reg [HIST_WIDTH-1:0] base;
 
   integer slot;
+  integer slot_index;
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -358,9 +375,9 @@ module abd_hst (
   end
 
   always @(posedge clk) begin
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (rst) accumulator_reg[slot] <= {ROW_BUS{1'b0}};
-      else accumulator_reg[slot] <= accumulator_next[slot];
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      if (rst) accumulator_reg[slot_index] <= {ROW_BUS{1'b0}};
+      else accumulator_reg[slot_index] <= accumulator_next[slot_index];
     end
   end
 
@@ -403,15 +420,7 @@ module abd_hst (
       .m_smooth(m_hst_smooth)
   );
 
-  // The open row before the cycle and the first-word marker are read by the bound checker only
-  wire unused_inputs = &{
-    1'b0,
-    s_unp_first,
-    s_unp_open_row,
-    cfg_wdata[`ABD_CFG_DATA_WIDTH-1:11],
-    cfg_wdata[7:0],
-    scalars[`ABD_CS_WIDTH-1:77],
-    scalars[61:0]
-  };
+  // Fields of the shared buses that the histogram does not read
+  wire unused_inputs = &{1'b0, s_unp_first, s_unp_open_row, cfg_wdata, scalars};
 
 endmodule

@@ -22,14 +22,15 @@ module abd_hst_merge #(
   reg [TOTAL_WIDTH-1:0] sum;
 
   integer entry;
+  integer total_entry;
   integer earlier;
 
   // SEGMENT ENDS
   // The input is sorted, so an entry closes its segment when the next one differs or is invalid.
   always @(*) begin
     for (entry = 0; entry < ENTRIES - 1; entry = entry + 1) begin
-      end_next[entry] = s_valid[entry] &&
-          !(s_valid[entry+1] && s_key[(entry+1)*KEY_WIDTH+:KEY_WIDTH] == s_key[entry*KEY_WIDTH+:KEY_WIDTH]);
+      end_next[entry] = s_valid[entry] && !(s_valid[entry+1] &&
+          s_key[(entry+1)*KEY_WIDTH+:KEY_WIDTH] == s_key[entry*KEY_WIDTH+:KEY_WIDTH]);
     end
     end_next[ENTRIES-1] = s_valid[ENTRIES-1];
   end
@@ -38,15 +39,15 @@ module abd_hst_merge #(
   // Each entry sums every earlier entry of its key as one multi-operand add, which maps to a
   // carry-save tree and a single carry-propagate adder instead of a five-level scan.
   always @(*) begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+    for (total_entry = 0; total_entry < ENTRIES; total_entry = total_entry + 1) begin
       sum = {TOTAL_WIDTH{1'b0}};
-      for (earlier = 0; earlier <= entry; earlier = earlier + 1) begin
+      for (earlier = 0; earlier <= total_entry; earlier = earlier + 1) begin
         if (s_valid[earlier] &&
-            s_key[earlier*KEY_WIDTH+:KEY_WIDTH] == s_key[entry*KEY_WIDTH+:KEY_WIDTH])
+            s_key[earlier*KEY_WIDTH+:KEY_WIDTH] == s_key[total_entry*KEY_WIDTH+:KEY_WIDTH])
           sum = sum + {{(TOTAL_WIDTH - `ABD_ENERGY_WIDTH) {1'b0}},
                        s_energy[earlier*`ABD_ENERGY_WIDTH+:`ABD_ENERGY_WIDTH]};
       end
-      total_next[entry*TOTAL_WIDTH+:TOTAL_WIDTH] = sum;
+      total_next[total_entry*TOTAL_WIDTH+:TOTAL_WIDTH] = sum;
     end
   end
 

@@ -296,13 +296,6 @@ module abd_sed (
   end
 
   // Statistics are read-only and not banked
-  wire unused_inputs = &{
-    1'b0,
-    cfg_wdata,
-    cfg_bank,
-    cfg_copy,
-    hst_scalars[`ABD_CS_WIDTH-1:99],
-    hst_scalars[76:0]
-  };
+  wire unused_inputs = &{1'b0, cfg_wdata, cfg_bank, cfg_copy, hst_scalars};
 
 endmodule
