@@ -109,6 +109,10 @@ module abd_lnk_lane (
   wire write_enable = header_fail ? word_valid && header_seen : write_request && !flush;
   wire read_ok = read_valid && pop && !flush;
 
+  // Aligned at this read. An overflow or a vote pulse that flushes the lane here was decided
+  // before the read, and the model counts the lane as hunting from that point.
+  wire read_aligned = (aligned || pop_align) && !overflow && !(aligned && misaligned);
+
   always @(posedge clk) begin
     if (rst) begin
       state_reg         <= STATE_HUNT;
@@ -150,10 +154,15 @@ module abd_lnk_lane (
 
   // HEADER CHECK
   reg check_read_ok_reg;
+  reg check_aligned_reg;
 
   always @(posedge clk) begin
     if (rst) check_read_ok_reg <= 1'b0;
     else check_read_ok_reg <= read_ok;
+  end
+
+  always @(posedge clk) begin
+    check_aligned_reg <= read_aligned;
   end
 
   wire [8:0] packet_words = {1'b0, read_data[`ABD_HDR_TC_COUNT_RANGE]}
@@ -193,6 +202,7 @@ module abd_lnk_lane (
   reg  [                8:0] usable_tower_end_reg;
   reg  [`ABD_LANE_WIDTH-1:0] usable_data_reg;
   reg                        usable_event_reg;
+  reg                        usable_aligned_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -209,6 +219,7 @@ module abd_lnk_lane (
     usable_tc_reg           <= read_data[`ABD_HDR_TC_COUNT_RANGE];
     usable_tower_end_reg    <= packet_words;
     usable_data_reg         <= read_data;
+    usable_aligned_reg      <= check_aligned_reg;
   end
 
   wire usable_word = usable_read_ok_reg && !misaligned
@@ -228,10 +239,16 @@ module abd_lnk_lane (
   reg [                7:0] event_tc_reg;
   reg [                8:0] event_tower_end_reg;
   reg [`ABD_LANE_WIDTH-1:0] out_data_reg;
+  reg                       event_aligned_reg;  // aligned at word 0
 
   always @(posedge clk) begin
     if (rst) out_usable_reg <= 1'b0;
     else out_usable_reg <= usable_valid && usable_word;
+  end
+
+  always @(posedge clk) begin
+    if (rst) event_aligned_reg <= 1'b0;
+    else if (usable_valid && usable_first) event_aligned_reg <= usable_aligned_reg;
   end
 
   always @(posedge clk) begin
@@ -252,7 +269,7 @@ module abd_lnk_lane (
   assign out_tower = usable_now && out_word > event_tc_reg && {1'b0, out_word} <= event_tower_end_reg;
   assign out_header_error = out_valid && out_first && out_active && out_header_error_reg;
   assign out_crc_error = out_valid && out_last && usable_now && out_mismatch_reg;
-  assign out_align_error = out_valid && out_last && out_active && !usable_now;
+  assign out_align_error = out_valid && out_last && out_active && event_aligned_reg && !usable_now;
 
   // STATISTICS
   reg [STAT_WIDTH-1:0] words_reg;

@@ -168,6 +168,7 @@ class Model:
             self.mask_hold = mask
         values = [None] * LANES
         read_ok = [False] * LANES
+        aligned = [False] * LANES
         for lane in range(LANES):
             active = bool(mask >> lane & 1)
             if votes >> lane & 1:
@@ -177,6 +178,7 @@ class Model:
                     self.flush(lane)
             fifo = self.fifo[lane]
             if self.state[lane] == ALIGNED:
+                aligned[lane] = True
                 if fifo and fifo[0][0] <= c - 2:
                     value = fifo.popleft()[1]
                     if sch:
@@ -189,9 +191,10 @@ class Model:
                   and fifo and fifo[0][0] <= c - 2):
                 values[lane] = fifo.popleft()[1]
                 read_ok[lane] = True
+                aligned[lane] = True
                 self.state[lane] = ALIGNED
         if sch:
-            self.word(c, sch, mask, values, read_ok)
+            self.word(c, sch, mask, values, read_ok, aligned)
 
     def withdraw(self, c, lane):
         """A vote pulse on port cycle c + 2 clears the lane in the three words behind the read."""
@@ -221,13 +224,16 @@ class Model:
                 self.count(c + 3, lane, LOSSES, bool(mask >> lane & 1))
             self.flush(lane)
 
-    def word(self, c, sch, mask, values, read_ok):
+    def word(self, c, sch, mask, values, read_ok, aligned):
         j, first, last, seq, epoch, p, bunch, orbit = sch
         out = c + SCH_OFFSET + OUT_OFFSET
         if first or self.event is None:
             self.event = {"usable": [False] * LANES, "t": [0] * LANES, "w": [0] * LANES,
-                          "words": [[] for _ in range(LANES)], "t_max": 0}
+                          "words": [[] for _ in range(LANES)], "t_max": 0,
+                          "aligned": [False] * LANES}
         event = self.event
+        if first:
+            event["aligned"] = list(aligned)
         usable = [False] * LANES
         header_error = [False] * LANES
         for lane in range(LANES):
@@ -266,7 +272,9 @@ class Model:
                     words = event["words"][lane]
                     crc = zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words[:-1]))
                     crc_error[lane] = words[-1] & 0xFFFFFFFF != crc
-                align_error[lane] = bool(mask >> lane & 1) and not usable[lane]
+                # A lane hunting at word 0 is no error lane, but an empty read at word 0 is one
+                align_error[lane] = (bool(mask >> lane & 1) and event["aligned"][lane]
+                                     and not usable[lane])
 
         for lane in range(LANES):
             active = bool(mask >> lane & 1)
@@ -335,7 +343,8 @@ def build(seed):
     lost[13] = [slot3 + 12 - 3]                                          # slip at skew 3
     lost[0] = [slot3 + 25 - 2]                                           # slip at skew 2
     s.send(skews1, 0, switch, lost)
-    s.send(skews2, switch, s.crossing(6, 0), {})
+    # Lane 1 has skew 2 after the reset, so losing word 0 of a slot makes its read empty
+    s.send(skews2, switch, s.crossing(6, 0), {1: [s.crossing(5, 6) - 2]})
     s.votes[s.crossing(1, 24) + SCH_OFFSET + 17] = 1 << 9
 
     s.resets.update(range(0, 4))

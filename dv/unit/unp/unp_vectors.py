@@ -587,14 +587,21 @@ def main():
     cells = random_cells(rng, range(20), lambda row: 6)
     bench.run_event(bench.new_event(p=6, usable=all_lanes, cells=cells, towers=towers))
 
-    # Lane errors: header error, a lane not usable, CRC errors, a lane lost by lnk, short lanes
+    # Lane errors: header error, a hunting lane, an empty read at word 0, CRC errors, a lane lost
+    # by lnk and short lanes. lnk reports the header error and the empty read as alignment losses
+    # too, and the hunting lane 9 only clears its usable bit.
     cells = random_cells(rng, range(50), lambda row: rng.randrange(3, 9))
-    usable = all_lanes & ~(1 << 7) & ~(1 << 9)
+    usable = all_lanes & ~(1 << 7) & ~(1 << 9) & ~(1 << 10)
     event = bench.new_event(p=8, usable=usable, cells=cells, short_lanes={2: 10, 14: 15})
     event.header_error = 1 << 7
     event.crc_error = 1 << 4 | 1 << 11
+    event.align_error = 1 << 7 | 1 << 10
     lose_lane(event, 6, 20)
     bench.run_event(event)
+
+    # A clean event with one lane still hunting sets the alignment flag and no error lane
+    cells = random_cells(rng, sorted(rng.sample(range(64), 20)), lambda row: rng.randrange(1, 6))
+    bench.run_event(bench.new_event(p=6, usable=all_lanes & ~(1 << 8), cells=cells))
 
     # No TC words at all, so the section ends on word 0
     towers = [(tower % 16, (tower // 16) % 2, tower_record(tower, 100 + tower))
