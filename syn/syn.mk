@@ -20,7 +20,8 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   ABD_SYN_SOURCES="$(SYN_SOURCES)" ABD_SYN_INCLUDES="$(SYN_INCLUDES)"
 
 # The report must hold every section, or the run counts as failed
-SYN_SECTIONS := '^design ' '^corner ' '^cells ' '^worst setup slack ' '^failing endpoints ' '^path 1 '
+SYN_SECTIONS := '^design ' '^corner ' '^cells ' '^worst setup slack ' '^failing endpoints ' '^path 1 ' \
+  '^path classes'
 
 # $(call syn_close,STEP,STATUS,START) adds the outcome to the report, prints it and sets the exit status
 define syn_close
@@ -38,7 +39,8 @@ if [ "$$result" != finished ]; then \
   tail -n 20 $(SYN_WORK)/$$( [ $$step = synthesis ] && echo synth || echo sta ).log; \
   echo "FAIL synth $(SYN_TOP): $$result after $$runtime s"; exit 1; \
 fi; \
-sed -n '/^design /,/^  input to output/p' $(SYN_REPORT); \
+sed -n '/^design /,/^failing endpoints /p' $(SYN_REPORT); \
+sed -n '/^path classes/,/^  register to output/p' $(SYN_REPORT); \
 grep -E '^(run|runtime) ' $(SYN_REPORT); \
 echo "report in $(SYN_REPORT)"; \
 if grep -q '^failing endpoints 0$$' $(SYN_REPORT); then \

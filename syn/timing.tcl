@@ -10,15 +10,25 @@ foreach name {rst presetn} {
 }
 
 set report_file $::env(ABD_SYN_REPORT)
-set report [open $report_file w]
 set unit $::env(ABD_SYN_UNIT)
 set block [ord::get_db_block]
+set class_depth 500
 
-# Paths are classed from the unfiltered list, because -from filters on every register are slow
-proc path_class {path} {
-  set from [expr {[get_property [get_property $path startpoint] is_port] ? "input" : "register"}]
-  set to [expr {[get_property [get_property $path endpoint] is_port] ? "output" : "register"}]
-  return "$from to $to"
+# Worst slack and pins of each path class among the worst endpoints. Path ends do not outlive
+# the next search, so only the slack and the pins are kept.
+proc worst_by_class {depth} {
+  set worst [dict create]
+  foreach path [find_timing_paths -path_delay max -corner WC -group_path_count $depth \
+      -endpoint_path_count 1 -sort_by_slack] {
+    set start [get_property $path startpoint]
+    set end [get_property $path endpoint]
+    set from [expr {[get_property $start is_port] ? "input" : "register"}]
+    set to [expr {[get_property $end is_port] ? "output" : "register"}]
+    if {![dict exists $worst "$from to $to"]} {
+      dict set worst "$from to $to" [list [get_property $path slack] $start $end]
+    }
+  }
+  return $worst
 }
 
 # DESIGN AND CELLS
@@ -32,6 +42,7 @@ foreach inst [$block getInsts] {
   }
 }
 
+set report [open $report_file w]
 if {$unit eq ""} {
   puts $report "design      $::env(DESIGN_NAME) (full chip)"
 } else {
@@ -42,30 +53,9 @@ puts $report "stage       synthesized netlist before placement, reset ports unti
 puts $report "cells       [expr {$standard_cells + $macros}] ($standard_cells standard cells, $macros RAM macros)"
 
 # SETUP SUMMARY
-set class_depth 500
-set class_paths [find_timing_paths -path_delay max -corner WC -group_path_count $class_depth \
-  -endpoint_path_count 1 -sort_by_slack]
-# Path ends do not outlive the next search, so keep the slack and the pins only
-set worst_by_class [dict create]
-foreach path $class_paths {
-  set class [path_class $path]
-  if {![dict exists $worst_by_class $class]} {
-    dict set worst_by_class $class [list [get_property $path slack] \
-      [get_property $path startpoint] [get_property $path endpoint]]
-  }
-}
-
 puts $report [format "worst setup slack %.1f ps" [sta::worst_slack -max -corner WC]]
 puts $report [format "total negative slack %.1f ps" [sta::total_negative_slack -max -corner WC]]
 puts $report "failing endpoints [sta::endpoint_violation_count max]"
-foreach class {"input to register" "register to register" "register to output" "input to output"} {
-  if {[dict exists $worst_by_class $class]} {
-    set slack [format "%.1f ps" [lindex [dict get $worst_by_class $class] 0]]
-  } else {
-    set slack "not among the $class_depth worst endpoints"
-  }
-  puts $report [format "  %-22s%s" $class $slack]
-}
 puts $report ""
 
 # WORST PATHS
@@ -93,11 +83,31 @@ if {[file size $report_file] == $size} {
   close $report
 }
 
-# Stage delays of the ten paths, then of the worst path between registers
 report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 >> $report_file
-if {[dict exists $worst_by_class "register to register"]} {
-  lassign [dict get $worst_by_class "register to register"] slack start end
+
+# PATH CLASSES
+# Port paths come from the constraints as given. Register paths are found once the inputs are
+# false paths, because the port budgets would otherwise hide them.
+set classes [worst_by_class $class_depth]
+set_false_path -from [all_inputs]
+set classes [dict merge $classes [dict filter [worst_by_class $class_depth] key "register to *"]]
+
+set report [open $report_file a]
+puts $report ""
+puts $report "path classes"
+foreach class {"input to register" "input to output" "register to register" "register to output"} {
+  if {[dict exists $classes $class]} {
+    set slack [format "%.1f ps" [lindex [dict get $classes $class] 0]]
+  } else {
+    set slack "none among the $class_depth worst endpoints"
+  }
+  puts $report [format "  %-22s%s" $class $slack]
+}
+close $report
+
+if {[dict exists $classes "register to register"]} {
+  lassign [dict get $classes "register to register"] slack start end
   report_checks -path_delay max -corner WC -from $start -to $end -fields {fanout cap slew} \
     -digits 1 >> $report_file
 }
