@@ -9,57 +9,66 @@ module abd_prp_checker #(
     input logic [3:0]                    s_acc_lane_valid,
     input logic                          s_acc_event_end,
     input logic [`ABD_SEQ_WIDTH-1:0]     s_acc_event_seq,
+    input logic [7:0]                    s_acc_cluster_count,
+    input logic [`ABD_EVENT_E_WIDTH-1:0] s_acc_unclustered,
+    input logic [`ABD_FLAG_WIDTH-1:0]    s_acc_event_flags,
     input logic                          m_prp_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]     m_prp_seq,
     input logic [`ABD_SEED_ID_WIDTH-1:0] m_prp_base_id,
     input logic [3:0]                    m_prp_lane_valid,
     input logic                          m_prp_event_end,
-    input logic [`ABD_SEQ_WIDTH-1:0]     m_prp_event_seq
+    input logic [`ABD_SEQ_WIDTH-1:0]     m_prp_event_seq,
+    input logic [7:0]                    m_prp_cluster_count,
+    input logic [`ABD_EVENT_E_WIDTH-1:0] m_prp_unclustered,
+    input logic [`ABD_FLAG_WIDTH-1:0]    m_prp_event_flags
 );
 
   // EVENT ORDER AT THE INPUT
+  // An event end may share a cycle with a group of the next event, and then the end comes first.
+  // Ends may come on consecutive cycles.
   logic                          open_reg;      // clusters of the current event were seen
   logic [`ABD_SEQ_WIDTH-1:0]     open_seq_reg;
   logic [7:0]                    next_id_reg;   // lowest ID the next group may carry
   logic                          ended_reg;     // an event end was seen since reset
   logic [`ABD_SEQ_WIDTH-1:0]     ended_seq_reg;
-  int                            since_end_reg;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      open_reg      <= 1'b0;
-      ended_reg     <= 1'b0;
-      next_id_reg   <= '0;
-      since_end_reg <= LATENCY;
+      open_reg    <= 1'b0;
+      ended_reg   <= 1'b0;
+      next_id_reg <= '0;
     end else begin
-      since_end_reg <= s_acc_event_end ? 0 : since_end_reg + 1;
-      if (s_acc_valid) begin
-        open_reg     <= 1'b1;
-        open_seq_reg <= s_acc_seq;
-        next_id_reg  <= 8'(s_acc_base_id) + 8'd4;
-      end
       if (s_acc_event_end) begin
         open_reg      <= 1'b0;
         ended_reg     <= 1'b1;
         ended_seq_reg <= s_acc_event_seq;
         next_id_reg   <= '0;
       end
+      if (s_acc_valid) begin
+        open_reg     <= 1'b1;
+        open_seq_reg <= s_acc_seq;
+        next_id_reg  <= 8'(s_acc_base_id) + 8'd4;
+      end
     end
   end
+
+  logic [7:0] lowest_id;
+  assign lowest_id = s_acc_event_end ? 8'd0 : next_id_reg;
 
   group_has_a_cluster :
   assert property (@(posedge clk) disable iff (rst) s_acc_valid |-> s_acc_lane_valid != 4'd0);
 
   group_in_one_event :
   assert property (@(posedge clk) disable iff (rst)
-    s_acc_valid && open_reg |-> s_acc_seq == open_seq_reg);
+    s_acc_valid && open_reg && !s_acc_event_end |-> s_acc_seq == open_seq_reg);
 
   groups_in_id_order :
   assert property (@(posedge clk) disable iff (rst)
-    s_acc_valid |-> 8'(s_acc_base_id) >= next_id_reg && 8'(s_acc_base_id) + 8'd3 <= 8'd130);
+    s_acc_valid |-> 8'(s_acc_base_id) >= lowest_id && 8'(s_acc_base_id) + 8'd3 <= 8'd130);
 
-  no_cluster_with_its_event_end :
-  assert property (@(posedge clk) disable iff (rst) !(s_acc_valid && s_acc_event_end));
+  group_beside_an_end_is_of_the_next_event :
+  assert property (@(posedge clk) disable iff (rst)
+    s_acc_valid && s_acc_event_end |-> s_acc_seq == s_acc_event_seq + 1'b1);
 
   event_end_closes_open_event :
   assert property (@(posedge clk) disable iff (rst)
@@ -71,13 +80,11 @@ module abd_prp_checker #(
 
   clusters_after_previous_end :
   assert property (@(posedge clk) disable iff (rst)
-    s_acc_valid && ended_reg && !open_reg |-> s_acc_seq == ended_seq_reg + 1'b1);
+    s_acc_valid && !s_acc_event_end && ended_reg && !open_reg |-> s_acc_seq == ended_seq_reg + 1'b1);
 
-  // The event fields are held in one register while the end travels the pipeline
-  event_ends_spaced :
-  assert property (@(posedge clk) disable iff (rst) s_acc_event_end |-> since_end_reg >= LATENCY);
-
-  // FIXED LATENCY AT THE OUTPUT
+  // FIXED LATENCY AND ORDER AT THE OUTPUT
+  // Every group and every event end is compared with the input exactly LATENCY cycles earlier,
+  // which also proves that the output order is the input order.
   typedef struct packed {
     logic                          valid;
     logic [`ABD_SEQ_WIDTH-1:0]     seq;
@@ -85,6 +92,9 @@ module abd_prp_checker #(
     logic [3:0]                    lane_valid;
     logic                          event_end;
     logic [`ABD_SEQ_WIDTH-1:0]     event_seq;
+    logic [7:0]                    cluster_count;
+    logic [`ABD_EVENT_E_WIDTH-1:0] unclustered;
+    logic [`ABD_FLAG_WIDTH-1:0]    event_flags;
   } transfer_t;
 
   transfer_t          delay_reg[LATENCY];
@@ -93,29 +103,56 @@ module abd_prp_checker #(
   always_ff @(posedge clk) begin
     clean_reg <= rst ? '0 : {clean_reg[LATENCY-2:0], 1'b1};
     delay_reg[0] <= '{s_acc_valid, s_acc_seq, s_acc_base_id, s_acc_lane_valid, s_acc_event_end,
-                      s_acc_event_seq};
+                      s_acc_event_seq, s_acc_cluster_count, s_acc_unclustered, s_acc_event_flags};
     for (int stage = 1; stage < LATENCY; stage++) delay_reg[stage] <= delay_reg[stage-1];
   end
 
   transfer_t delayed;
   assign delayed = delay_reg[LATENCY-1];
 
-  output_follows_input :
+  group_latency_fixed :
   assert property (@(posedge clk) disable iff (rst)
-    clean_reg[LATENCY-1] |-> m_prp_valid == delayed.valid && m_prp_event_end == delayed.event_end);
+    clean_reg[LATENCY-1] |-> m_prp_valid == delayed.valid);
 
-  output_fields_follow_input :
+  event_end_latency_fixed :
+  assert property (@(posedge clk) disable iff (rst)
+    clean_reg[LATENCY-1] |-> m_prp_event_end == delayed.event_end);
+
+  group_fields_follow_input :
   assert property (@(posedge clk) disable iff (rst)
     m_prp_valid |-> m_prp_seq == delayed.seq && m_prp_base_id == delayed.base_id &&
       m_prp_lane_valid == delayed.lane_valid);
 
   event_end_fields_follow_input :
   assert property (@(posedge clk) disable iff (rst)
-    m_prp_event_end |-> m_prp_event_seq == delayed.event_seq);
+    m_prp_event_end |-> m_prp_event_seq == delayed.event_seq &&
+      m_prp_cluster_count == delayed.cluster_count && m_prp_unclustered == delayed.unclustered &&
+      m_prp_event_flags == delayed.event_flags);
 
   nothing_out_after_reset :
   assert property (@(posedge clk) disable iff (rst)
     !clean_reg[LATENCY-1] |-> !m_prp_valid && !m_prp_event_end);
+
+  // Ends that came one after another leave one after another
+  logic                      out_ended_reg;
+  logic [`ABD_SEQ_WIDTH-1:0] out_ended_seq_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_ended_reg <= 1'b0;
+    end else if (m_prp_event_end) begin
+      out_ended_reg     <= 1'b1;
+      out_ended_seq_reg <= m_prp_event_seq;
+    end
+  end
+
+  event_ends_leave_in_sequence :
+  assert property (@(posedge clk) disable iff (rst)
+    m_prp_event_end && out_ended_reg |-> m_prp_event_seq == out_ended_seq_reg + 1'b1);
+
+  no_group_after_its_event_end :
+  assert property (@(posedge clk) disable iff (rst)
+    m_prp_valid && out_ended_reg |-> m_prp_seq != out_ended_seq_reg);
 
 endmodule
 
@@ -130,10 +167,16 @@ bind abd_prp abd_prp_checker #(
     .s_acc_lane_valid(s_acc_lane_valid),
     .s_acc_event_end(s_acc_event_end),
     .s_acc_event_seq(s_acc_event_seq),
+    .s_acc_cluster_count(s_acc_cluster_count),
+    .s_acc_unclustered(s_acc_unclustered),
+    .s_acc_event_flags(s_acc_event_flags),
     .m_prp_valid(m_prp_valid),
     .m_prp_seq(m_prp_seq),
     .m_prp_base_id(m_prp_base_id),
     .m_prp_lane_valid(m_prp_lane_valid),
     .m_prp_event_end(m_prp_event_end),
-    .m_prp_event_seq(m_prp_event_seq)
+    .m_prp_event_seq(m_prp_event_seq),
+    .m_prp_cluster_count(m_prp_cluster_count),
+    .m_prp_unclustered(m_prp_unclustered),
+    .m_prp_event_flags(m_prp_event_flags)
 );

@@ -20,10 +20,10 @@ module abd_prp (
     output wire [                   3:0] m_prp_lane_valid,
     output wire [  4*`ABD_OUT_WIDTH-1:0] m_prp_record,
     output wire                          m_prp_event_end,
-    output reg  [    `ABD_SEQ_WIDTH-1:0] m_prp_event_seq,
-    output reg  [                   7:0] m_prp_cluster_count,
-    output reg  [`ABD_EVENT_E_WIDTH-1:0] m_prp_unclustered,
-    output reg  [   `ABD_FLAG_WIDTH-1:0] m_prp_event_flags
+    output wire [    `ABD_SEQ_WIDTH-1:0] m_prp_event_seq,
+    output wire [                   7:0] m_prp_cluster_count,
+    output wire [`ABD_EVENT_E_WIDTH-1:0] m_prp_unclustered,
+    output wire [   `ABD_FLAG_WIDTH-1:0] m_prp_event_flags
 );
 
   localparam LANES = 4;
@@ -67,9 +67,16 @@ module abd_prp (
   end
 
   // EVENT END
-  // Event ends are a whole period (at least 54 cycles) apart, so one holding register keeps the
-  // event fields while the end marker travels down the pipeline.
-  reg [OUT_STAGE:0] event_end_pipe_reg;
+  // The event fields travel down the pipeline beside the end marker. Event ends can then come on
+  // any cycle, back to back or beside another event's clusters, and leave in the order they came.
+  localparam EVENT_WIDTH = `ABD_SEQ_WIDTH + 8 + `ABD_EVENT_E_WIDTH + `ABD_FLAG_WIDTH;
+
+  reg     [    OUT_STAGE:0] event_end_pipe_reg;
+  reg     [EVENT_WIDTH-1:0] event_pipe_reg     [0:OUT_STAGE];
+  wire    [EVENT_WIDTH-1:0] event_in;
+  integer                   event_stage;
+
+  assign event_in = {s_acc_event_seq, s_acc_cluster_count, s_acc_unclustered, s_acc_event_flags};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -79,12 +86,11 @@ module abd_prp (
     end
   end
 
+  // Stage 0 loads only on an event end to keep the rest of the line quiet between ends
   always @(posedge clk) begin
-    if (s_acc_event_end) begin
-      m_prp_event_seq     <= s_acc_event_seq;
-      m_prp_cluster_count <= s_acc_cluster_count;
-      m_prp_unclustered   <= s_acc_unclustered;
-      m_prp_event_flags   <= s_acc_event_flags;
+    if (s_acc_event_end) event_pipe_reg[0] <= event_in;
+    for (event_stage = 1; event_stage <= OUT_STAGE; event_stage = event_stage + 1) begin
+      event_pipe_reg[event_stage] <= event_pipe_reg[event_stage-1];
     end
   end
 
@@ -160,10 +166,12 @@ module abd_prp (
   endgenerate
 
   // OUTPUTS
-  assign m_prp_valid      = valid_pipe_reg[OUT_STAGE];
-  assign m_prp_seq        = seq_pipe_reg[OUT_STAGE];
-  assign m_prp_base_id    = base_id_pipe_reg[OUT_STAGE];
+  assign m_prp_valid = valid_pipe_reg[OUT_STAGE];
+  assign m_prp_seq = seq_pipe_reg[OUT_STAGE];
+  assign m_prp_base_id = base_id_pipe_reg[OUT_STAGE];
   assign m_prp_lane_valid = lane_valid_pipe_reg[OUT_STAGE];
-  assign m_prp_event_end  = event_end_pipe_reg[OUT_STAGE];
+  assign m_prp_event_end = event_end_pipe_reg[OUT_STAGE];
+  assign {m_prp_event_seq, m_prp_cluster_count, m_prp_unclustered, m_prp_event_flags} =
+      event_pipe_reg[OUT_STAGE];
 
 endmodule

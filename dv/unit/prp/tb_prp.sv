@@ -59,7 +59,10 @@ module tb_prp;
   int records_checked;
   int ends_checked;
   int dropped;
+  int back_to_back;
+  int shared;
   bit reset_before;
+  bit end_before;
 
   initial begin
     cycle = 0;
@@ -67,7 +70,10 @@ module tb_prp;
     records_checked = 0;
     ends_checked = 0;
     dropped = 0;
+    back_to_back = 0;
+    shared = 0;
     reset_before = 1'b1;
+    end_before = 1'b0;
   end
 
   function automatic transfer_t read_expected(input bit event_end);
@@ -100,9 +106,11 @@ module tb_prp;
     logic [31:0] unclustered;
     logic [`ABD_FLAG_WIDTH-1:0] flags;
     transfer_t item;
+    string folder;
 
-    stimulus_file = $fopen("build/prp_out/prp_stimulus.txt", "r");
-    expected_file = $fopen("build/prp_out/prp_expected.txt", "r");
+    if (!$value$plusargs("dir=%s", folder)) folder = "build/prp_out";
+    stimulus_file = $fopen({folder, "/prp_stimulus.txt"}, "r");
+    expected_file = $fopen({folder, "/prp_expected.txt"}, "r");
     if (stimulus_file == 0 || expected_file == 0) $fatal(1, "stimulus files missing");
 
     repeat (4) @(negedge clk);
@@ -123,8 +131,9 @@ module tb_prp;
       s_acc_event_flags   = flags;
       rst = cycle + 1 >= RESET_CYCLE && cycle + 1 < RESET_CYCLE + RESET_LENGTH;
 
-      // The transfer is sampled at the next rising edge, cycle + 1
-      for (int kind = 0; kind < 2; kind++) begin
+      // The transfer is sampled at the next rising edge, cycle + 1. An event end beside a group
+      // belongs to the previous event, so it is taken first.
+      for (int kind = 1; kind >= 0; kind--) begin
         if (kind == 0 ? valid : event_end) begin : expected_transfer
           item = read_expected(kind == 1);
           item.due = cycle + 1 + LATENCY;
@@ -143,12 +152,15 @@ module tb_prp;
       $display("FAIL %0d expected transfers never appeared", pending.size());
       errors++;
     end
-    if (records_checked == 0 || ends_checked == 0 || dropped == 0) begin
-      $display("FAIL nothing checked");
+    if (records_checked == 0 || ends_checked == 0 || dropped == 0 || back_to_back == 0 || shared == 0)
+    begin
+      $display("FAIL a kind of transfer was never checked");
       errors++;
     end
     $display("prp: %0d cluster transfers and %0d event ends checked, %0d dropped by the reset",
              records_checked, ends_checked, dropped);
+    $display("prp: %0d event ends right after another, %0d beside a cluster transfer", back_to_back,
+             shared);
     if (errors == 0) $display("PASS tb_prp");
     $finish;
   end
@@ -160,8 +172,12 @@ module tb_prp;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog");
 
     // Outputs seen on this edge were set on the previous one
+    if (!reset_before && m_prp_event_end) begin
+      if (end_before) back_to_back++;
+      if (m_prp_valid) shared++;
+    end
     if (!reset_before && (m_prp_valid || m_prp_event_end)) begin
-      for (int kind = 0; kind < 2; kind++) begin
+      for (int kind = 1; kind >= 0; kind--) begin
         if (kind == 0 ? m_prp_valid : m_prp_event_end) begin : observed_transfer
           transfer_t item;
           if (pending.size() == 0 || pending[0].event_end != (kind == 1)) begin
@@ -213,6 +229,7 @@ module tb_prp;
       void'(pending.pop_front());
     end
     reset_before = rst;
+    end_before = m_prp_event_end;
     if (errors > 20) $fatal(1, "too many errors");
   end
 
