@@ -56,3 +56,130 @@ The budget after the event's last input word, in cycles, from the plan:
      - 4
    * - total, target for L_MIN
      - about 113, limit 126
+
+Timing, fast control and lanes
+------------------------------
+
+tfc registers the fast-control port, so every crossing is seen one cycle after
+its port cycle T(b) and every schedule output is a register. Word 0 of a slot
+and ``phase0`` are strobed at T(b) + 2, and ``frm_start`` at T(b) + 9P + L - 5.
+Frame starts wait in a four-entry queue keyed by a 10-bit due time, and the frame
+end recorded per epoch tells when the old bank is free. The transition gap is
+recomputed every cycle in four stages from both banks and the end of the last
+slot. Division by nine is a multiply by 57 and a shift, which is exact below 512.
+
+lnk holds 16 deskew FIFOs of 32 x 64 bits in flops behind ``abd_ram_1r1w``. We
+decide on each lane word three cycles after it arrives, so a word is read only if
+it arrived two cycles before its read, and an aligned lane pops a word on every
+cycle. The header check and the 64-bit CRC step (a constant XOR matrix, at most
+52 terms and six XOR levels per bit) follow the RAM read. T_max takes two stages,
+and ``m_lnk`` leaves four cycles after the read strobe.
+
+Unpacker
+--------
+
+The unpacker is a five-stage pipeline with a fixed latency of five cycles per
+word. The first stage holds the only loop: the open row, compared with every
+slot 1 row, two 16-bit popcounts, the majority compare and an add of 0 to 2.
+Pair selection, acceptance, the disagreement counters and the lane mask sit in
+the same stage, because a misaligned lane must leave the vote on the next word.
+Each later stage holds one multiply (E1, then E, then H) together with the table
+lookup for the next one. The weighted total is summed in fours over two stages
+and accumulated one word behind the output, which is safe because the CRC word
+carries no records. The tables (47 gains and regions, 4 weights, 64 prescales)
+are double-banked in about 2,400 flops, so 32 cells a cycle read them without RAM
+ports.
+
+Register file
+-------------
+
+The register file lives in the core domain behind one four-phase request and
+acknowledge. The APB side holds its request until the transfer completes and
+reports its own view of a core reset back. The core takes a request only after
+that view has risen and fallen, so an access answered with PSLVERR is never
+performed.
+
+Histogram and seeds
+-------------------
+
+We sort each cycle's 32 cells by {row of the pair, phi} in three stages, sum
+equal bins in one stage as a masked multi-operand add, and scatter the merged
+entries into three 192-bin row accumulators indexed by row mod 3. Three are
+needed because a pair {o+1, o+2} can arrive while row o is still open. The row
+engine takes each closed row, up to two per cycle, in the cycle after it closes,
+and the accumulator restarts from zero for the row three above.
+
+* Phi smoothing is a Wallace tree over the 13 shifted neighbours kept in
+  carry-save form, and the r/z kernel adds three carry-save rows with one
+  carry-propagate adder, so both take one stage.
+* sed tests the 3x3 neighbourhood in one stage, ranks each row's candidates by
+  eight-bin groups in the next, and in the last stage applies both caps as a
+  kept prefix per row and compacts up to 32 seeds.
+
+We keep no histogram store. Rows never wait for the engine, so a 64 x 192 store
+would only be written, and reading it back would add two cycles to S. The
+requirements describe a ping-pong histogram per event; the three row
+accumulators and the engine's row registers replace it, and the known-issues list
+records the deviation. Cells reach ``m_sed`` nine cycles after ``s_unp``, so the
+seeds of row x-2 follow nine cycles after raw row x closes. The event end follows
+the TC end in ten cycles, or eleven when three rows are open at the end, which
+meets S = 12. hst and sed use no RAM.
+
+Cluster accumulator
+-------------------
+
+We sort the clustered cells of each released word by the low five bits of their
+cluster ID, which are enough because a word touches at most 32 consecutive IDs.
+After the squares and the products, a segmented sum in carry-save form merges the
+cells of each cluster, and a compaction and expansion network places each total
+on bank ID mod 32. A word reaches the banks eight cycles after it leaves clu.
+
+Each bank holds its open cluster in a register keyed by event and ID and writes
+it back to an 8-word bank RAM (two events of four slots) when another cluster
+arrives. The seed window cap means a cluster takes no cells after the cluster 32
+IDs above it has taken one, so the RAM read port serves the hand-off alone. Sums
+above 32 bits keep their carry out of bit 31 until they are sent.
+
+A cluster closes when a word whose floor passes its seed row plus 3 reaches the
+banks, or at the event end. Groups of four leave in ID order, one per cycle, four
+cycles after the closing update, and the event end leaves 11 cycles after clu's
+event end plus one cycle per queued group.
+
+Properties and output
+---------------------
+
+prp runs four identical 13-stage lanes, so a cluster group leaves 13 cycles after
+it enters. Each lane normalizes E to 24 bits, refines a 256-entry seed with one
+Newton step and multiplies the normalized sums by the 20-bit reciprocal in four
+partial products. The widths are formed from the exact numerator E*S2 - S1^2
+(twelve 16 x 16 limb products, a carry-save tree and a carry-select add), scaled by
+the exponent of E and passed through eight radix-4 root digits. No stage holds
+more than one 16 x 16 multiply or one add of at most 32 bits after a carry-save
+step.
+
+out keeps four sets (seq mod 4): tags, counts and sent energy in flops, ranks and
+a ranked bit per cluster, and the records in four 128 x 256 result-store banks
+(ID mod 4). Each arriving group is compared with the stored energies of its event
+and the ranks are updated in three cycles. The sent energy is summed three cycles
+after the event end. At frame time one rank lookup per cycle addresses the store.
+The last cluster must arrive 9 cycles before the frame header.
+
+The output entry of an event (seq mod 4) is taken by the first of its clusters,
+its unp tags and its prp event end, and released once the last slot of its frame
+has been looked up. Every cluster is ranked on arrival, and eligibility is taken
+once tags and end are both held: 128 comparisons with the threshold, a popcount
+two cycles later and a carry-save sum of the sent energies three cycles after
+that. Eligible clusters are the leading ranks.
+
+Top-level testbench
+-------------------
+
+We drive ``abd_ctp`` from the model's per-cycle files with one module per port
+group: a lane player, a fast-control driver that dates every crossing from its
+BC0, an APB master on ``pclk`` with random gaps, an output monitor and a readout
+sink with random backpressure. Only ``tb_ctp_reader`` knows the file formats.
+Every output word is compared with its exact cycle, every header is checked for
+the energy balance on its own, and the frame start is measured against the last
+input word of its slot, so the zero-variation target is checked independently of
+the model. Every unit's bound checker is compiled into the top-level testbench
+as well as into its own.

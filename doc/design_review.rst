@@ -50,7 +50,9 @@ repository; where it does not exist yet the row says so.
        while two rows are read, four accesses to one single-port bank.
      - medium
      - Histogram store banked by row parity, one write and one read per bank
-       per cycle.
+       per cycle. The built design goes further: the row engine takes each row
+       from its accumulator in the cycle after it closes (three accumulators by
+       row mod 3), so no store port is needed at all.
      - not yet covered
    * - 6
      - With a reference lane defining the rows, one slipped word on that lane

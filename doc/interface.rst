@@ -1042,3 +1042,9 @@ top level.
 * ``acc_*`` (acc to prp): four consecutive closed clusters per cycle with all
   their sums, and the event end with the cluster count, totals and flags.
 * ``prp_*`` (prp to out): four clusters per cycle with their record fields.
+
+An event's clusters leave acc and prp in ID order, and its event end follows its
+last cluster. out accepts an event's clusters, its prp event end and its unp event
+bus in any order, because clusters seeded in the first rows close long before the
+event's last input word carries its tags. All three must be in 9 cycles before the
+event's frame header.

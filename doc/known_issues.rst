@@ -16,3 +16,23 @@ Features not built
   core reset. The SymbiYosys proofs of the readout buffer therefore do not exist.
 - The coverage, formal and mutant targets of the full chip are not in CI yet,
   because not every unit runs at the top level.
+
+Deviations and weaknesses
+-------------------------
+
+- hst has no ping-pong 64 x 192 histogram store, although the requirements
+  describe one. The row engine smooths each row in the cycle after it closes,
+  straight from three row accumulators, so a store would only be written and
+  reading it back would break S = 12.
+- hst meets S = 12 with no margin when three rows are open at the TC end, which
+  only faulty-lane input produces. Its sort network runs five compare levels per
+  stage, the merge and smoothing stages are a carry-save tree plus one add, and
+  neither has been through synthesis (the unit run failed, see below).
+- acc's merge stage holds five carry-save levels and a 37-bit add in one stage,
+  more than one 32-bit add. Its synthesis ran out of memory, so its timing is
+  unconfirmed.
+- acc relies on the seed window cap (a cluster takes no cells once the cluster
+  32 IDs above it has one) and on event spacing for its two-event store; an
+  assertion fires if either is broken, and there is no fallback path.
+- lnk reacts to the vote's misalignment pulse a few cycles late, so a BC0 header
+  arriving in those cycles is missed and the lane realigns one orbit later.
