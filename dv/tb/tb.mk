@@ -1,7 +1,10 @@
 TB_DUT ?= -f rtl/abd_ctp.f
 TB_CASES := $(BUILD)/tb/cases
 TB_SOURCES := +incdir+rtl --timescale 1ps/1ps $(TB_DUT) \
-  dv/checkers/abd_ctp_checker.sv \
+  $(wildcard dv/checkers/*.sv) \
+  dv/unit/common/abd_ram_1rw_checker.sv \
+  dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/unit/common/abd_sort_network_checker.sv \
   dv/tb/tb_ctp_pkg.sv \
   dv/tb/tb_ctp_reader.sv \
   dv/tb/tb_lane_driver.sv \
@@ -18,7 +21,7 @@ TOP_CASES := occupancy_p6 occupancy_p12 occupancy_p24 showers_p6 back_to_back_p6
 TOP_LATENCY_CASES := latency_p6 latency_p12
 TESTS += $(addprefix test-top-,$(TOP_CASES))
 
-$(BUILD)/tb/obj/tb_ctp: $(wildcard dv/tb/*.sv dv/checkers/abd_ctp_checker.sv rtl/*.vh rtl/*/*.v)
+$(BUILD)/tb/obj/tb_ctp: $(wildcard dv/tb/*.sv dv/checkers/*.sv rtl/*.vh rtl/*/*.v rtl/*/*.vh)
 	$(call verilator_build,tb,tb_ctp,$(TB_SOURCES))
 
 $(TB_CASES)/%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
