@@ -125,6 +125,24 @@ seeds of row x-2 follow nine cycles after raw row x closes. The event end follow
 the TC end in ten cycles, or eleven when three rows are open at the end, which
 meets S = 12. hst and sed use no RAM.
 
+Clustering
+----------
+
+We keep each input word whole in a 96-word FIFO made of two ``abd_ram_1r1w``
+instances. Positions, valid mask, pair and floor (685 bits) are read on the
+release decision, and the rest of the cells (1088 bits) four cycles later, so the
+search pipeline carries 20 bits per cell instead of 54.
+
+Release never searches the FIFO. Each of two event slots holds 64 counters of
+stored words by release row and the open row delayed by S. The releasable count
+is one registered counter read at that level, and the storage cap is stored
+minus releasable. Seeds go into a 128 x 14 flop table and a 64-entry table of
+first IDs per row, written at 32 seeds per cycle through a five-level lane
+rotator. A released word reads its window at first(c-3) through a seven-level
+rotator. The 32 x 32 distance checks feed a five-level argmin tree split over
+three stages, and the word reaches ``m_clu`` six cycles after its release
+decision. The worst FIFO occupancy seen in the tests is 49 of 96 words.
+
 Cluster accumulator
 -------------------
 
