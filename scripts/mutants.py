@@ -45,8 +45,8 @@ REGION = re.compile(r"^(?P<head>.*?\bif\s*)(?P<body>\(.*\))(?P<tail>.*)$|"
 TEST_OF_UNIT = {"sed": "hst"}
 
 CONTROL_WORDS = re.compile(
-    r"\b(if|case|valid|ready|state|count|first|last|end|start|done|pending|busy|enable|full|"
-    r"empty|pointer|ptr|lock|epoch|phase|flag)\w*", re.IGNORECASE)
+    r"(\bif\b|\bcase\b|valid|ready|state|count|first|last|end|start|done|pending|busy|enable|full|"
+    r"empty|pointer|ptr|lock|epoch|phase|flag)", re.IGNORECASE)
 
 
 def logic_lines(path):
