@@ -44,9 +44,15 @@ REGION = re.compile(r"^(?P<head>.*?\bif\s*)(?P<body>\(.*\))(?P<tail>.*)$|"
 # Units tested together with another unit's testbench
 TEST_OF_UNIT = {"sed": "hst"}
 
-CONTROL_WORDS = re.compile(
-    r"(\bif\b|\bcase\b|valid|ready|state|count|first|last|end|start|done|pending|busy|enable|full|"
-    r"empty|pointer|ptr|lock|epoch|phase|flag)", re.IGNORECASE)
+CONTROL_WORDS = {"if", "case", "valid", "ready", "state", "count", "first", "last", "end", "start",
+                 "done", "pending", "busy", "enable", "full", "empty", "pointer", "lock", "epoch",
+                 "phase", "flag", "hit"}
+
+
+def is_control(text):
+    """A line is control logic when a name part (split at underscores) is a control word."""
+    parts = re.findall(r"[A-Za-z]+", text.split("//")[0].replace("_", " "))
+    return any(part.lower() in CONTROL_WORDS for part in parts)
 
 
 def logic_lines(path):
@@ -115,7 +121,7 @@ def draw(args):
             for number, text in logic_lines(os.path.join(ROOT, path)):
                 if (path, str(number)) in taken or mutate(text) is None:
                     continue
-                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+                kind = "control" if is_control(text) else "data"
                 candidates[kind].append(f"{unit}\t{path}\t{number}")
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     control = args.count // 2 if args.control is None else args.control
