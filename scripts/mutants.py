@@ -12,7 +12,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 
 # Fault operators, tried in this order on a drawn line; the first that applies is used
 OPERATORS = [
@@ -138,7 +138,7 @@ def draw(args):
                 text = handle.read().split("\n")[int(number) - 1]
             rows.append({"id": str(next_id), "unit": unit, "file": path, "line": number,
                          "class": kind, "old": text.strip(), "new": mutate(text).strip(),
-                         "test": f"test-{TEST_OF_UNIT.get(unit, unit)}"})
+                         "test": f"test-{TEST_OF_UNIT.get(unit, unit)}", "waiver": ""})
             next_id += 1
     write_table(rows)
     print(f"{len(rows)} rows in {os.path.relpath(TABLE, ROOT)}")
@@ -183,14 +183,19 @@ def run(args):
         results = list(pool.map(lambda row: run_one(row, build), rows))
     killed = 0
     survived = 0
+    waived = 0
     for row, outcome in results:
+        if outcome == "survived" and row.get("waiver"):
+            outcome = f"survived, waived: {row['waiver']}"
+            waived += 1
         print(f"mutant {row['id']:>3} {row['unit']:<4} {row['file']}:{row['line']} {outcome}")
         killed += outcome == "killed"
         survived += outcome == "survived"
-    print(f"mutants: {killed} killed, {survived} survived, "
-          f"{len(results) - killed - survived} not run (build error or line gone)")
-    print(f"{killed} passed, {survived} failed")
-    return 0 if survived == 0 and killed == len(results) else 1
+    not_run = len(results) - killed - survived - waived
+    print(f"mutants: {killed} killed, {survived} survived, {waived} waived as equivalent, "
+          f"{not_run} not run (build error or line gone)")
+    print(f"{killed + waived} passed, {survived + not_run} failed")
+    return 0 if survived == 0 and not_run == 0 else 1
 
 
 def main():
