@@ -23,7 +23,7 @@ repository; where it does not exist yet the row says so.
      - high
      - Records travel on any lane; the input is only row-ordered; hst sorts and
        merges each cycle, clu searches a 32-seed window, acc merges by cluster.
-     - not yet covered at the top level
+     - ``test-top-showers_p6`` and ``test-top-occupancy_p6``, ``_p12``, ``_p24`` (full occupancy, every record accepted, every word compared)
    * - 2
      - A word released on row count alone reaches clu about 12 cycles before
        the seeds of row h+3 exist, so a cell whose nearest seed is three rows
@@ -31,20 +31,20 @@ repository; where it does not exist yet the row says so.
      - high
      - A word of release row g is releasable S cycles after row g+5 closes, or
        S cycles after the TC end; the storage cap uses the same definition.
-     - not yet covered
+     - ``test-clu`` directed case: the only candidate three rows ahead while rows advance two per word
    * - 3
      - With 32 seeds on rows 20 and 28, one word closes clusters 0 to 31 and
        opens 32 to 63 in the same 32 banks while prp takes four per cycle.
      - high
      - Cluster store for all 128 clusters of two events; closing only marks;
        prp reads four consecutive IDs per cycle; forwarding by full ID.
-     - not yet covered
+     - ``test-acc`` with s = 0, 4 and 30, and ``test-top-latency_p6`` and ``_p12`` (128 seeds closing in bursts)
    * - 4
      - At P = 6, L = 126, N = 53, event k+2 writes its first records into the
        two-entry result store while frame k is still being sent.
      - high
      - Result store and key sets indexed by the slot sequence number modulo 4.
-     - not yet covered
+     - ``test-top-back_to_back_p6`` (L = 126, N = 53), ``test-top-back_to_back_p12`` (N = 107) and ``test-out``
    * - 5
      - Reaching 64 rows in 52 words at P = 6 needs cycles that close two rows
        while two rows are read, four accesses to one single-port bank.
@@ -53,7 +53,7 @@ repository; where it does not exist yet the row says so.
        per cycle. The built design goes further: the row engine takes each row
        from its accumulator in the cycle after it closes (three accumulators by
        row mod 3), so no store port is needed at all.
-     - not yet covered
+     - ``test-hst`` (a P = 6 event visiting 64 rows in 32 words)
    * - 6
      - With a reference lane defining the rows, one slipped word on that lane
        drops every other lane's records.
@@ -61,7 +61,7 @@ repository; where it does not exist yet the row says so.
      - The row pair and the row close are voted among the usable lanes; records
        outside the pair are dropped and counted; a lane that disagrees on four
        cycles is declared misaligned.
-     - not yet covered
+     - ``test-top-lane_slip`` (lane 0 slips a word in its TC section) and ``test-unp``
    * - 7
      - A readout ring of sixteen events is overwritten long before an L1A
        arrives, and a queued copy can read the next event under old tags.
@@ -77,7 +77,7 @@ repository; where it does not exist yet the row says so.
      - Resets synchronized into the other domain, the core waits for an idle
        request, the APB side for an idle acknowledge, PSLVERR while the core
        is in reset, and a status bit for a cut access.
-     - not yet covered
+     - ``test-rdo`` and ``test-top-resets`` (each reset alone, in mid-traffic, a cut write, the first access after each reset)
    * - 9
      - Eighteen-bit tower sums need 576 readout words per event against 512,
        and a 4096-word derandomizer throttles on every full record.
@@ -97,7 +97,7 @@ repository; where it does not exist yet the row says so.
        the last close are about 19 cycles of intake.
      - medium
      - Budget recomputed at about 113 cycles against 126; L_MIN is measured.
-     - not yet covered
+     - ``test-top-latency_p6`` and ``_p12``, and ``make test-latency``, which measures L_MIN
    * - 12
      - One faulty lane in mid-row showing the next row cannot be told from a
        legal lone record: accepting the pair closes the row and drops the good
@@ -106,7 +106,7 @@ repository; where it does not exist yet the row says so.
      - A three-row window with the pair chosen by lane counts, and rows closed
        only by a majority of voting lanes on their slot 1 rows, so a lone
        record is accepted without closing its row.
-     - not yet covered
+     - ``test-unp`` (a lone record in the next row, a faulty lane in mid-row)
    * - 13
      - At P = 6, N = 53, L = 126, L1A latency 512, a burst of four L1As
        outlives the ring while throttle stays low, so a valid L1A gets a short
@@ -121,11 +121,11 @@ repository; where it does not exist yet the row says so.
      - high
      - RESYNC clears only the L1A event counter; every per-event store is
        indexed by the slot sequence number, which RESYNC does not clear.
-     - not yet covered
+     - ``test-tfc`` (RESYNC with events in flight and with an L1A in the same slot) and ``test-top-l1a_resync``
    * - 15
      - Keeping the eight lowest seed indices can drop the nearest seed, so a
        cell joins a seed at squared distance 2 instead of 1.
      - medium
      - The eight nearest qualifying seeds are kept, ties to the lower ID, so
        the cell always joins the nearest seed.
-     - not yet covered
+     - ``test-clu`` (eleven candidates in a cell's radius) and the model self-test (nearest seed against the literal eight-candidate rule)

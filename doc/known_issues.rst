@@ -36,3 +36,7 @@ Deviations and weaknesses
   assertion fires if either is broken, and there is no fallback path.
 - lnk reacts to the vote's misalignment pulse a few cycles late, so a BC0 header
   arriving in those cycles is missed and the lane realigns one orbit later.
+- A lane declared misaligned by the vote on one of the last three words of a
+  packet that is almost all TC words (T from 9P - 4 to 9P - 2) is still taken as
+  usable at word 0 of the next event, because lnk hears the vote three reads
+  late. The model has it hunting there. No test covers the case.
