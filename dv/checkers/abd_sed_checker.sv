@@ -46,6 +46,19 @@ module abd_sed_checker (
   seeds_only_in_messages :
   assert property (@(posedge clk) disable iff (rst) |m_sed_seed_valid |-> m_sed_valid);
 
+  // EVENT FRAMING
+  // u_peak clears its stored row at reset and at the event end instead of on the first message,
+  // so an event must begin with its first message right after the previous end or a reset.
+  bit between_events;
+
+  always @(posedge clk) begin
+    if (rst) between_events <= 1'b1;
+    else if (s_hst_valid) between_events <= s_hst_event_end;
+  end
+
+  first_after_end :
+  assert property (@(posedge clk) disable iff (rst) s_hst_valid |-> s_hst_first == between_events);
+
   // SEED SHARE OF THE DEADLINE
   // Smoothed rows below r at the input give seeds of the rows below r-1 exactly LATENCY cycles
   // later.
@@ -104,8 +117,8 @@ module abd_sed_checker (
     end
   end
 
-  // Seed positions and the first-message marker are checked against the model by the testbench
-  wire unused = &{1'b0, s_hst_first, s_hst_seq, m_sed_seed_pos};
+  // Seed positions are checked against the model by the testbench
+  wire unused = &{1'b0, s_hst_seq, m_sed_seed_pos};
 
 endmodule
 

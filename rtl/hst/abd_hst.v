@@ -344,8 +344,12 @@ module abd_hst (
   // ROW ACCUMULATORS
   // Three accumulators by row mod 3: a pair {o+1, o+2} can arrive while row o is still open, so
   // three rows can be open at once. A slot taken this cycle restarts from zero.
-  reg [ROW_BUS-1:0] accumulator_reg[0:SLOTS-1];
-  reg [ROW_BUS-1:0] accumulator_next[0:SLOTS-1];
+  // The rows are kept in one packed vector because every row is written every cycle. Yosys would
+  // infer an unpacked array as a memory.
+  reg [SLOTS*ROW_BUS-1:0] accumulator_reg;  // slot s at bits s*ROW_BUS
+  reg [SLOTS*ROW_BUS-1:0] accumulator_next;
+
+  localparam [SLOTS*ROW_BUS-1:0] ZERO_ROWS = 0;
 
   wire [1:0] low_slot = modulo3(pair_row);
   wire [1:0] high_slot = next_slot(low_slot);
@@ -356,29 +360,26 @@ module abd_hst (
   reg [HIST_WIDTH-1:0] base;
 
   integer slot;
-  integer slot_index;
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       for (bin = 0; bin < BINS; bin = bin + 1) begin
         base = slot_taken[slot] ? {HIST_WIDTH{1'b0}} :
-            accumulator_reg[slot][bin*HIST_WIDTH+:HIST_WIDTH];
+            accumulator_reg[slot*ROW_BUS+bin*HIST_WIDTH+:HIST_WIDTH];
         if (accumulate && slot[1:0] == low_slot) addend = pair_add[bin*TOTAL_WIDTH+:TOTAL_WIDTH];
         else if (accumulate && slot[1:0] == high_slot)
           addend = pair_add[(BINS+bin)*TOTAL_WIDTH+:TOTAL_WIDTH];
         else addend = {TOTAL_WIDTH{1'b0}};
         bin_sum = {2'b00, base} + {1'b0, addend};
-        accumulator_next[slot][bin*HIST_WIDTH+:HIST_WIDTH] =
+        accumulator_next[slot*ROW_BUS+bin*HIST_WIDTH+:HIST_WIDTH] =
             bin_sum > HIST_MAX ? HIST_MAX[HIST_WIDTH-1:0] : bin_sum[HIST_WIDTH-1:0];
       end
     end
   end
 
   always @(posedge clk) begin
-    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-      if (rst) accumulator_reg[slot_index] <= {ROW_BUS{1'b0}};
-      else accumulator_reg[slot_index] <= accumulator_next[slot_index];
-    end
+    if (rst) accumulator_reg <= ZERO_ROWS;
+    else accumulator_reg <= accumulator_next;
   end
 
   // SMOOTHING
@@ -388,8 +389,8 @@ module abd_hst (
   wire [HALF_WIDTHS-1:0] half_widths = half_width_reg[event_epoch_reg];
   wire [5:0] second_row = next_row_reg[5:0] + 6'd1;
   wire [2*ROW_BUS-1:0] taken_hist = {
-    take_count == 2'd2 ? accumulator_reg[second_slot] : {ROW_BUS{1'b0}},
-    take_count != 2'd0 ? accumulator_reg[next_slot_reg] : {ROW_BUS{1'b0}}
+    take_count == 2'd2 ? accumulator_reg[second_slot*ROW_BUS+:ROW_BUS] : {ROW_BUS{1'b0}},
+    take_count != 2'd0 ? accumulator_reg[next_slot_reg*ROW_BUS+:ROW_BUS] : {ROW_BUS{1'b0}}
   };
   wire [2*`ABD_HALF_WIDTH_WIDTH-1:0] taken_half_width = {
     half_widths[second_row*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH],

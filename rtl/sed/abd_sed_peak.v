@@ -57,28 +57,30 @@ module abd_sed_peak (
   endfunction
 
   // ROW WINDOW
+  // old_reg is cleared on reset and at each event end instead of being muxed with s_first, which
+  // fanned out to every comparator input. A zero old_reg makes the lane 0 centre of an event's
+  // first message zero, so older_reg needs no clear.
   reg  [ROW_BUS-1:0] older_reg;  // smoothed row s_row - 2
   reg  [ROW_BUS-1:0] old_reg;  // smoothed row s_row - 1
 
-  wire [ROW_BUS-1:0] older = s_first ? {ROW_BUS{1'b0}} : older_reg;
-  wire [ROW_BUS-1:0] old = s_first ? {ROW_BUS{1'b0}} : old_reg;
   wire [ROW_BUS-1:0] lane0 = s_smooth[0+:ROW_BUS];
   wire [ROW_BUS-1:0] lane1 = s_smooth[ROW_BUS+:ROW_BUS];
 
   always @(posedge clk) begin
-    if (s_valid && s_row_valid == 2'b01) begin
-      older_reg <= old;
-      old_reg   <= lane0;
-    end else if (s_valid && s_row_valid == 2'b11) begin
-      older_reg <= lane0;
-      old_reg   <= lane1;
-    end
+    if (s_valid && s_row_valid == 2'b01) older_reg <= old_reg;
+    else if (s_valid && s_row_valid == 2'b11) older_reg <= lane0;
+  end
+
+  always @(posedge clk) begin
+    if (rst || (s_valid && s_end)) old_reg <= {ROW_BUS{1'b0}};
+    else if (s_valid && s_row_valid == 2'b01) old_reg <= lane0;
+    else if (s_valid && s_row_valid == 2'b11) old_reg <= lane1;
   end
 
   // CANDIDATES
   // Lane 0 tests row s_row - 1, lane 1 tests row s_row.
-  wire [BINS-1:0] lane0_peaks = peaks(older, old, lane0, s_threshold);
-  wire [BINS-1:0] lane1_peaks = peaks(old, lane0, lane1, s_threshold);
+  wire [BINS-1:0] lane0_peaks = peaks(older_reg, old_reg, lane0, s_threshold);
+  wire [BINS-1:0] lane1_peaks = peaks(old_reg, lane0, lane1, s_threshold);
 
   always @(posedge clk) begin
     if (rst) begin
