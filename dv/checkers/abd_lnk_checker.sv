@@ -14,7 +14,11 @@ module abd_lnk_checker (
     input logic [           `ABD_LANES-1:0] m_lnk_lane_tower,
     input logic [           `ABD_LANES-1:0] m_lnk_lane_header_error,
     input logic [           `ABD_LANES-1:0] m_lnk_lane_crc_error,
-    input logic [           `ABD_LANES-1:0] m_lnk_lane_align_error
+    input logic [           `ABD_LANES-1:0] m_lnk_lane_align_error,
+    input logic                             cfg_valid,
+    input logic                             cfg_write,
+    input logic [  `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    input logic                             cfg_hit
 );
 
   localparam int LATENCY = 4;
@@ -61,6 +65,14 @@ module abd_lnk_checker (
 
   lnk_align_error_not_usable :
   assert property ((m_lnk_lane_align_error & m_lnk_lane_usable) == 0);
+
+  // CONFIGURATION PORT
+  // The top level ORs every unit's read data, so a unit drives zero unless it answers a read
+  lnk_rdata_only_on_read :
+  assert property (cfg_rdata != 0 |-> cfg_hit && $past(cfg_valid && !cfg_write));
+
+  lnk_hit_after_request :
+  assert property (cfg_hit |-> $past(cfg_valid));
 
   // A lane becomes usable only at word 0
   lnk_usable_from_first :
@@ -135,7 +147,11 @@ bind abd_lnk abd_lnk_checker u_checker (
     .m_lnk_lane_tower(m_lnk_lane_tower),
     .m_lnk_lane_header_error(m_lnk_lane_header_error),
     .m_lnk_lane_crc_error(m_lnk_lane_crc_error),
-    .m_lnk_lane_align_error(m_lnk_lane_align_error)
+    .m_lnk_lane_align_error(m_lnk_lane_align_error),
+    .cfg_valid(cfg_valid),
+    .cfg_write(cfg_write),
+    .cfg_rdata(cfg_rdata),
+    .cfg_hit(cfg_hit)
 );
 
 bind abd_lnk_lane abd_lnk_lane_checker u_checker (

@@ -33,24 +33,27 @@ $(addprefix test-top-,$(TOP_CASES)): test-top-%: $(BUILD)/tb/obj/tb_ctp $(TB_CAS
 	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/$*,$*)
 	$(call test_pass)
 
-# L is lowered one cycle at a time until a frame is late, a word differs or the write is refused
+# The smallest passing L is found by bisection between 1 and 126, assuming that a larger L never
+# fails where a smaller one passes; both L_MIN and L_MIN - 1 are run, so the edge itself is measured
 .PHONY: test-latency
 test-latency: $(BUILD)/tb/obj/tb_ctp
 	@mkdir -p $(TB_CASES)/latency
-	@smallest=0; \
+	@run_case() { \
+	  folder=$(TB_CASES)/latency/$$1-$$2; \
+	  TOP_LATENCY=$$2 $(PYTHON) dv/tb/top_case.py dv/tests/cases/top_$$1.json $$folder \
+	    > $$folder.log 2>&1 || return 1; \
+	  $(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +case=$$folder > $$folder/run.log 2>&1 || true; \
+	  grep -qx 'PASS tb_ctp' $$folder/run.log && ! grep -qE '^(%Error|%Fatal|FAIL)' $$folder/run.log; \
+	}; \
+	smallest=0; \
 	for name in $(TOP_LATENCY_CASES); do \
-	  latency=126; \
-	  while [ $$latency -gt 0 ]; do \
-	    folder=$(TB_CASES)/latency/$$name-$$latency; \
-	    TOP_LATENCY=$$latency $(PYTHON) dv/tb/top_case.py dv/tests/cases/top_$$name.json $$folder \
-	      > $$folder.log 2>&1 || break; \
-	    $(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +case=$$folder > $$folder/run.log 2>&1 || true; \
-	    if ! grep -qx 'PASS tb_ctp' $$folder/run.log || \
-	      grep -qE '^(%Error|%Fatal|FAIL)' $$folder/run.log; then break; fi; \
-	    latency=$$((latency - 1)); \
+	  if ! run_case $$name 126; then echo "FAIL test-latency: $$name fails at L = 126"; exit 1; fi; \
+	  low=0; high=126; \
+	  while [ $$((high - low)) -gt 1 ]; do \
+	    middle=$$(((low + high) / 2)); \
+	    if run_case $$name $$middle; then high=$$middle; else low=$$middle; fi; \
 	  done; \
-	  echo "$$name: smallest passing L $$((latency + 1)), first failure in $$folder/run.log"; \
-	  if [ $$((latency + 1)) -gt $$smallest ]; then smallest=$$((latency + 1)); fi; \
+	  echo "$$name: smallest passing L $$high, first failure at L = $$low in $(TB_CASES)/latency/$$name-$$low/run.log"; \
+	  if [ $$high -gt $$smallest ]; then smallest=$$high; fi; \
 	done; \
-	if [ $$smallest -gt 126 ]; then echo "FAIL test-latency: no L up to 126 passes"; exit 1; fi; \
 	echo "L_MIN measured $$smallest"
