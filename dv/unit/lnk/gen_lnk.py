@@ -380,7 +380,6 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     with open(out / "lnk_stimulus.hex", "w") as stim, open(out / "lnk_expected.hex", "w") as exp:
         stim.write(f"{cycles:x} {MASK[0]:04x} {MASK[1]:04x}\n")
-        held_address = 0
         for cycle in range(cycles):
             rst = int(cycle in s.resets)
             valid = 0
@@ -396,9 +395,9 @@ def main():
                 sch_fields = [1, sch[0], int(sch[1]), int(sch[2]), sch[3], sch[4], sch[5], sch[6],
                               sch[7]]
             read = s.reads.get(cycle)
-            # The address holds its last value between reads, as a bus master leaves it
-            if read is not None:
-                held_address = read
+            # Between reads the address rests on lane 0's word count, so read data must stay
+            # zero while the count changes under an idle port
+            held_address = read if read is not None else STAT_BASE
             stim.write(" ".join(f"{v:x}" for v in [rst, valid, s.votes.get(cycle, 0)] + sch_fields
                                 + [int(read is not None), held_address, int(cycle in s.clears)]
                                 + data) + "\n")
