@@ -248,9 +248,9 @@ module abd_out (
   // EVENT STATE
   // A claim comes after the other updates, so a stale event finishing on the same cycle cannot
   // mark the new one. Arrivals on the claim cycle are kept.
-  integer set_index;
+  always @(posedge clk) begin : event_state
+    integer set_index;
 
-  always @(posedge clk) begin
     if (rst) begin
       owned_reg   <= {SETS{1'b0}};
       tags_reg    <= {SETS{1'b0}};
@@ -276,7 +276,9 @@ module abd_out (
   end
 
   // EVENT STORE UPDATES
-  always @(posedge clk) begin
+  always @(posedge clk) begin : event_store
+    integer set_index;
+
     for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
       if (prp_claim[set_index]) set_seq_reg[set_index] <= s_prp_seq;
       else if (unp_claim[set_index]) set_seq_reg[set_index] <= s_unp_event_seq;

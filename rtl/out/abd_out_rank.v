@@ -207,12 +207,13 @@ module abd_out_rank (
   // STAGE B1: PARTIAL COUNTS OF HIGHER KEYS
   reg     [5:0] partial     [0:LANES*SEGMENTS-1];
   reg     [5:0] partial_reg [0:LANES*SEGMENTS-1];
-  integer       lane;
   integer       count_index;
-  integer       segment;
-  integer       position;
 
-  always @(*) begin
+  always @(*) begin : partial_counts
+    integer lane;
+    integer segment;
+    integer position;
+
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin
         partial[lane*SEGMENTS+segment] = 6'd0;
@@ -245,7 +246,10 @@ module abd_out_rank (
   reg [5:0] eligible_partial[0:SEGMENTS-1];
   reg [5:0] eligible_partial_reg[0:SEGMENTS-1];
 
-  always @(*) begin
+  always @(*) begin : eligible_counts
+    integer segment;
+    integer position;
+
     for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin
       eligible_partial[segment] = 6'd0;
       for (position = 0; position < SEGMENT_SIZE; position = position + 1) begin
@@ -255,7 +259,9 @@ module abd_out_rank (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : eligible_registers
+    integer segment;
+
     qualified_reg  <= qualified;
     qualified2_reg <= qualified_reg;
     for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin

@@ -85,11 +85,12 @@ module abd_unp_vote (
   reg     [               7*SLOTS-1:0] slot_rows;
   reg     [`ABD_TOWER_INDEX_WIDTH-1:0] tower_index;
   wire                                 first = s_valid && s_first;
-  integer                              k;
-  integer                              lane;
 
   // RECORD COMPARES
-  always @* begin
+  always @* begin : record_compares
+    integer k;
+    integer lane;
+
     open_row = first ? 7'd0 : open_reg;
     open_plus1 = open_row + 7'd1;
     open_plus2 = open_row + 7'd2;
@@ -140,7 +141,10 @@ module abd_unp_vote (
   end
 
   // ACCEPTANCE AND DISAGREEMENT
-  always @* begin
+  always @* begin : acceptance
+    integer k;
+    integer lane;
+
     for (k = 0; k < SLOTS; k = k + 1) begin
       accepted[k] = vote_lanes[k/2] && (high_pair ? in_high_pair[k] : in_low_pair[k]);
       cell_valid[k] = accepted[k] && checks_ok[k];
