@@ -40,3 +40,25 @@ Deviations and weaknesses
   packet that is almost all TC words (T from 9P - 4 to 9P - 2) is still taken as
   usable at word 0 of the next event, because lnk hears the vote three reads
   late. The model has it hunting there. No test covers the case.
+- ``LATENCY`` accepts any L up to 126. L_MIN (106, measured by
+  ``make test-latency`` on the two design review 11 cases) is not yet a
+  design constant, so a write below it is not refused as the register map
+  says. L_MIN is measured on those two cases only.
+- out keeps cluster energies for two events (seq[0]). Its checker asserts that
+  an event's first cluster never arrives before the event two earlier has had
+  its energies summed, and no test has fired it, but no bound proves it.
+
+Missed targets
+--------------
+
+- Timing: sed misses 360 MHz by 35 ps at the slow corner before placement, on
+  the fanout of its first-row clear (``make synth UNIT=sed``). hst could not be
+  synthesized (an accumulator array was inferred as a memory over the flow's
+  limit) and acc ran out of memory in synthesis, so neither has a figure. The
+  full chip has not been through ``make synth``.
+- CI takes about 40 minutes (lint, test, elab and mutants) against an aim of
+  ten; the whole-chip Verilator build (about 7 minutes), the 2000-event cases
+  and Yosys elaboration of the whole chip (about 14 minutes) dominate.
+- The 30 mutants are 21 in control logic and 9 in data logic by the table's
+  name rule, not half and half: the first draws used a rule that missed register
+  names with underscores, and rows are never removed for that.
