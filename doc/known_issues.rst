@@ -27,7 +27,7 @@ Deviations and weaknesses
 - hst meets S = 12 with no margin when three rows are open at the TC end, which
   only faulty-lane input produces. Its sort network runs five compare levels per
   stage, the merge and smoothing stages are a carry-save tree plus one add, and
-  neither has been through synthesis (the unit run failed, see below).
+  neither has been through synthesis.
 - acc's merge stage holds five carry-save levels and a 37-bit add in one stage,
   more than one 32-bit add. Its synthesis ran out of memory, so its timing is
   unconfirmed.
@@ -51,11 +51,12 @@ Deviations and weaknesses
 Missed targets
 --------------
 
-- Timing: sed misses 360 MHz by 35 ps at the slow corner before placement, on
-  the fanout of its first-row clear (``make synth UNIT=sed``). hst could not be
-  synthesized (an accumulator array was inferred as a memory over the flow's
-  limit) and acc ran out of memory in synthesis, so neither has a figure. The
-  full chip has not been through ``make synth``.
+- Timing: hst and acc have no synthesis figure. hst's first run failed on an
+  accumulator array inferred as a memory over the flow's limit, which is now
+  fixed but was not re-run in time, and acc ran out of memory in synthesis. The
+  full chip has not been through ``make synth``. The other units meet 360 MHz
+  at the slow corner before placement (sed after its first-row clear was moved
+  off the comparator path; it missed by 35 ps before).
 - CI takes about 40 minutes (lint, test, elab and mutants) against an aim of
   ten; the whole-chip Verilator build (about 7 minutes), the 2000-event cases
   and Yosys elaboration of the whole chip (about 14 minutes) dominate.
