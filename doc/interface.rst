@@ -191,7 +191,10 @@ every tag in the chip comes from them.
   the orbit (``ORBIT_LENGTH - 1``) it wraps to 0 on the next crossing, and the
   orbit counter increments on that same crossing. An L1A on the last bunch is
   therefore tagged with the old orbit and bunch ``ORBIT_LENGTH - 1``, and the next
-  crossing carries the new orbit and bunch 0.
+  crossing carries the new orbit and bunch 0. Counter copies that rolled over
+  one crossing apart are the failure reported in the L1A timestamps section of
+  M. Vojinović's thesis on the HGCAL electronics vertical slice, throttle and
+  cluster properties, and tfc keeps the only copy for that reason.
 * A BC0 on a crossing whose bunch is not 0, or bunch 0 without BC0, is counted
   in ``BC0_ERRORS``. The counters are never moved by BC0 once locked.
 * The event counter holds the number that the next accepted L1A receives. It is
@@ -876,7 +879,8 @@ wrap). Every L1A produces exactly one readout packet.
   bits 15:0 reserved. A short packet has no payload. The CRC word holds in bits
   31:0 the zlib CRC-32 of all earlier words of the packet, each least
   significant byte first.
-* Throttle emulates the buffer exactly, in words. Occupancy is the words in the
+* Throttle emulates the buffer exactly, in words, as the throttle chapter of the
+  same thesis does for the front-end buffers. Occupancy is the words in the
   derandomizer plus the words reserved by every accepted L1A whose copy has not
   finished, each L1A reserving its exact packet size at acceptance. Throttle for
   a crossing is registered on the phase 0 before it and is high when the free
