@@ -123,7 +123,10 @@ accumulators and the engine's row registers replace it, and the known-issues lis
 records the deviation. Cells reach ``m_sed`` nine cycles after ``s_unp``, so the
 seeds of row x-2 follow nine cycles after raw row x closes. The event end follows
 the TC end in ten cycles, or eleven when three rows are open at the end, which
-meets S = 12. hst and sed use no RAM.
+meets S = 12. hst and sed use no RAM. The three row accumulators are one
+packed register written every cycle, so synthesis keeps them as flops. sed clears
+its stored row below at reset and at each event end, rather than muxing the
+first message into the comparators, whose select would fan out to 8,448 inputs.
 
 Clustering
 ----------
