@@ -57,7 +57,7 @@ Missed targets
   full chip has not been through ``make synth``. The other units meet 360 MHz
   at the slow corner before placement (sed after its first-row clear was moved
   off the comparator path; it missed by 35 ps before).
-- CI takes about 40 minutes (lint, test, elab and mutants) against an aim of
+- CI takes about 35 minutes (lint, test, elab and mutants) against an aim of
   ten; the whole-chip Verilator build (about 7 minutes), the 2000-event cases
   and Yosys elaboration of the whole chip (about 14 minutes) dominate.
 - The 30 mutants are 21 in control logic and 9 in data logic by the table's

@@ -60,7 +60,7 @@ target that produced it.
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB over 20,662 clusters (limit 1) |
 | widths against double precision | `make test-prp` | worst error 1 LSB (limit 2) |
 | worst clu FIFO occupancy | `make test` (top-level cases) | 49 of 96 words |
-| deliberate test bugs | `make mutants` | 30 drawn, each run against its unit test (see `dv/mutants/mutants.tsv`) |
+| deliberate test bugs | `make mutants` | 30 drawn, 28 killed by their unit tests, 2 survivors waived as equivalent with reasons (see `dv/mutants/mutants.tsv`) |
 | setup slack at the slow corner, 360 MHz, before placement | `make synth UNIT=<unit>` | clu +653 ps, prp +1108 ps, unp +460 ps, lnk +1163 ps, tfc +1150 ps, sed +306 ps; hst and acc not measured; the full chip was not synthesized |
 
 Synthesis was run unit by unit only; `syn/README.rst` gives the cell counts and
