@@ -169,6 +169,9 @@ def run_one(row, build):
         return row, "survived"
     if "FAIL " in log and "build of" in log:
         return row, "does not build"
+    # A wall-clock time-out of the simulation is no kill; only the testbench's own checks are
+    if "exit status 124," in log:
+        return row, "timed out"
     return row, "killed"
 
 
@@ -193,7 +196,7 @@ def run(args):
         survived += outcome == "survived"
     not_run = len(results) - killed - survived - waived
     print(f"mutants: {killed} killed, {survived} survived, {waived} waived as equivalent, "
-          f"{not_run} not run (build error or line gone)")
+          f"{not_run} not run (build error, time-out or line gone)")
     print(f"{killed + waived} passed, {survived + not_run} failed")
     return 0 if survived == 0 and not_run == 0 else 1
 
