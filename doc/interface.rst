@@ -801,7 +801,7 @@ Cluster record (256 bits):
      - mean layer, u8.8
    * - 1
      - 15:0
-     - tree score, signed; zero until the tree unit lands
+     - tree score, signed
    * - 2
      - 63:48
      - region 0 fraction, u1.15
@@ -836,23 +836,67 @@ Cluster record (256 bits):
 Towers
 ------
 
-For each event, tower ``t`` sums the partial energies it receives (at most
-four) into 18 bits, which cannot overflow. The completed sums are handed to the
-readout at the end of the event's input period. Towers without partials are
-zero.
+For each event, tower ``t`` sums the partial energies it receives into 18 bits,
+which cannot overflow with at most four partials. Partials are taken in the order
+they arrive (word order, then lane, then slot 0 before slot 1). A partial that
+arrives when its tower already holds four is dropped: it sets the event's tower
+flag (frame header flag 8) and counts once per event in ``CHIP_STAT[8]``. A tower
+without partials is zero, and a partial of energy zero counts as a partial.
+
+The completed sums go to the readout saturated to 16 bits. An event's tower
+saturation bit is set when any sum exceeds ``0xFFFF``, and its non-zero count is
+the number of towers whose sum is not zero. Both travel with the sums into the
+readout packet.
 
 Trees
 -----
 
-Up to ``TREE_COUNT`` trees of depth 4 are evaluated per cluster on 12 features:
-the 16-bit fields of the cluster record (mean row, mean phi, mean layer, the
-three fractions, the three widths), the energy saturated to 16 bits, the cell
-count and the last layer minus the first layer. Node ``n`` (0 to 14, node ``n``
-has children ``2n+1`` and ``2n+2``) compares feature ``FEATURE[n]`` with its
-16-bit threshold and goes to the right child when the feature is greater than
-the threshold. The leaf reached (node 15 to 30, leaf ``n - 15``) contributes its
-signed 12-bit value. The score is the sum of the leaves of the trees in use,
-saturated to a signed 16-bit value.
+Up to ``TREE_COUNT`` trees of depth 4 are evaluated for every cluster record.
+Each tree has 15 nodes and 16 leaves. Node ``n`` (0 to 14, children ``2n + 1``
+and ``2n + 2``) compares feature ``FEATURE[n]``, an unsigned 16-bit value, with
+its unsigned 16-bit ``THRESHOLD[n]`` and goes to the right child (``2n + 2``)
+when the feature is greater than the threshold, to the left child otherwise.
+Node numbers 15 to 30 are the leaves, and reaching node ``m`` takes the signed
+12-bit value ``LEAF[m - 15]``. The score is the sum of the leaves reached in
+trees ``0`` to ``TREE_COUNT - 1``, saturated to the signed 16-bit range
+``[-32768, 32767]`` (with at most 32 leaves of 12 bits the sum itself never
+overflows 17 bits). With ``TREE_COUNT`` 0 the score is 0. The score is written
+to bits 15:0 of lane 1 of the cluster record, two's complement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - feature
+     - value
+   * - 0
+     - mean row
+   * - 1
+     - mean phi
+   * - 2
+     - mean layer
+   * - 3
+     - region 0 fraction
+   * - 4
+     - region 1 fraction
+   * - 5
+     - region 2 fraction
+   * - 6
+     - row width
+   * - 7
+     - phi width
+   * - 8
+     - layer width
+   * - 9
+     - energy ``E`` saturated to ``0xFFFF``
+   * - 10
+     - cell count
+   * - 11
+     - last layer minus first layer
+
+Features 0 to 8 are the 16-bit record fields as sent. An event is scored with the
+tree tables of its own epoch, so a commit never changes the score of an event in
+flight. Tree tables have no reset value beyond zero: a core reset clears both
+banks.
 
 Readout
 -------
@@ -1045,7 +1089,17 @@ top level.
   cells not stored.
 * ``acc_*`` (acc to prp): four consecutive closed clusters per cycle with all
   their sums, and the event end with the cluster count, totals and flags.
-* ``prp_*`` (prp to out): four clusters per cycle with their record fields.
+* ``prp_*`` (prp to bdt): four clusters per cycle with their record fields.
+* ``bdt_*`` (bdt to out): the ``prp_*`` bus delayed by the fixed tree latency,
+  with the score written into each record. bdt takes each event's epoch from the
+  ``sch_*`` strobe of the event's first word.
+* ``twr_*`` (twr to rdo and out): for each event, 32 rows of 64 tower sums on
+  consecutive cycles (``twr_valid``, ``twr_seq``, ``twr_row`` 0 to 31, ``twr_sums``
+  with tower ``64r + k`` saturated to 16 bits in bits ``16k + 15:16k``), and with
+  the last row the non-zero count (12 bits, 0 to 2048) and the saturation bit.
+  The rows of event ``seq`` start after its last tower partial and end before its
+  frame header. ``twr_event_*`` carries the event's tower flag to out at least 9
+  cycles before the frame header.
 
 An event's clusters leave acc and prp in ID order, and its event end follows its
 last cluster. out accepts an event's clusters, its prp event end and its unp event
