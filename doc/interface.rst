@@ -901,37 +901,241 @@ banks.
 Readout
 -------
 
-Every event whose frame is sent is written into the event ring: the frame
-header (4 words), the sent cluster records (4 words each) and the 2048 tower
-sums saturated to 16 bits, four to a word (512 words). An L1A received on
-crossing ``n`` refers to the event whose slot contains crossing
-``n - L1A_LATENCY`` (modulo the orbit, the orbit tag decreasing by one across the
-wrap). Every L1A produces exactly one readout packet.
+rdo keeps every event whose frame is sent in two rings, a frame ring and a tower
+ring, found through one crossing-indexed pointer table. Every L1A that tfc
+accepts produces exactly one record in one ordered queue of ``K = 16`` entries.
+A copy engine takes the records in order, reads a full record's event out of the
+rings and writes it into the derandomizer (8192 words of 64 bits), and the
+packetizer sends each record as one packet with a CRC on the valid/ready readout
+port. Throttle emulates the queue, the derandomizer and the rings exactly, as
+the throttle chapter of M. Vojinović's thesis on the HGCAL electronics vertical
+slice, throttle and cluster properties does for the front-end buffers.
 
-* The packet is full when the event is held: its words will still be intact in
-  the ring when its copy completes, that is its age plus the copy cycles queued
-  before it plus its own copy time is within the ring's retention. Otherwise,
-  and when no slot contains that crossing, the packet is short and flagged not
-  held. The decision is taken when the L1A is accepted.
-* The ring is sized for an L1A latency of 512 crossings at P = 6 plus the
-  longest copy queue the derandomizer can reserve, so a held event is never
-  overwritten under its copy.
-* Packet: a header word, a tag word, the payload and a CRC word (``m_rdo_last``).
-  Header: bits 63:56 marker ``0x5A``, bit 55 full, bit 54 not held, bit 53
-  tower saturation, bits 47:24 event number, bits 23:12 bunch, bits 11:0 payload
-  word count. Tag word: bits 63:32 orbit, bits 31:16 slot sequence number,
-  bits 15:0 reserved. A short packet has no payload. The CRC word holds in bits
-  31:0 the zlib CRC-32 of all earlier words of the packet, each least
-  significant byte first.
-* Throttle emulates the buffer exactly, in words, as the throttle chapter of the
-  same thesis does for the front-end buffers. Occupancy is the words in the
-  derandomizer plus the words reserved by every accepted L1A whose copy has not
-  finished, each L1A reserving its exact packet size at acceptance. Throttle for
-  a crossing is registered on the phase 0 before it and is high when the free
-  space is below ``(D + 1)`` maximum packets, with ``D`` from ``THROTTLE_DEPTH``.
-  An L1A that arrives while throttle is high is still accepted if it fits and is
-  counted in ``L1A_THROTTLED``; one that does not fit is refused and counted in
-  ``L1A_REFUSED`` (never expected while the sender obeys throttle).
+Time reference
+~~~~~~~~~~~~~~
+
+Crossings are numbered ``X`` from the crossing whose slot locked the schedule
+(``X = 0``) across orbit wraps and commits, and ``t0(X)`` is the phase 0 cycle of
+crossing ``X``, the cycle in which its fast-control slot is received. Event ``j``
+is the event whose slot starts at crossing ``X_j``; its frame header leaves the
+output port on cycle ``W_j``; its period is ``P_j``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - value
+     - meaning
+   * - ``K``
+     - 16
+     - L1A queue entries, full and short records alike
+   * - ``R``
+     - 12288 cycles
+     - retention: an event stays intact in both rings at least until
+       ``W_j + R``
+   * - ``M_MAX``
+     - 1030 words
+     - largest packet in the derandomizer (``2 + 4 + 4 * 128 + 512``)
+   * - ``C_MAX``
+     - 386 cycles
+     - upper bound of any copy time (``1 + 129 + 2 * 128``)
+   * - ``A``
+     - 5 cycles
+     - an L1A of crossing ``X`` is accepted on cycle ``t0(X) + A``
+
+Event rings
+~~~~~~~~~~~
+
+The frame header and the sent cluster records (``s_j`` records, the header's
+clusters-sent count) are written into the frame ring as they leave the output
+port, one 256-bit row per cycle. The 2048 tower sums, saturated to 16 bits, are
+written into the tower ring in 32 rows of 64 towers, together with the event's
+non-zero count ``z_j`` and tower saturation bit. An event is available to an L1A
+from cycle ``W_j + 9 * P_j`` (after its frame has ended) and stays intact at
+least until ``W_j + R``. The frame ring holds 16384 rows and the tower ring 256
+events, so the bound R leaves a margin to the first overwrite. Both rings are
+single-port macros. A ring write and a copy read can meet on one macro only for
+an event older than ``R``, which is never copied; the write would win.
+
+Packet size and copy time
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A full record of event ``j`` carries ``4 + 4 * s_j + T_j`` payload words, where
+the tower section is sparse when ``ceil(z_j / 2) < 512`` and then has
+``T_j = ceil(z_j / 2)`` words, and is dense with ``T_j = 512`` words otherwise.
+Its size in the derandomizer is ``2 + payload`` words (header, tag word and
+payload; the CRC word is added at the port). A short record has no payload and
+a size of 2 words.
+
+The copy engine writes up to four consecutive derandomizer words per cycle. The
+copy time of a record is the number of cycles the engine spends on it:
+
+* short record: 1 cycle;
+* full record: ``c_j = 1 + (1 + s_j) + tau_j``, one cycle for the header and
+  tag words, one per frame row, and ``tau_j`` for the towers;
+* dense towers: ``tau_j = 128``;
+* sparse towers: the 2048 towers are scanned in 128 groups of 16 (group ``g``
+  holds towers ``16g`` to ``16g + 15``). With ``n_g`` the non-zero towers of the
+  group and a carry ``k_g`` (``k_0 = 0``), ``e_g = n_g + k_g``. The group writes
+  ``floor(e_g / 2)`` words and passes ``k_(g+1) = e_g mod 2`` on, except group
+  127, which writes ``ceil(e_g / 2)`` words. The group takes 1 cycle when it
+  writes at most 4 words and 2 cycles otherwise, and ``tau_j`` is the sum over
+  the groups.
+
+The copy of record ``k``, accepted on cycle ``a_k``, runs on cycles ``s_k`` to
+``e_k = s_k + c_k - 1`` with ``s_k = max(a_k + 1, e_(k-1) + 1)``, so the engine
+takes the next record on the cycle after the previous one ends.
+
+Buffer state
+~~~~~~~~~~~~
+
+Three quantities are defined at the start of each cycle ``c``, counting the
+records accepted on cycles before ``c``:
+
+* ``O(c)``, derandomizer occupancy: the sizes of those records less the packet
+  words (every word but the CRC word) transferred on the readout port on cycles
+  before ``c``. A record therefore reserves its exact size at acceptance, and the
+  words it has written count until they leave the port.
+* ``Q(c)``, queue entries: those records whose copy ends on cycle ``c`` or later.
+* ``B(c)``, copy backlog: ``max(0, F(c) - c)``, where ``F(c)`` is the cycle after
+  the last copy cycle of those records (0 when there are none).
+
+L1A acceptance
+~~~~~~~~~~~~~~
+
+An L1A in the slot of crossing ``X`` refers to target crossing
+``X - LAT``, where ``LAT`` is the ``L1A_LATENCY`` active at crossing ``X``. The
+target event is the event ``j`` with ``X_j = X - LAT`` when there is one and it is
+available on cycle ``a = t0(X) + A``; an L1A on any other crossing, or whose
+target lies before crossing 0, has no target event. Only one crossing in ``P`` is
+this node's, so most L1As get short records.
+
+The decision is taken with ``O``, ``Q`` and ``F`` at ``c = t0(X) + 3`` and with
+``a = t0(X) + 5``, in this order:
+
+1. When ``Q(c) = K`` or ``8192 - O(c) < 2``, not even a short record fits: the
+   L1A is refused. It is counted in ``L1A_REFUSED`` and the lost-L1A flag is set
+   in the header of the next record accepted.
+2. With no target event, or with ``a + c_j - W_j > R`` (expired even with an idle
+   engine), the record is short and flagged not held.
+3. The record is full when ``8192 - O(c) >= 2 + payload`` and
+   ``max(a + 1, F(c)) + c_j - 1 - W_j <= R``; its copy then ends before the event
+   can be overwritten.
+4. Otherwise the record is short and flagged overflow.
+
+Every record that is not refused is counted in ``L1A_ACCEPTED``, and the event
+counter advances for every L1A that tfc accepts, refused or not.
+
+Throttle
+~~~~~~~~
+
+``m_throttle`` during crossing ``X + 1`` (from cycle ``t0(X) + 9`` through
+``t0(X) + 17``) is high when any of the following holds at
+``c = t0(X) + 7``, with ``D`` (``THROTTLE_DEPTH``) and ``LAT`` from the bank
+active on cycle ``c``:
+
+* ``8192 - O(c) < (D + 1) * M_MAX``;
+* ``K - Q(c) < D + 1``;
+* ``B(c) > R - 9 * LAT - (D + 1) * C_MAX``.
+
+So the L1A of crossing ``X`` counts in the throttle of crossing ``X + 1``.
+``M_MAX`` and ``C_MAX`` are absolute maxima, never the current configuration's,
+because L1As keep selecting old events with larger packets for an L1A latency
+after a commit that lowers N or P. A sender that holds its L1As within ``D``
+crossings of throttle rising never sees an overflow or a refusal. ``D`` from 7
+upwards keeps throttle high, because ``8 * M_MAX`` exceeds the derandomizer. An
+L1A received on a crossing with throttle high is counted in ``L1A_THROTTLED``
+whatever its outcome. ``m_throttle`` is high during a core reset and until
+crossing 1 after the schedule locks.
+
+Packet format
+~~~~~~~~~~~~~
+
+Packets leave in acceptance order. Each is its derandomizer words followed by a
+CRC word, which has ``m_rdo_last`` high. The port timing is otherwise free: the
+valid may drop between any two words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - header
+     - 63:56
+     - marker, ``0x5A``
+   * - header
+     - 55
+     - full record
+   * - header
+     - 54
+     - not held (no target event, or expired)
+   * - header
+     - 53
+     - tower saturation (full records)
+   * - header
+     - 52
+     - sparse tower section (full records)
+   * - header
+     - 51
+     - overflow
+   * - header
+     - 50
+     - lost L1A: an L1A was refused since the previous record
+   * - header
+     - 49:48
+     - reserved, zero
+   * - header
+     - 47:24
+     - event number
+   * - header
+     - 23:12
+     - bunch of the L1A's crossing
+   * - header
+     - 11:0
+     - payload word count
+   * - tag
+     - 63:32
+     - orbit of the L1A's crossing
+   * - tag
+     - 31:16
+     - target event ``seq`` (zero without a target event)
+   * - tag
+     - 15
+     - target event epoch (zero without a target event)
+   * - tag
+     - 14:12
+     - reserved, zero
+   * - tag
+     - 11:0
+     - non-zero tower count ``z_j`` (full records, zero otherwise)
+
+The event number, bunch and orbit are the tags tfc gives the L1A, so an L1A on
+the last bunch of an orbit carries that bunch and the old orbit. The payload of a
+full record is the frame header (lanes 0 to 3 as four words), each sent cluster
+record (lanes 0 to 3), and the tower section. A dense section is 512 words, word
+``w`` holding tower ``4w + k`` in bits ``16k + 15:16k``. A sparse section lists
+the non-zero towers in ascending index as 32-bit entries (bits 31:16 the tower
+index, bits 15:0 its sum), two to a word with the first in bits 31:0; an odd last
+entry leaves bits 63:32 zero.
+
+The CRC word holds in bits 31:0 the zlib CRC-32 of all earlier words of the
+packet, each least significant byte first, and zero in bits 63:32. In Python,
+``zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words))``.
+
+Resets, commits and RESYNC
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* RESYNC clears only the event counter. Events in the rings, queued records and
+  the derandomizer are untouched.
+* A core reset discards every event in the rings, every queued record and the
+  derandomizer contents, clears ``O``, ``Q``, ``F``, the lost-L1A flag and the
+  statistics, and drops ``m_rdo_valid`` at once, so a packet being sent is cut.
+* An APB reset alone does not disturb the readout.
+* A commit changes ``L1A_LATENCY`` and ``THROTTLE_DEPTH`` from the crossing on
+  which the banks swap. Records already accepted keep their sizes and copy times,
+  and events already written keep their contents, so a commit that lowers N or P
+  changes nothing for them.
 
 Register map
 ------------
@@ -1042,7 +1246,8 @@ write of 1 to ``STAT_CLEAR``.
      - i = 0 BC0 errors, 1 fast-control spacing errors, 2 events, 3 seed cap
        events, 4 window cap events, 5 Q cap events, 6 truncated frames,
        7 late frames, 8 tower overflows, 9 L1As accepted, 10 L1As throttled,
-       11 L1As refused, 12 packets not held
+       11 L1As refused, 12 records not held, 13 overflow records, 14 packets
+       sent, 15 readout words sent (CRC words included)
    * - ``0x2000 + 0x80t + 4n``
      - ``TREE_NODE[t][n]``, t = 0..31, n = 0..14
      - RW, banked
@@ -1100,6 +1305,16 @@ top level.
   The rows of event ``seq`` start after its last tower partial and end before its
   frame header. ``twr_event_*`` carries the event's tower flag to out at least 9
   cycles before the frame header.
+
+* Inside rdo, the acceptance side (pointer table, rings, queue, throttle,
+  statistics) hands records to the copy engine: ``rec_valid`` with ``rec_record``
+  (the head record, laid out as the ``ABD_RD_*`` fields of the shared header) and
+  ``rec_take`` from the engine on the first cycle of the record's copy, which
+  is the cycle after the previous copy ends or after the record is accepted. The
+  engine reads the rings through ``frame_read_*`` (row address) and
+  ``tower_read_*`` (event slot times 32 plus row), with the data one cycle later,
+  and reports every port transfer as ``sent_word`` (any word but a CRC word) or
+  ``sent_packet`` (a CRC word), from which ``O`` and the statistics are counted.
 
 An event's clusters leave acc and prp in ID order, and its event end follows its
 last cluster. out accepts an event's clusters, its prp event end and its unp event

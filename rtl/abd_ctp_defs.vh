@@ -212,6 +212,55 @@
 `define ABD_CSTAT_L1A_THROTTLED 10
 `define ABD_CSTAT_L1A_REFUSED 11
 `define ABD_CSTAT_NOT_HELD 12
+`define ABD_CSTAT_OVERFLOW 13
+`define ABD_CSTAT_PACKETS 14
+`define ABD_CSTAT_WORDS 15
+
+// READOUT
+`define ABD_RDO_QUEUE_DEPTH 16              // K, records in the L1A queue
+`define ABD_RDO_RETENTION 12288             // R, cycles an event stays intact after its frame header
+`define ABD_RDO_PACKET_MAX 1030             // M_MAX, derandomizer words of the largest packet
+`define ABD_RDO_COPY_MAX 386                // C_MAX, bound of any copy time in cycles
+`define ABD_RDO_ACCEPT_DELAY 5              // A, L1A slot phase 0 to acceptance
+`define ABD_RDO_DECIDE_DELAY 3              // L1A slot phase 0 to the state its decision uses
+`define ABD_RDO_THROTTLE_DELAY 7            // crossing phase 0 to the state the next throttle uses
+`define ABD_RDO_DERAND_WORDS 8192
+`define ABD_RDO_DERAND_ADDR_WIDTH 13
+`define ABD_RDO_FRAME_ROWS 16384
+`define ABD_RDO_FRAME_ADDR_WIDTH 14
+`define ABD_RDO_TOWER_EVENTS 256
+`define ABD_RDO_TOWER_ROWS 32               // rows of 64 towers per event
+`define ABD_RDO_TOWER_ADDR_WIDTH 13
+`define ABD_RDO_TOWER_ROW_WIDTH 1024
+`define ABD_RDO_PAYLOAD_WIDTH 12
+`define ABD_RDO_COPY_TIME_WIDTH 9
+`define ABD_RDO_DENSE_WORDS 512
+`define ABD_RDO_MARKER 8'h5A
+
+// Readout packet header and tag word
+`define ABD_RH_MARKER 63:56
+`define ABD_RH_FULL 55
+`define ABD_RH_NOT_HELD 54
+`define ABD_RH_SATURATED 53
+`define ABD_RH_SPARSE 52
+`define ABD_RH_OVERFLOW 51
+`define ABD_RH_LOST 50
+`define ABD_RH_EVENT 47:24
+`define ABD_RH_BUNCH 23:12
+`define ABD_RH_PAYLOAD 11:0
+`define ABD_RT_ORBIT 63:32
+`define ABD_RT_SEQ 31:16
+`define ABD_RT_EPOCH 15
+`define ABD_RT_NONZERO 11:0
+
+// Readout record descriptor, L1A queue to copy engine
+`define ABD_RD_HEADER 63:0                  // packet header word
+`define ABD_RD_TAG 127:64                   // packet tag word
+`define ABD_RD_FRAME_START 141:128          // first frame ring row
+`define ABD_RD_SENT 149:142                 // cluster records after the frame header row
+`define ABD_RD_TOWER_SLOT 157:150           // tower ring event slot, seq mod 256
+`define ABD_RD_COPY_TIME 166:158
+`define ABD_RD_WIDTH 167
 
 `define ABD_DISAGREE_LIMIT 4
 
