@@ -58,6 +58,13 @@
 `define ABD_TOWERS 2048
 `define ABD_TOWER_INDEX_WIDTH 11
 `define ABD_TOWER_SUM_WIDTH 18
+`define ABD_TOWER_PARTIALS_MAX 4
+`define ABD_TOWER_OUT_WIDTH 16              // sum saturated for the readout
+`define ABD_TOWER_ROW_TOWERS 64             // towers per twr_* row, one per bank
+`define ABD_TOWER_ROWS 32
+`define ABD_TOWER_ROW_WIDTH 5
+`define ABD_TOWER_NONZERO_WIDTH 12
+`define ABD_TOWER_CLEAR_CYCLES 32           // store clear after a core reset
 
 // CALIBRATION AND HISTOGRAM ARITHMETIC
 `define ABD_GAIN_WIDTH 12                   // unsigned, 256 is unity

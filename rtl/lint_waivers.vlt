@@ -88,3 +88,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_seeds.v" -match "*'position'
 
 // The lane checker binds to each of the sixteen lane instances and sits beside the unit checker
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_lnk_checker.sv"
+
+// The tower checker binds its bank part to each of the 32 slot instances
+lint_off -rule DECLFILENAME -file "*dv/checkers/abd_twr_checker.sv"

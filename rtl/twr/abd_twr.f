@@ -1,0 +1,2 @@
+rtl/twr/abd_twr_slot.v
+rtl/twr/abd_twr.v
