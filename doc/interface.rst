@@ -978,9 +978,10 @@ copy time of a record is the number of cycles the engine spends on it:
   holds towers ``16g`` to ``16g + 15``). With ``n_g`` the non-zero towers of the
   group and a carry ``k_g`` (``k_0 = 0``), ``e_g = n_g + k_g``. The group writes
   ``floor(e_g / 2)`` words and passes ``k_(g+1) = e_g mod 2`` on, except group
-  127, which writes ``ceil(e_g / 2)`` words. The group takes 1 cycle when it
-  writes at most 4 words and 2 cycles otherwise, and ``tau_j`` is the sum over
-  the groups.
+  127, which writes ``ceil(e_g / 2)`` words. The group takes one cycle for
+  every four words it writes, rounded up, and at least 1 cycle, and ``tau_j`` is
+  the sum over the groups. A group takes 1 or 2 cycles, except that group 127
+  takes 3 when it writes 9 words (a carried entry and 16 non-zero towers).
 
 The copy of record ``k``, accepted on cycle ``a_k``, runs on cycles ``s_k`` to
 ``e_k = s_k + c_k - 1`` with ``s_k = max(a_k + 1, e_(k-1) + 1)``, so the engine
