@@ -91,3 +91,6 @@ lint_off -rule DECLFILENAME -file "*dv/checkers/abd_lnk_checker.sv"
 
 // The tower checker binds its bank part to each of the 32 slot instances
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_twr_checker.sv"
+
+// The readout checker binds its copy-time part to the copy engine
+lint_off -rule DECLFILENAME -file "*dv/checkers/abd_rdo_readout_checker.sv"
