@@ -139,6 +139,7 @@ class Chip:
         self.events = []
         self.apb_results = []   # (cycle, address, data, accepted)
         self.orbits = []        # (orbit, cycle of bunch 0, gap, epoch)
+        self.banks = []         # (cycle of bunch 0, orbit, active Config)
         self.reset()
 
     def reset(self):
@@ -202,6 +203,7 @@ class Chip:
         self.starts = set(starts)
         self.last_end = starts[-1] + self.active.p if starts else gap
         self.orbits.append((self.orbit, cycle, gap, self.epoch))
+        self.banks.append((cycle, self.orbit, self.active))
 
     def crossing(self, cycle, valid, bc0, l1a, resync):
         if not self.locked:

@@ -1,13 +1,15 @@
+import json
 import os
 import random
 import sys
+import tempfile
 import traceback
 import zlib
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 
 from abd_model import (chip, cluster, frontend, output, packet, props, readout,  # noqa: E402
-                       run, stimulus)
+                       readout_check, run, stimulus)
 from abd_model.config import Config, ADDR_LAYER, ADDR_ROW, ADDR_TM_PERIOD  # noqa: E402
 
 CHECKS = []
@@ -337,17 +339,208 @@ def chip_orbit_wrap_and_fast_control():
     assert model.orbits[1][1] - model.orbits[0][1] == 9 * 1024
 
 
+# READOUT
+def towers_with(nonzero):
+    totals = [0] * 2048
+    for tower in nonzero:
+        totals[tower] = 100
+    return readout.towers_of(totals)
+
+
+def held(crossing, sent=0, nonzero=(), frame=None, p=6):
+    """An event written at crossing with a frame header and sent empty records."""
+    start = 9 * crossing
+    frame = start + 9 * p - 1 + 126 if frame is None else frame
+    words = [(0xC5 << 56) | crossing] + [(1 << 63) | index for index in range(sent)]
+    return readout.Held(crossing & 0xFFFF, 1, start, frame, p, sent, words, towers_with(nonzero))
+
+
+def segment(events, latency=100, depth=2):
+    cfg = Config()
+    cfg.l1a_latency = latency
+    cfg.throttle_depth = depth
+    return readout.Segment(0, 10 ** 6, 0, [(0, 0, cfg)], {event.slot: event for event in events})
+
+
+def l1as(crossings):
+    return {9 * crossing: (0, 1) for crossing in crossings}
+
+
 @check
-def readout_packets():
-    model = chip.run(stimulus.build(run.load_case("smoke")).stimulus)
-    event = model.events[9]
-    assert readout.find_event(model.events, event.crossing + 500 + 3, 500) is event
-    words = readout.packet_words(event, 7, event.bunch, event.orbit, event.seq, True)
+def tower_copy_times():
+    assert readout.tower_copy_time(towers_with([])) == 128
+    # Sixteen entries in group 0 make eight words, two cycles
+    assert readout.tower_copy_time(towers_with(range(16))) == 129
+    # Nine entries write four words and carry one into group 1
+    assert readout.tower_copy_time(towers_with(list(range(9)) + [16])) == 128
+    assert readout.tower_copy_time(towers_with(range(10))) == 129
+    # The last group rounds up: nine entries are five words
+    assert readout.tower_copy_time(towers_with(range(2032, 2041))) == 129
+    # A carried entry and sixteen towers make nine words in group 127, three cycles
+    assert readout.tower_copy_time(towers_with([2031] + list(range(2032, 2048)))) == 130
+    # Groups 0 to 63 write seven or eight words each
+    assert readout.tower_copy_time(towers_with(range(1022))) == 128 + 64
+    assert readout.is_sparse(1022) and not readout.is_sparse(1023)
+    assert readout.tower_copy_time(towers_with(range(1023))) == 128
+    event = held(0, sent=3)
+    assert event.copy_time == 1 + 4 + 128 and event.payload == 16
+
+
+@check
+def readout_full_and_short():
+    events = [held(0, sent=2, nonzero=[5, 7, 2047])]
+    result = readout.Readout(segment(events), readout.Port([]))
+    result.run(l1as([100, 101]))
+    full, short = result.records
+    assert full.full and not short.full and short.not_held and not short.overflow
+    assert (full.accepted, full.start, full.end) == (905, 906, 906 + 1 + 3 + 128 - 1)
+    assert (short.accepted, short.start, short.end) == (914, full.end + 1, full.end + 1)
+
+    words = full.words
+    assert words[0] >> 56 == 0x5A and words[0] >> 55 & 1 and words[0] >> 52 & 1
+    assert words[0] >> 24 & 0xFFFFFF == 0 and words[0] >> 12 & 0xFFF == 100
+    assert words[0] & 0xFFF == 4 + 8 + 2 == len(words) - 3
+    assert words[1] >> 16 & 0xFFFF == 0 and words[1] >> 15 & 1 and words[1] & 0xFFF == 3
+    assert words[2] >> 56 == 0xC5 and words[3:6] == [0, 0, 0]
+    assert words[-3:-1] == [(7 << 48) | (100 << 32) | (5 << 16) | 100, (2047 << 16) | 100]
     assert words[-1] == zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words[:-1]))
-    assert words[0] & 0xFFF == 4 + 4 * len(event.selection.sent) + 512 == len(words) - 3
-    assert words[0] >> 53 & 1 == any(total > 0xFFFF for total in event.result.towers)
-    short = readout.packet_words(event, 8, event.bunch, event.orbit, event.seq, False)
-    assert len(short) == 3 and short[0] >> 54 & 3 == 1
+    assert len(short.words) == 3 and short.words[0] >> 50 == (0x5A << 6) | 0b010000
+    assert short.words[0] >> 24 & 0xFFFFFF == 1 and short.words[1] & 0xFFFFFFFF == 0
+
+    # O counts each record's size less the words sent before the decision cycle
+    port = readout.Port([(920, 0, 0), (921, 0, 0), (922, 0, 1)])
+    result = readout.Readout(segment(events), port)
+    result.run(l1as([100, 101]))
+    assert result.state(923) == (2 + 14 + 2 - 2, 2, full.end + 2)
+
+
+@check
+def readout_expired_and_overflow():
+    # Expired even with an idle engine: a + c_j - W_j > R
+    late = held(7, frame=905 + 130 - 12288 - 1)
+    result = readout.Readout(segment([late], latency=93), readout.Port([]))
+    result.run(l1as([100]))
+    record = result.records[0]
+    assert record.not_held and record.event is late and result.stats.not_held == 1
+    assert record.words[1] >> 15 & 0x1FFFF == (7 << 1) | 1 and record.words[0] & 0xFFF == 0
+    late.frame += 1
+    result = readout.Readout(segment([late], latency=93), readout.Port([]))
+    result.run(l1as([100]))
+    assert result.records[0].full and result.records[0].words[1] & 0xFFF == 0
+
+    # Seven dense packets of 1030 words leave 982 free, so the eighth is an overflow record
+    dense = [held(crossing, sent=128, nonzero=range(2048), p=24) for crossing in range(8)]
+    assert dense[0].payload == 1028 and dense[0].copy_time == 258
+    result = readout.Readout(segment(dense, latency=100), readout.Port([]))
+    result.run(l1as(range(100, 108)))
+    assert [r.full for r in result.records] == [True] * 7 + [False]
+    assert result.records[7].overflow and result.records[7].size == 2
+    assert result.records[7].words[0] >> 51 & 1 and not result.records[7].words[0] >> 54 & 1
+
+
+@check
+def readout_queue_refusal_and_throttle():
+    # Copies of 130 cycles back to back end on 135 + 130k; L1A n decides on cycle 9n + 3
+    events = [held(crossing) for crossing in range(40)]
+    result = readout.Readout(segment(events), readout.Port([]))
+    result.run(l1as(range(100, 140)))
+    numbers = [record.number for record in result.records]
+    assert numbers[:17] == list(range(17)) and numbers[17] == 30
+    refused = list(range(17, 30)) + list(range(31, 40))
+    assert [slot // 9 - 100 for slot in result.refused] == refused
+    assert result.records[17].lost and result.stats.refused == 22 and result.stats.accepted == 18
+    # K - Q < D + 1 from 14 queued records, counted at t0 + 7 with the L1A of that crossing
+    assert not result.throttle[9 * 113] and result.throttle[9 * 114]
+    assert result.stats.throttled == sum(1 for n in range(100, 140) if result.throttle[9 * n])
+
+
+@check
+def readout_resync_and_throttle_start():
+    result = readout.Readout(segment([]), readout.Port([]))
+    result.run({9 * 3: (0, 1), 9 * 4: (1, 1), 9 * 5: (1, 0), 9 * 6: (0, 1)})
+    assert [record.number for record in result.records] == [0, 0, 0]
+    assert result.throttle[0] and not result.throttle[9]
+    # Latency 1000 leaves a backlog of R - 9000 - 3 * C_MAX before throttle
+    assert readout.R - 9 * 1000 - 3 * readout.C_MAX == 2130
+
+
+@check
+def readout_against_chip_model():
+    case = run.load_case("smoke")
+    case["config"]["l1a_latency"] = 30
+    case["crossings"] = 120
+    scenario = stimulus.build(case)
+    model = chip.run(scenario.stimulus)
+    lock = scenario.lock_cycle
+    slots = {lock + 9 * crossing: (0, 1) for crossing in range(30, 100)}
+    result, port = readout.simulate(model, scenario.stimulus.cycles, slots)
+    by_seq = {event.seq: event for event in model.events}
+    for record in result.records:
+        if record.full:
+            event = by_seq[record.event.seq]
+            assert record.event.slot == lock + 9 * ((record.slot - lock) // 9 - 30)
+            lanes = output.word_to_lanes(event.words[0])
+            assert record.words[2:6] == lanes
+    assert sum(last for _, _, last in port.transfers) == len(result.records)
+    assert result.stats.full >= 5
+
+
+def write_trace(folder, case, scenario, result, port):
+    lock = scenario.lock_cycle
+    with open(os.path.join(folder, "case.json"), "w") as handle:
+        json.dump(case, handle)
+    with open(os.path.join(folder, "case.txt"), "w") as handle:
+        handle.write("cycles %d\nlock_cycle %d\n" % (scenario.stimulus.cycles, lock))
+    with open(os.path.join(folder, "l1a_sent.txt"), "w") as handle:
+        for slot, (resync, l1a) in sorted(result.sender.sent.items()):
+            handle.write("%d %d %d\n" % ((slot - lock) // 9, resync, l1a))
+    with open(os.path.join(folder, "throttle.txt"), "w") as handle:
+        for slot, value in sorted(result.throttle.items()):
+            handle.write("%d %d\n" % ((slot - lock) // 9, value))
+    with open(os.path.join(folder, "rdo_words.txt"), "w") as handle:
+        for cycle, word, last in port.transfers:
+            handle.write("%d %016x %d\n" % (cycle - lock, word, last))
+
+
+@check
+def readout_check_on_a_trace():
+    case = run.load_case("smoke")
+    case["config"]["l1a_latency"] = 30
+    case["crossings"] = 260
+    case["l1a"] = {"mode": "list", "crossings": list(range(30, 90)) + [100, 106],
+                   "obey_throttle": True, "delay": 2}
+    case["resync"] = [40]
+    scenario = stimulus.build(case)
+    model = chip.run(scenario.stimulus)
+    settings = stimulus.l1a_settings(case)
+
+    def sender(result):
+        result.sender = readout.Sender(result, settings, case["resync"])
+        return result.sender
+
+    result, port = readout.simulate(model, scenario.stimulus.cycles, delay=7,
+                                    ready=lambda cycle: cycle % 3 != 0, sender=sender)
+    assert result.stats.full >= 5 and any(result.throttle.values())
+    with tempfile.TemporaryDirectory() as folder:
+        write_trace(folder, case, scenario, result, port)
+        assert readout_check.main([folder]) == 0
+
+        # One flipped bit in a packet and one throttle sample must both fail
+        lines = open(os.path.join(folder, "rdo_words.txt")).read().splitlines()
+        cycle, word, last = lines[40].split()
+        lines[40] = "%s %016x %s" % (cycle, int(word, 16) ^ 1 << 33, last)
+        with open(os.path.join(folder, "rdo_words.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        assert readout_check.main([folder]) == 1
+        write_trace(folder, case, scenario, result, port)
+        lines = open(os.path.join(folder, "throttle.txt")).read().splitlines()
+        crossing, value = lines[60].split()
+        lines[60] = "%s %d" % (crossing, 1 - int(value))
+        with open(os.path.join(folder, "throttle.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        assert readout_check.main([folder]) == 1
+        os.remove(os.path.join(folder, "l1a_sent.txt"))
+        assert readout_check.main([folder]) == 1
 
 
 @check
