@@ -64,7 +64,6 @@
 `define ABD_TOWER_ROWS 32
 `define ABD_TOWER_ROW_WIDTH 5
 `define ABD_TOWER_NONZERO_WIDTH 12
-`define ABD_TOWER_CLEAR_CYCLES 32           // store clear after a core reset
 
 // CALIBRATION AND HISTOGRAM ARITHMETIC
 `define ABD_GAIN_WIDTH 12                   // unsigned, 256 is unity

@@ -4,7 +4,6 @@ module abd_twr_checker (
     input logic                                                    s_unp_valid,
     input logic [`ABD_RECORDS_PER_CYCLE-1:0]                       s_unp_tower_valid,
     input logic [`ABD_RECORDS_PER_CYCLE*`ABD_TOWER_INDEX_WIDTH-1:0] s_unp_tower_index,
-    input logic                                                    sweep_reg,
     input logic                                                    open_reg,
     input logic                                                    open_half,
     input logic                                                    event_close,
@@ -64,9 +63,6 @@ module abd_twr_checker (
 
   drain_done_before_next_close :
   assert property (@(posedge clk) disable iff (rst) event_close |-> !drain_reg && !read_valid_reg);
-
-  no_event_during_clear :
-  assert property (@(posedge clk) disable iff (rst) sweep_reg |-> !open_reg && !drain_reg);
 
   // TOWER ROWS
   rows_in_order :

@@ -43,22 +43,6 @@ module abd_twr (
   localparam GROUPS = BANKS / 8;
   localparam [31:0] STAT_MAX = 32'hFFFF_FFFF;
 
-  // STORE CLEAR AFTER RESET
-  // The banks have no reset, so both halves are written with zeros row by row before the first
-  // event is taken. An event that starts during the sweep is ignored.
-  reg                 sweep_reg;
-  reg [ROW_WIDTH-1:0] sweep_row_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      sweep_reg     <= 1'b1;
-      sweep_row_reg <= {ROW_WIDTH{1'b0}};
-    end else if (sweep_reg) begin
-      sweep_reg     <= sweep_row_reg != LAST_ROW;
-      sweep_row_reg <= sweep_row_reg + {{(ROW_WIDTH - 1) {1'b0}}, 1'b1};
-    end
-  end
-
   // EVENT FILL
   reg                       open_reg;
   reg  [`ABD_SEQ_WIDTH-1:0] open_seq_reg;
@@ -75,7 +59,7 @@ module abd_twr (
       open_reg     <= 1'b0;
       overflow_reg <= 1'b0;
     end else begin
-      if (event_start) open_reg <= !sweep_reg;
+      if (event_start) open_reg <= 1'b1;
       else if (s_unp_valid && s_unp_last) open_reg <= 1'b0;
       overflow_reg <= event_close ? 1'b0 : overflow_now;
     end
@@ -126,7 +110,7 @@ module abd_twr (
     end
   end
 
-  // Read data arrive one cycle after the read, and the row is cleared then
+  // Read data arrive one cycle after the read, and the row is emptied then
   reg                      read_valid_reg;
   reg                      read_half_reg;
   reg [`ABD_SEQ_WIDTH-1:0] read_seq_reg;
@@ -140,9 +124,7 @@ module abd_twr (
     read_row_reg  <= drain_row_reg;
   end
 
-  wire [1:0] clear_valid = sweep_reg ? 2'b11 :
-      {read_valid_reg && read_half_reg, read_valid_reg && !read_half_reg};
-  wire [ROW_WIDTH-1:0] clear_row = sweep_reg ? sweep_row_reg : read_row_reg;
+  wire [1:0] clear_valid = {read_valid_reg && read_half_reg, read_valid_reg && !read_half_reg};
 
   // SLOTS
   // Slot k carries towers t with t[3:0] = k / 2 and t[4] = k % 2, so its two banks are
@@ -171,7 +153,7 @@ module abd_twr (
           .drain_half  (drain_half_reg),
           .drain_row   (drain_row_reg),
           .clear_valid (clear_valid),
-          .clear_row   (clear_row),
+          .clear_row   (read_row_reg),
           .m_drop      (slot_drop[k]),
           .m_drain_sums(slot_sums)
       );

@@ -49,6 +49,7 @@ module abd_twr_slot (
   wire [              3:0] drain_read;
   wire [              3:0] fill_write;
   wire [              3:0] clear_write;
+  wire [       4*ROWS-1:0] empty;  // entry reads as zero
   wire [4*ENTRY_WIDTH-1:0] read_data;
   wire [  ENTRY_WIDTH-1:0] update_entry;
   wire                     update_full;
@@ -65,15 +66,29 @@ module abd_twr_slot (
           update_high_reg == HIGH;
       assign clear_write[bank] = clear_valid[HALF];
 
+      // A drained row is marked empty rather than written, so the write port serves the fill
+      // alone, and a reset empties the whole store at once.
+      reg [ROWS-1:0] empty_reg;
+
+      always @(posedge clk) begin
+        if (rst) empty_reg <= {ROWS{1'b1}};
+        else begin
+          if (fill_write[bank]) empty_reg[update_row_reg] <= 1'b0;
+          if (clear_write[bank]) empty_reg[clear_row] <= 1'b1;
+        end
+      end
+
+      assign empty[ROWS*bank+:ROWS] = empty_reg;
+
       abd_ram_1r1w #(
           .WIDTH     (ENTRY_WIDTH),
           .DEPTH     (ROWS),
           .ADDR_WIDTH(ROW_WIDTH)
       ) u_ram (
           .clk          (clk),
-          .write_enable (fill_write[bank] || clear_write[bank]),
-          .write_address(clear_write[bank] ? clear_row : update_row_reg),
-          .write_data   (clear_write[bank] ? {ENTRY_WIDTH{1'b0}} : update_entry),
+          .write_enable (fill_write[bank]),
+          .write_address(update_row_reg),
+          .write_data   (update_entry),
           .read_enable  (fill_read[bank] || drain_read[bank]),
           .read_address (drain_read[bank] ? drain_row : s_row),
           .read_data    (read_data[ENTRY_WIDTH*bank+:ENTRY_WIDTH])
@@ -94,7 +109,9 @@ module abd_twr_slot (
       last_high_reg == update_high_reg && last_row_reg == update_row_reg;
   wire [ENTRY_WIDTH-1:0] stored_entry =
       read_data[ENTRY_WIDTH*{update_half_reg, update_high_reg}+:ENTRY_WIDTH];
-  wire [ENTRY_WIDTH-1:0] old_entry = last_match ? last_entry_reg : stored_entry;
+  wire stored_empty = empty[ROWS*{update_half_reg, update_high_reg}+update_row_reg];
+  wire [ENTRY_WIDTH-1:0] old_entry = last_match ? last_entry_reg :
+      stored_empty ? {ENTRY_WIDTH{1'b0}} : stored_entry;
   wire [COUNT_WIDTH-1:0] old_count = old_entry[SUM_WIDTH+:COUNT_WIDTH];
   wire [SUM_WIDTH-1:0] old_sum = old_entry[SUM_WIDTH-1:0];
 
@@ -115,14 +132,22 @@ module abd_twr_slot (
   end
 
   // DRAIN DATA
-  reg drain_half_reg;
+  reg                 drain_half_reg;
+  reg [ROW_WIDTH-1:0] drain_row_reg;
 
   always @(posedge clk) begin
-    if (drain_valid) drain_half_reg <= drain_half;
+    if (drain_valid) begin
+      drain_half_reg <= drain_half;
+      drain_row_reg  <= drain_row;
+    end
   end
 
-  wire [SUM_WIDTH-1:0] drain_low = read_data[ENTRY_WIDTH*{drain_half_reg, 1'b0}+:SUM_WIDTH];
-  wire [SUM_WIDTH-1:0] drain_high = read_data[ENTRY_WIDTH*{drain_half_reg, 1'b1}+:SUM_WIDTH];
+  wire low_empty = empty[ROWS*{drain_half_reg, 1'b0}+drain_row_reg];
+  wire high_empty = empty[ROWS*{drain_half_reg, 1'b1}+drain_row_reg];
+  wire [SUM_WIDTH-1:0] drain_low = low_empty ? {SUM_WIDTH{1'b0}} :
+      read_data[ENTRY_WIDTH*{drain_half_reg, 1'b0}+:SUM_WIDTH];
+  wire [SUM_WIDTH-1:0] drain_high = high_empty ? {SUM_WIDTH{1'b0}} :
+      read_data[ENTRY_WIDTH*{drain_half_reg, 1'b1}+:SUM_WIDTH];
 
   assign m_drain_sums = {drain_high, drain_low};
 

@@ -12,7 +12,6 @@ ROWS = 32
 PARTIALS_MAX = 4
 SUM16_MAX = 0xFFFF
 FLAG_TOWER = 8
-CLEAR_CYCLES = 32          # store clear after a core reset
 EVENT_LATENCY = 1          # last word to twr_event_*
 ROW_LATENCY = 4            # last word to row 0
 CHIP_STAT_TOWER = 0x280 + 8
@@ -68,11 +67,10 @@ def expected_outputs(lines, cycles):
     rows = [None] * cycles
     events = [None] * cycles
     answers = [(0, 0)] * cycles
-    reset_end = None        # first cycle with rst low after the last reset
     open_event = None
     statistic = 0
     pending = []            # (cycle seen, kind, payload)
-    summary = dict(events=0, flagged=0, ignored=0, saturated=0, rows=0, cut=0)
+    summary = dict(events=0, flagged=0, saturated=0, rows=0, cut=0)
 
     for cycle, line in enumerate(lines):
         # Outputs due in this cycle
@@ -94,7 +92,6 @@ def expected_outputs(lines, cycles):
             pending = []
             open_event = None
             statistic = 0
-            reset_end = cycle + 1
             continue
 
         # Statistic as seen by a read in this cycle, answered in the next
@@ -113,12 +110,8 @@ def expected_outputs(lines, cycles):
         if not line["valid"]:
             continue
         if line["first"]:
-            if reset_end is not None and cycle - reset_end >= CLEAR_CYCLES:
-                open_event = dict(seq=line["seq"], counts=[0] * TOWERS, sums=[0] * TOWERS,
-                                  overflow=False)
-            else:
-                open_event = None
-                summary["ignored"] += 1
+            open_event = dict(seq=line["seq"], counts=[0] * TOWERS, sums=[0] * TOWERS,
+                              overflow=False)
             continue
         if open_event is None:
             continue
@@ -250,7 +243,7 @@ def build(rng):
     timeline = Timeline()
     cases = []
     cycle = timeline.reset(0, 4)
-    cycle += CLEAR_CYCLES + 4
+    cycle += 4
     timeline.read(cycle - 2)
 
     def gap(count):
@@ -297,16 +290,14 @@ def build(rng):
         line.update(valid=0, first=0, last=0, partials={})
     cycle = timeline.reset(reset_at, 3)
     timeline.read(cycle)
-    # First word in the first cycle after the reset, inside the store clear: ignored
-    event("in the clear after a reset", 0x0200, 6, random_sparse(rng, 54, 0.5))
-    gap(2)
-    event("first after the clear", 0x0201, 6, random_sparse(rng, 54, 0.5, edges=True))
-    event("back to back after the clear", 0x0202, 6, random_sparse(rng, 54, 0.7, fifth=True))
+    # First word in the first cycle after the reset, and towers left by the cut event
+    event("first cycle after a reset", 0x0200, 6, random_sparse(rng, 54, 0.5, edges=True))
+    event("back to back after the reset", 0x0201, 6, random_sparse(rng, 54, 0.7, fifth=True))
+    event("reusing the cut event's half", 0x0202, 6, random_sparse(rng, 54, 0.5))
 
     # Core reset while an event drains
     event("cut in its drain", 0x0203, 6, random_sparse(rng, 54, 0.7))
     cycle = timeline.reset(cycle + 10, 1)
-    gap(CLEAR_CYCLES)
     event("first after the second reset", 0x0300, 6, random_sparse(rng, 54, 0.5, fifth=True))
     event("last", 0x0301, 12, random_sparse(rng, 108, 0.9, fifth=True, edges=True))
     timeline.read(cycle + 2)
@@ -362,7 +353,7 @@ def main():
     for name, start, seq in cases:
         print(f"case at cycle {start:6d} seq {seq:04x}: {name}")
     print(f"{len(timeline.lines)} cycles, {summary['events']} events with rows, "
-          f"{summary['ignored']} ignored in the clear, {summary['flagged']} flagged, "
+          f"{summary['flagged']} flagged, "
           f"{summary['saturated']} saturated, {summary['rows']} rows, "
           f"{summary['cut']} cut by a reset")
 
