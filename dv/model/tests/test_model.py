@@ -264,6 +264,27 @@ def tree_scores():
         cfg.tree_leaf[tree][0] = 2047
         cfg.tree_leaf[tree][8] = 2047
     assert output.tree_score(low, cfg) == 0x7FFF
+    for tree in range(32):
+        cfg.tree_leaf[tree][0] = -2048
+    assert output.tree_score(low, cfg) == -0x8000
+    cfg.tree_count = 0
+    assert output.tree_score(high, cfg) == 0
+
+
+@check
+def tree_score_in_record():
+    cfg = Config.from_dict({"tree_count": 1})
+    cfg.tree_feature[0] = [10] * 15
+    cfg.tree_threshold[0] = [1] * 15
+    cfg.tree_leaf[0][0] = -5
+    cfg.tree_leaf[0][15] = 9
+    cells = [stimulus.make_cell(20, 50, 3, 900), stimulus.make_cell(40, 100, 3, 900),
+             stimulus.make_cell(40, 101, 3, 100)]
+    _, _, clusters = through_model(cells, cfg)
+    scores = [output.parse_record(output.cluster_record(index, sums, cfg))["score"]
+              for index, sums in enumerate(clusters.sums)]
+    # A cell count equal to the threshold goes left; two cells go right at every node
+    assert [total.count for total in clusters.sums] == [1, 2] and scores == [0xFFFB, 9]
 
 
 # WHOLE CHIP
