@@ -63,7 +63,7 @@ def load_case(folder):
 
 
 def model_run(case, info, plan=None):
-    scenario = stimulus.build(case, plan)
+    scenario = stimulus.build(case, plan) if plan else stimulus.build(case)
     if scenario.lock_cycle != info["lock_cycle"] or scenario.stimulus.cycles != info["cycles"]:
         raise CheckError("case.json does not rebuild the run in case.txt")
     scenario.stimulus.resets = list(info["resets"])

@@ -533,7 +533,7 @@ def readout_check_on_a_trace():
     case["resync"] = [40]
     scenario = stimulus.build(case)
     model = chip.run(scenario.stimulus)
-    settings = stimulus.l1a_settings(case)
+    settings = case["l1a"]
 
     def sender(result):
         result.sender = readout.Sender(result, settings, case["resync"])
