@@ -937,8 +937,8 @@ output port on cycle ``W_j``; its period is ``P_j``.
      - 1030 words
      - largest packet in the derandomizer (``2 + 4 + 4 * 128 + 512``)
    * - ``C_MAX``
-     - 386 cycles
-     - upper bound of any copy time (``1 + 129 + 2 * 128``)
+     - 387 cycles
+     - upper bound of any copy time (``1 + 129 + 2 * 127 + 3``)
    * - ``A``
      - 5 cycles
      - an L1A of crossing ``X`` is accepted on cycle ``t0(X) + A``

@@ -226,7 +226,7 @@
 `define ABD_RDO_QUEUE_DEPTH 16              // K, records in the L1A queue
 `define ABD_RDO_RETENTION 12288             // R, cycles an event stays intact after its frame header
 `define ABD_RDO_PACKET_MAX 1030             // M_MAX, derandomizer words of the largest packet
-`define ABD_RDO_COPY_MAX 386                // C_MAX, bound of any copy time in cycles
+`define ABD_RDO_COPY_MAX 387                // C_MAX, bound of any copy time in cycles
 `define ABD_RDO_ACCEPT_DELAY 5              // A, L1A slot phase 0 to acceptance
 `define ABD_RDO_DECIDE_DELAY 3              // L1A slot phase 0 to the state its decision uses
 `define ABD_RDO_THROTTLE_DELAY 7            // crossing phase 0 to the state the next throttle uses
