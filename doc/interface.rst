@@ -953,9 +953,11 @@ written into the tower ring in 32 rows of 64 towers, together with the event's
 non-zero count ``z_j`` and tower saturation bit. An event is available to an L1A
 from cycle ``W_j + 9 * P_j`` (after its frame has ended) and stays intact at
 least until ``W_j + R``. The frame ring holds 16384 rows and the tower ring 256
-events, so the bound R leaves a margin to the first overwrite. Both rings are
-single-port macros. A ring write and a copy read can meet on one macro only for
-an event older than ``R``, which is never copied; the write would win.
+events, so the bound R leaves a margin to the first overwrite. Each ring is
+built from single-port macros in two banks by row parity. A ring write that
+meets a copy read on its bank waits in a short queue. Rows are written in
+address order, so the banks alternate and the queue drains on the following
+cycles. A copy read never waits and no write is lost.
 
 Packet size and copy time
 ~~~~~~~~~~~~~~~~~~~~~~~~~

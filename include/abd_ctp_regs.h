@@ -100,6 +100,7 @@
 /* Ranges checked on write; a value outside completes with PSLVERR */
 #define ABD_P_MIN                   6u
 #define ABD_P_MAX                   24u
+#define ABD_LATENCY_MIN             106u
 #define ABD_LATENCY_MAX             126u
 #define ABD_OUT_COUNT_MAX           128u
 #define ABD_ORBIT_LENGTH_MIN        1024u
@@ -137,5 +138,8 @@
 #define ABD_CHIP_STAT_L1A_THROTTLED 10u
 #define ABD_CHIP_STAT_L1A_REFUSED   11u
 #define ABD_CHIP_STAT_NOT_HELD      12u
+#define ABD_CHIP_STAT_OVERFLOW      13u
+#define ABD_CHIP_STAT_PACKETS       14u
+#define ABD_CHIP_STAT_WORDS         15u
 
 #endif

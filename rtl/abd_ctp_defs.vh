@@ -14,6 +14,7 @@
 `define ABD_EVENT_COUNT_WIDTH 24            // L1A event counter
 `define ABD_LATENCY_WIDTH 7
 `define ABD_LATENCY_MAX 126
+`define ABD_LATENCY_MIN 106                 // L_MIN, smallest LATENCY accepted
 `define ABD_FRAME_LEAD 4                   // frame start strobe to frame header at the port
 `define ABD_ORBIT_LENGTH_DEFAULT 3564
 `define ABD_ORBIT_LENGTH_MIN 1024
@@ -242,6 +243,7 @@
 `define ABD_RDO_COPY_TIME_WIDTH 9
 `define ABD_RDO_DENSE_WORDS 512
 `define ABD_RDO_MARKER 8'h5A
+`define ABD_RDO_TIME_WIDTH 16              // cycle stamps of the readout, ages stay below 2^16
 
 // Readout packet header and tag word
 `define ABD_RH_MARKER 63:56

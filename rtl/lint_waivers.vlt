@@ -92,5 +92,11 @@ lint_off -rule DECLFILENAME -file "*dv/checkers/abd_lnk_checker.sv"
 // The tower checker binds its bank part to each of the 32 slot instances
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_twr_checker.sv"
 
+// The readout stages per-event results by seq modulo 8 and indexes the tower ring by seq modulo 256
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo.v" -match "*'s_sch_seq'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo_tower_writer.v" -match "*'s_twr_seq'*"
+// The ring write queue overflow flag is read by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo_ring.v" -match "*'overflow'*"
+
 // The readout checker binds its copy-time part to the copy engine
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_rdo_readout_checker.sv"

@@ -32,8 +32,31 @@ module abd_rdo_checker (
     input logic commit_req,
     input logic active_epoch,
     input logic m_throttle,
-    input logic m_rdo_valid
+    input logic phase0,
+    input logic s_l1a_valid,
+    input logic [3:0] step,
+    input logic counting,
+    input logic push,
+    input logic refused,
+    input logic [`ABD_RD_WIDTH-1:0] record,
+    input logic rec_valid,
+    input logic [`ABD_RD_WIDTH-1:0] rec_record,
+    input logic rec_take,
+    input logic copy_start,
+    input logic sent_word,
+    input logic [13:0] occupancy,
+    input logic [4:0] queued,
+    input logic [13:0] backlog,
+    input logic [4:0] write_pointer,
+    input logic [4:0] read_pointer,
+    input logic frame_overflow,
+    input logic tower_overflow
 );
+
+  localparam int DERAND_WORDS = `ABD_RDO_DERAND_WORDS;
+  localparam int PACKET_MAX = `ABD_RDO_PACKET_MAX;
+  localparam int QUEUE_DEPTH = `ABD_RDO_QUEUE_DEPTH;
+  localparam int BACKLOG_MAX = `ABD_RDO_QUEUE_DEPTH * `ABD_RDO_COPY_MAX;
 
   // APB protocol seen from the slave
   setup_then_access :
@@ -95,13 +118,74 @@ module abd_rdo_checker (
   write_to_shadow :
   assert property (@(posedge clk) disable iff (rst)
       cfg_valid && cfg_write |-> cfg_bank == !active_epoch);
-  // Readout held idle, throttle raised through a core reset
-  readout_idle :
-  assert property (@(posedge clk) !m_rdo_valid);
+  // Throttle raised through a core reset, and moved only on the last cycle of a crossing
   throttle_in_reset :
   assert property (@(posedge clk) rst |=> m_throttle);
-  throttle_after_reset :
-  assert property (@(posedge clk) !rst |=> !m_throttle);
+  throttle_on_phase0 :
+  assert property (@(posedge clk) disable iff (rst)
+      $changed(m_throttle) && !$past(rst) |-> $past(step) == 4'd8);
+
+  // L1A SLOTS
+  phase0_step :
+  assert property (@(posedge clk) disable iff (rst) phase0 && counting |-> step == 4'd2);
+  l1a_step :
+  assert property (@(posedge clk) disable iff (rst) s_l1a_valid && counting |-> step == 4'd2);
+  l1a_one_outcome :
+  assert property (@(posedge clk) disable iff (rst) s_l1a_valid |-> ##3 push ^ refused);
+  outcome_needs_l1a :
+  assert property (@(posedge clk) disable iff (rst) push || refused |-> $past(s_l1a_valid, 3));
+
+  // RECORD ORDER
+  // Every record pushed leaves the queue exactly once and in order, and nothing else does
+  logic [`ABD_RD_WIDTH-1:0] expected[$];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      expected.delete();
+    end else begin
+      if (rec_take && rec_valid) begin
+        record_known :
+        assert (expected.size() != 0);
+        if (expected.size() != 0) begin
+          record_in_order :
+          assert (rec_record == expected[0]);
+          void'(expected.pop_front());
+        end
+      end
+      if (push) expected.push_back(record);
+    end
+  end
+
+  take_only_valid :
+  assert property (@(posedge clk) disable iff (rst) rec_take |-> rec_valid);
+  take_on_schedule :
+  assert property (@(posedge clk) disable iff (rst) rec_take |-> copy_start);
+  queue_no_overflow :
+  assert property (@(posedge clk) disable iff (rst)
+      5'(write_pointer - read_pointer) <= 5'(QUEUE_DEPTH));
+
+  // BUFFER STATE BOUNDS
+  occupancy_bound :
+  assert property (@(posedge clk) disable iff (rst) int'(occupancy) <= DERAND_WORDS);
+  occupancy_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) sent_word |-> occupancy != 14'd0 || push);
+  queue_bound :
+  assert property (@(posedge clk) disable iff (rst) int'(queued) <= QUEUE_DEPTH);
+  backlog_bound :
+  assert property (@(posedge clk) disable iff (rst) int'(backlog) <= BACKLOG_MAX);
+
+  // A crossing with throttle low always has room for one more maximum packet and queue entry
+  throttle_before_full :
+  assert property (@(posedge clk) disable iff (rst)
+      step == 4'd5 && !m_throttle |-> DERAND_WORDS - int'(occupancy) >= PACKET_MAX &&
+      int'(queued) < QUEUE_DEPTH);
+
+  // RINGS
+  // A write that meets a read on its bank waits in the ring's queue, which must never overflow
+  ring_queue_frame :
+  assert property (@(posedge clk) disable iff (rst) !frame_overflow);
+  ring_queue_tower :
+  assert property (@(posedge clk) disable iff (rst) !tower_overflow);
 
   copy_to_shadow :
   assert property (@(posedge clk) disable iff (rst) cfg_copy |-> cfg_bank == !active_epoch);
@@ -140,5 +224,23 @@ bind abd_rdo abd_rdo_checker u_checker (
     .commit_req(commit_req),
     .active_epoch(active_epoch),
     .m_throttle(m_throttle),
-    .m_rdo_valid(m_rdo_valid)
+    .phase0(phase0),
+    .s_l1a_valid(s_l1a_valid),
+    .step(u_accept.step),
+    .counting(u_pointer.counting_reg),
+    .push(u_accept.push),
+    .refused(u_accept.refused),
+    .record(u_accept.record),
+    .rec_valid(u_accept.m_rec_valid),
+    .rec_record(u_accept.m_rec_record),
+    .rec_take(u_accept.s_rec_take),
+    .copy_start(u_accept.copy_start),
+    .sent_word(u_accept.sent_word),
+    .occupancy(u_accept.occupancy_reg),
+    .queued(u_accept.queued),
+    .backlog(u_accept.backlog_reg),
+    .write_pointer(u_accept.write_pointer_reg),
+    .read_pointer(u_accept.read_pointer_reg),
+    .frame_overflow(|u_frame_ring.overflow),
+    .tower_overflow(|u_tower_ring.overflow)
 );

@@ -37,11 +37,7 @@ module abd_rdo_regs (
   localparam DATA_WIDTH = `ABD_CFG_DATA_WIDTH;
   localparam CS_WIDTH = `ABD_CS_WIDTH;
 
-`ifdef ABD_LATENCY_MIN_CFG
-  localparam [6:0] LATENCY_MIN = `ABD_LATENCY_MIN_CFG;
-`else
-  localparam [6:0] LATENCY_MIN = 7'd0;
-`endif
+  localparam [6:0] LATENCY_MIN = `ABD_LATENCY_MIN;
 
   // Word addresses of the blocks that are not listed in the shared definitions
   localparam [ADDR_WIDTH-1:0] SCALARS = 11;

@@ -93,6 +93,18 @@ module tb_rdo;
       .s_l1a_bunch   ('0),
       .s_l1a_orbit   ('0),
       .s_l1a_event   ('0),
+      .s_sch_valid   (1'b0),
+      .s_sch_first   (1'b0),
+      .s_sch_seq     ('0),
+      .s_out_data    ('0),
+      .s_out_valid   (1'b0),
+      .s_out_sof     (1'b0),
+      .s_twr_valid   (1'b0),
+      .s_twr_seq     ('0),
+      .s_twr_row     ('0),
+      .s_twr_sums    ('0),
+      .s_twr_nonzero ('0),
+      .s_twr_saturated(1'b0),
       .m_rdo_data    (rdo_data),
       .m_rdo_valid   (rdo_valid),
       .m_rdo_last    (rdo_last),
@@ -153,7 +165,7 @@ module tb_rdo;
   function automatic bit register_in_range(input int index, input logic [31:0] data);
     case (index)
       0: return data[4:0] >= 6 && data[4:0] <= 24;
-      1: return data[6:0] <= 126;
+      1: return data[6:0] >= `ABD_LATENCY_MIN && data[6:0] <= 126;
       2: return data[7:0] <= 128;
       4: return data[11:0] >= 1024;
       5: return data[9:0] >= 1 && data[9:0] <= 1000;
@@ -179,7 +191,12 @@ module tb_rdo;
   function automatic bit statistic_mapped(input logic [13:0] word);
     if (word == 14'h4 || word == 14'h5) return 1'b1;
     if (word >= 14'h200 && word < 14'h280) return word[2:0] <= 3'd6;
-    return word >= 14'h280 && word <= 14'h28C;
+    return word >= 14'h280 && word <= 14'h288;
+  endfunction
+
+  // CHIP_STAT 9 to 15 belong to rdo and stay zero without L1A traffic
+  function automatic bit readout_statistic(input logic [13:0] word);
+    return word >= 14'h289 && word <= 14'h28F;
   endfunction
 
   // UNIT STAND-IN ON THE CONFIGURATION PORT
@@ -399,6 +416,7 @@ module tb_rdo;
       else if (word == 14'h2 || word == 14'h3) rdata = '0;
       else if (index >= 0) rdata = expected_value[shadow][index];
       else if (statistic_mapped(word)) rdata = statistic_pattern(word);
+      else if (readout_statistic(word)) rdata = '0;
       else error = 1;
     end
   endtask
@@ -459,7 +477,7 @@ module tb_rdo;
     if ($urandom_range(3) != 0) begin
       case (index)
         0: value[4:0] = 5'($urandom_range(24, 6));
-        1: value[6:0] = 7'($urandom_range(126));
+        1: value[6:0] = 7'($urandom_range(126, `ABD_LATENCY_MIN));
         2: value[7:0] = 8'($urandom_range(128));
         4: value[11:0] = 12'($urandom_range(4095, 1024));
         5: value[9:0] = 10'($urandom_range(1000, 1));
@@ -514,8 +532,9 @@ module tb_rdo;
   // SEQUENCES
   task automatic register_classes();
     logic [13:0] unmapped[] = '{14'h006, 14'h03F, 14'h04B, 14'h0FF, 14'h12F, 14'h144, 14'h1C0,
-                                 14'h207, 14'h28D, 14'h800, 14'h80F, 14'h830, 14'hC00, 14'h3FFF};
-    logic [13:0] statistics[] = '{14'h004, 14'h005, 14'h200, 14'h205, 14'h27E, 14'h280, 14'h28C};
+                                 14'h207, 14'h290, 14'h800, 14'h80F, 14'h830, 14'hC00, 14'h3FFF};
+    logic [13:0] statistics[] = '{14'h004, 14'h005, 14'h200, 14'h205, 14'h27E, 14'h280, 14'h288,
+                                   14'h289, 14'h28C, 14'h28F};
     access(0, 14'h0, 0);
     check_status(6'b001000, "after reset");
     access(0, 14'h2, 0);
@@ -537,6 +556,14 @@ module tb_rdo;
     access(1, 14'h040, 25);
     access(1, 14'h040, 24);
     access(1, 14'h041, 127);
+    // L_MIN: a LATENCY below it is refused and leaves the register as it was
+    access(1, 14'h041, `ABD_LATENCY_MIN - 1);
+    access(1, 14'h041, 0);
+    access(0, 14'h041, 0);
+    access(1, 14'h041, `ABD_LATENCY_MIN);
+    access(0, 14'h041, 0);
+    access(1, 14'h041, `ABD_LATENCY_MIN - 1);
+    access(0, 14'h041, 0);
     access(1, 14'h042, 129);
     access(1, 14'h042, 128);
     access(1, 14'h044, 1023);
@@ -834,7 +861,8 @@ module tb_rdo;
     access(1, 14'h041, 99);
     check_all_registers("after an APB reset");
 
-    if (rdo_valid !== 1'b0 || throttle !== 1'b0) fail("readout port not idle");
+    // Without a phase 0 from tfc the schedule never counts crossings, so throttle stays high
+    if (rdo_valid !== 1'b0 || throttle !== 1'b1) fail($sformatf("readout valid %b throttle %b, expected idle with throttle high", rdo_valid, throttle));
     $display("rdo: %0d accesses checked, %0d commits, %0d cuts seen, %0d applied", checks,
              commit_completions, cuts_seen, cuts_applied);
     if (errors != 0) begin
