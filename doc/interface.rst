@@ -848,6 +848,10 @@ saturation bit is set when any sum exceeds ``0xFFFF``, and its non-zero count is
 the number of towers whose sum is not zero. Both travel with the sums into the
 readout packet.
 
+A core reset empties the tower store at once, so an event whose first word
+follows the reset, even by one cycle, gets complete sums. An event cut by a reset
+sends no rows and no tower flag.
+
 Trees
 -----
 
@@ -1307,7 +1311,9 @@ top level.
   the last row the non-zero count (12 bits, 0 to 2048) and the saturation bit.
   The rows of event ``seq`` start after its last tower partial and end before its
   frame header. ``twr_event_*`` carries the event's tower flag to out at least 9
-  cycles before the frame header.
+  cycles before the frame header. Counted from the cycle on which the event's
+  last word is on the ``unp_*`` bus, ``twr_event_*`` comes 1 cycle later and row
+  ``r`` comes ``4 + r`` cycles later.
 
 * Inside rdo, the acceptance side (pointer table, rings, queue, throttle,
   statistics) hands records to the copy engine: ``rec_valid`` with ``rec_record``

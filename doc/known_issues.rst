@@ -7,8 +7,6 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Features not built
 ------------------
 
-- The tower unit (twr) is not built. Tower partials are unpacked and checked
-  in unp, but no sums are formed and the tower flag is never set.
 - The tree unit (bdt) is not built. The score field of every cluster record is
   zero and the tree registers are unmapped (PSLVERR).
 - The readout path of rdo is not built: no event ring, L1A copy, derandomizer or

@@ -52,6 +52,8 @@ module abd_ctp (
   wire                               sed_cfg_hit;
   wire [`ABD_CFG_DATA_WIDTH-1:0]     clu_cfg_rdata;
   wire                               clu_cfg_hit;
+  wire [`ABD_CFG_DATA_WIDTH-1:0]     twr_cfg_rdata;
+  wire                               twr_cfg_hit;
   wire [`ABD_CFG_DATA_WIDTH-1:0]     out_cfg_rdata;
   wire                               out_cfg_hit;
   wire [`ABD_CFG_DATA_WIDTH-1:0]     cfg_rdata;
@@ -59,9 +61,9 @@ module abd_ctp (
 
   // Units answer with their own fields only, so the read data are ORed
   assign cfg_rdata = tfc_cfg_rdata | lnk_cfg_rdata | unp_cfg_rdata | hst_cfg_rdata |
-                     sed_cfg_rdata | clu_cfg_rdata | out_cfg_rdata;
+                     sed_cfg_rdata | clu_cfg_rdata | twr_cfg_rdata | out_cfg_rdata;
   assign cfg_hit = tfc_cfg_hit | lnk_cfg_hit | unp_cfg_hit | hst_cfg_hit |
-                   sed_cfg_hit | clu_cfg_hit | out_cfg_hit;
+                   sed_cfg_hit | clu_cfg_hit | twr_cfg_hit | out_cfg_hit;
 
   // COMMIT AND EPOCH
   wire                               commit_req;
@@ -136,6 +138,17 @@ module abd_ctp (
   wire [`ABD_FLAG_WIDTH-1:0]         unp_event_flags;
   wire [`ABD_LANES-1:0]              unp_event_usable;
   wire [`ABD_LANES-1:0]              unp_event_error_lanes;
+
+  // TOWERS
+  wire                               twr_valid;
+  wire [`ABD_SEQ_WIDTH-1:0]          twr_seq;
+  wire [`ABD_TOWER_ROW_WIDTH-1:0]    twr_row;
+  wire [`ABD_TOWER_ROW_TOWERS*`ABD_TOWER_OUT_WIDTH-1:0] twr_sums;
+  wire [`ABD_TOWER_NONZERO_WIDTH-1:0] twr_nonzero;
+  wire                               twr_saturated;
+  wire                               twr_event_valid;
+  wire [`ABD_SEQ_WIDTH-1:0]          twr_event_seq;
+  wire [`ABD_FLAG_WIDTH-1:0]         twr_event_flags;
 
   // HISTOGRAM TO SEED FINDER
   wire                               hst_valid;
@@ -342,6 +355,34 @@ module abd_ctp (
       .m_unp_event_error_lanes(unp_event_error_lanes)
   );
 
+  // TOWERS
+  abd_twr u_twr (
+      .clk(clk),
+      .rst(rst),
+      .s_unp_valid(unp_valid),
+      .s_unp_first(unp_first),
+      .s_unp_last(unp_last),
+      .s_unp_seq(unp_seq),
+      .s_unp_tower_valid(unp_tower_valid),
+      .s_unp_tower_index(unp_tower_index),
+      .s_unp_tower_energy(unp_tower_energy),
+      .cfg_valid(cfg_valid),
+      .cfg_write(cfg_write),
+      .cfg_addr(cfg_addr),
+      .stat_clear(stat_clear),
+      .cfg_rdata(twr_cfg_rdata),
+      .cfg_hit(twr_cfg_hit),
+      .m_twr_valid(twr_valid),
+      .m_twr_seq(twr_seq),
+      .m_twr_row(twr_row),
+      .m_twr_sums(twr_sums),
+      .m_twr_nonzero(twr_nonzero),
+      .m_twr_saturated(twr_saturated),
+      .m_twr_event_valid(twr_event_valid),
+      .m_twr_event_seq(twr_event_seq),
+      .m_twr_event_flags(twr_event_flags)
+  );
+
   // HISTOGRAM
   abd_hst u_hst (
       .clk(clk),
@@ -545,6 +586,9 @@ module abd_ctp (
       .s_unp_event_flags(unp_event_flags),
       .s_unp_event_usable(unp_event_usable),
       .s_unp_event_error_lanes(unp_event_error_lanes),
+      .s_twr_event_valid(twr_event_valid),
+      .s_twr_event_seq(twr_event_seq),
+      .s_twr_event_flags(twr_event_flags),
       .frm_start(frm_start),
       .frm_seq(frm_seq),
       .cfg_scalars0(cfg_scalars0),

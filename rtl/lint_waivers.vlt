@@ -79,10 +79,8 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'s_
 // The register file testbench reads only the fields it checks of the words it receives
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/rdo/tb_rdo.sv"
 
-// The tower unit is not built yet, so the tower partials and the word sideband of unp have no reader
-lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_tower_*"
+// The word index of the unp bus has no reader at the top level
 lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_word*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_last*"
 // The accumulator keeps only the row of each seed
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_seeds.v" -match "*'position'*"
 

@@ -26,6 +26,10 @@ module abd_out (
     input  wire [    `ABD_FLAG_WIDTH-1:0] s_unp_event_flags,
     input  wire [         `ABD_LANES-1:0] s_unp_event_usable,
     input  wire [         `ABD_LANES-1:0] s_unp_event_error_lanes,
+    // tower flag
+    input  wire                           s_twr_event_valid,
+    input  wire [     `ABD_SEQ_WIDTH-1:0] s_twr_event_seq,
+    input  wire [    `ABD_FLAG_WIDTH-1:0] s_twr_event_flags,
     // frame schedule
     input  wire                           frm_start,
     input  wire [     `ABD_SEQ_WIDTH-1:0] frm_seq,
@@ -90,9 +94,11 @@ module abd_out (
   wire [1:0] prp_set = s_prp_seq[1:0];
   wire [1:0] unp_set = s_unp_event_seq[1:0];
   wire [1:0] end_set = s_prp_event_seq[1:0];
+  wire [1:0] twr_set = s_twr_event_seq[1:0];
   wire prp_held = owned_reg[prp_set] && set_seq_reg[prp_set] == s_prp_seq;
   wire unp_held = owned_reg[unp_set] && set_seq_reg[unp_set] == s_unp_event_seq;
   wire end_held = owned_reg[end_set] && set_seq_reg[end_set] == s_prp_event_seq;
+  wire twr_held = owned_reg[twr_set] && set_seq_reg[twr_set] == s_twr_event_seq;
   wire [SETS-1:0] prp_claim = {{(SETS - 1) {1'b0}}, s_prp_valid && !prp_held} << prp_set;
   wire [SETS-1:0] unp_claim = {{(SETS - 1) {1'b0}}, s_unp_event_valid && !unp_held} << unp_set;
   wire [SETS-1:0] end_claim = {{(SETS - 1) {1'b0}}, s_prp_event_end && !end_held} << end_set;
@@ -302,11 +308,14 @@ module abd_out (
       set_unclustered_reg[end_set] <= s_prp_unclustered;
     end
 
-    // Flags of the tags and of the event end are merged, whichever comes first
+    // Flags of the tags and of the event end are merged, whichever comes first. The tower flag
+    // comes after the tags of its event, which have claimed the entry by then, so it only joins
+    // an entry that holds its event.
     for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
       set_flags_reg[set_index] <= (claim[set_index] ? {`ABD_FLAG_WIDTH{1'b0}} :
                                    set_flags_reg[set_index]) |
           (s_unp_event_valid && unp_set == set_index[1:0] ? s_unp_event_flags : {`ABD_FLAG_WIDTH{1'b0}}) |
+          (s_twr_event_valid && twr_held && twr_set == set_index[1:0] ? s_twr_event_flags : {`ABD_FLAG_WIDTH{1'b0}}) |
           (s_prp_event_end && end_set == set_index[1:0] ? s_prp_event_flags : {`ABD_FLAG_WIDTH{1'b0}});
     end
 

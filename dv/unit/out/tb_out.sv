@@ -31,6 +31,9 @@ module tb_out;
   logic [`ABD_FLAG_WIDTH-1:0]      s_unp_event_flags;
   logic [`ABD_LANES-1:0]           s_unp_event_usable;
   logic [`ABD_LANES-1:0]           s_unp_event_error_lanes;
+  logic                            s_twr_event_valid;
+  logic [`ABD_SEQ_WIDTH-1:0]       s_twr_event_seq;
+  logic [`ABD_FLAG_WIDTH-1:0]      s_twr_event_flags;
   logic                            frm_start;
   logic [`ABD_SEQ_WIDTH-1:0]       frm_seq;
   logic [`ABD_CS_WIDTH-1:0]        cfg_scalars0;
@@ -80,6 +83,9 @@ module tb_out;
     cfg_bank = 1'b0;
     cfg_copy = 1'b0;
     unused_line = '0;
+    s_twr_event_valid = 1'b0;
+    s_twr_event_seq = '0;
+    s_twr_event_flags = '0;
 
     while ($fscanf(stimulus_file,
                    " %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",

@@ -38,9 +38,11 @@ last input word. The RTL is Verilog-2005 for ASAP7 at 360 MHz (nine cycles per
 - Cluster sums merged by cluster and banked, properties on four pipelined paths
   (bit-exact reciprocal, means, fractions and widths), energy-ordered selection
   of the top N into fixed slots on four output lanes.
+- Tower sums of up to four partials for each of 2,048 towers in ping-pong banks,
+  drained to the readout at 64 towers per cycle.
 - APB register file with shadow and active banks, commit at an orbit boundary
   with the transition gap, and the two-domain reset protocol.
-- Not built yet: the tower sums (twr), the boosted-tree score (bdt, the score
+- Not built yet: the boosted-tree score (bdt, the score
   field is zero) and the L1A readout with throttle. The readout port stays idle.
 
 The specification is `doc/interface.rst`; design notes are in
