@@ -48,6 +48,8 @@ module abd_rdo_accept (
   localparam [OCCUPANCY_WIDTH-1:0] DERAND_WORDS = `ABD_RDO_DERAND_WORDS;
   localparam [TIME_WIDTH-1:0] RETENTION = `ABD_RDO_RETENTION;
   localparam [COUNT_WIDTH-1:0] QUEUE_FULL = QUEUE_DEPTH;
+  localparam [15:0] PACKET_MAX = `ABD_RDO_PACKET_MAX;
+  localparam [12:0] COPY_MAX = `ABD_RDO_COPY_MAX;
 
   localparam [3:0] STEP_L1A = 4'd2;
   localparam [3:0] STEP_DECIDE = 4'd3;  // c = t0 + 3
@@ -260,11 +262,15 @@ module abd_rdo_accept (
 
   wire [4:0] depth_plus = {1'b0, throttle_depth} + 5'd1;
 
+  // Products by constants, so each is a few shifted adds
+  wire [15:0] space_limit = {11'd0, depth_plus} * PACKET_MAX;
+  wire [13:0] latency_cycles = {4'd0, l1a_latency} * 14'd9;
+  wire [12:0] copy_reserve = {8'd0, depth_plus} * COPY_MAX;
+
   always @(posedge clk) begin
-    space_limit_reg    <= {1'b0, depth_plus, 10'd0} + {9'd0, depth_plus, 2'd0} +
-        {10'd0, depth_plus, 1'b0};
-    latency_cycles_reg <= {1'b0, l1a_latency, 3'd0} + {4'd0, l1a_latency};
-    copy_reserve_reg <= {depth_plus, 8'd0} + {1'b0, depth_plus, 7'd0} + {7'd0, depth_plus, 1'b0};
+    space_limit_reg <= space_limit;
+    latency_cycles_reg <= latency_cycles;
+    copy_reserve_reg <= copy_reserve;
     backlog_limit_reg <= $signed(
         {1'b0, RETENTION}
     ) - $signed(

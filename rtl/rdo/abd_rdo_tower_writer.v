@@ -95,8 +95,8 @@ module abd_rdo_tower_writer (
 
   // SCAN TIME
   // Each group writes its pairs of entries and passes an odd entry on to the next group. The last
-  // group of the event also writes its odd entry. A group that writes more than four words takes
-  // a second cycle.
+  // group of the event also writes its odd entry. A group takes a cycle per four words, at least
+  // one, so only the last group can take three (a carried entry and 16 non-zero towers).
   reg                  carry_reg;
   reg [SCAN_WIDTH-1:0] scan_reg;
   reg                  carry;
@@ -116,7 +116,7 @@ module abd_rdo_tower_writer (
         words = entries[5:1];
         carry = entries[0];
       end
-      row_cycles = row_cycles + (words > 5'd4 ? 4'd2 : 4'd1);
+      row_cycles = row_cycles + (words > 5'd8 ? 4'd3 : words > 5'd4 ? 4'd2 : 4'd1);
     end
   end
 

@@ -10,7 +10,7 @@ R = 12288
 A = 5
 DERAND = 8192
 M_MAX = 1030
-C_MAX = 386
+C_MAX = 387
 LAT = 500  # L1A_LATENCY after reset
 DEPTH = 2  # THROTTLE_DEPTH after reset
 P = 6
@@ -31,7 +31,7 @@ def tower_words_and_scan(sums):
             words, carry = (entries + 1) // 2, 0
         else:
             words, carry = entries // 2, entries % 2
-        cycles += 1 if words <= 4 else 2
+        cycles += max(1, (words + 3) // 4)
     return nonzero, True, (nonzero + 1) // 2, cycles
 
 
@@ -43,6 +43,9 @@ def make_events(rng, crossings):
         sums = [0] * 2048
         if kind < 0.05:
             towers = rng.sample(range(2048), rng.randint(1023, 2048))
+        elif kind < 0.1:
+            # A full last group behind an odd carry, the three-cycle group
+            towers = list(range(2032, 2048)) + rng.sample(range(2032), 2 * rng.randint(0, 200) + 1)
         elif kind < 0.15:
             towers = []
         else:
