@@ -47,5 +47,17 @@ rtl/out/abd_out_rank.v
 rtl/out/abd_out.v
 rtl/rdo/abd_rdo_apb.v
 rtl/rdo/abd_rdo_regs.v
+rtl/rdo/abd_rdo_ring.v
+rtl/rdo/abd_rdo_frame_writer.v
+rtl/rdo/abd_rdo_tower_writer.v
+rtl/rdo/abd_rdo_pointer.v
+rtl/rdo/abd_rdo_accept.v
+rtl/rdo/abd_rdo_stats.v
+rtl/rdo/abd_rdo_crc.v
+rtl/rdo/abd_rdo_derand.v
+rtl/rdo/abd_rdo_packet.v
+rtl/rdo/abd_rdo_copy_compact.v
+rtl/rdo/abd_rdo_copy.v
+rtl/rdo/abd_rdo_readout.v
 rtl/rdo/abd_rdo.v
 rtl/abd_ctp.v
