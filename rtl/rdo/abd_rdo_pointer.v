@@ -73,8 +73,8 @@ module abd_rdo_pointer (
   localparam [3:0] STEP_LAST = 4'd8;
 
   // CROSSING COUNT
-  // X counts from the crossing that locked the schedule and holds on steps 2 to 10 of its crossing.
-  // The lock always arrives with a phase 0.
+  // X counts from the crossing that locked the schedule. It holds from step 2 of its crossing to
+  // step 1 of the next, and the lock always arrives with a phase 0.
   reg  [CROSSING_WIDTH-1:0] crossing_reg;
   reg                       counting_reg;
   reg                       wrapped_reg;
@@ -115,6 +115,18 @@ module abd_rdo_pointer (
   reg                     tower_saturated_reg[0:STAGES-1];
   reg [   COPY_WIDTH-1:0] tower_scan_reg     [0:STAGES-1];
 
+  // An event without tower rows is taken as all zero
+  reg [       STAGES-1:0] tower_seen_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tower_seen_reg <= {STAGES{1'b0}};
+    end else begin
+      if (s_sch_valid && s_sch_first) tower_seen_reg[s_sch_stage] <= 1'b0;
+      if (s_tower_valid) tower_seen_reg[s_tower_stage] <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (s_tower_valid) begin
       tower_nonzero_reg[s_tower_stage]   <= s_tower_nonzero;
@@ -140,7 +152,9 @@ module abd_rdo_pointer (
   reg [COPY_WIDTH-1:0] build_tower_cycles_reg;
 
   wire [2:0] frame_stage = s_frame_seq[2:0];
-  wire [NONZERO_WIDTH-1:0] frame_nonzero = tower_nonzero_reg[frame_stage];
+  wire frame_towers = tower_seen_reg[frame_stage];
+  wire [NONZERO_WIDTH-1:0] frame_nonzero = frame_towers ? tower_nonzero_reg[frame_stage] :
+                                                          {NONZERO_WIDTH{1'b0}};
   wire frame_sparse = frame_nonzero < 12'd1023;
   wire [NONZERO_WIDTH-1:0] half_nonzero = {1'b0, frame_nonzero[NONZERO_WIDTH-1:1]} +
       {{(NONZERO_WIDTH - 1) {1'b0}}, frame_nonzero[0]};
@@ -152,18 +166,18 @@ module abd_rdo_pointer (
 
   always @(posedge clk) begin
     if (s_frame_valid) begin
-      build_crossing_reg     <= slot_crossing_reg[frame_stage];
-      build_time_reg         <= s_frame_time;
-      build_nine_p_reg       <= {s_frame_p, 3'b000} + {3'b000, s_frame_p};
-      build_seq_reg          <= s_frame_seq;
-      build_epoch_reg        <= s_frame_epoch;
-      build_start_reg        <= s_frame_start;
-      build_sent_reg         <= s_frame_sent;
-      build_nonzero_reg      <= frame_nonzero;
-      build_saturated_reg    <= tower_saturated_reg[frame_stage];
-      build_sparse_reg       <= frame_sparse;
-      build_tower_words_reg  <= frame_sparse ? half_nonzero : `ABD_RDO_DENSE_WORDS;
-      build_tower_cycles_reg <= frame_sparse ? tower_scan_reg[frame_stage] : 9'd128;
+      build_crossing_reg <= slot_crossing_reg[frame_stage];
+      build_time_reg <= s_frame_time;
+      build_nine_p_reg <= {s_frame_p, 3'b000} + {3'b000, s_frame_p};
+      build_seq_reg <= s_frame_seq;
+      build_epoch_reg <= s_frame_epoch;
+      build_start_reg <= s_frame_start;
+      build_sent_reg <= s_frame_sent;
+      build_nonzero_reg <= frame_nonzero;
+      build_saturated_reg <= frame_towers && tower_saturated_reg[frame_stage];
+      build_sparse_reg <= frame_sparse;
+      build_tower_words_reg <= frame_sparse ? half_nonzero : `ABD_RDO_DENSE_WORDS;
+      build_tower_cycles_reg <= frame_sparse && frame_towers ? tower_scan_reg[frame_stage] : 9'd128;
     end
   end
 
