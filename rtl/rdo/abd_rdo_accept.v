@@ -113,8 +113,8 @@ module abd_rdo_accept (
     end
   end
 
-  // start_time is a plus the wait beyond an idle engine, so start_time - W + c - 1 is the cycle
-  // count from W_j to the end of the copy, less one.
+  // start_time is the first copy cycle max(a + 1, F) less one, so start_time + c - W is the last
+  // copy cycle counted from the frame header.
   always @(posedge clk) begin
     if (step == STEP_DECIDE) begin
       snap_occupancy_reg <= occupancy_reg;
