@@ -2,22 +2,22 @@ module abd_rdo_readout_checker #(
     parameter int ADDR_WIDTH = 13,
     parameter int RECORDS = 4096
 ) (
-    input logic                     clk,
-    input logic                     rst,
-    input logic                     s_rec_valid,
-    input logic [             63:0] s_rec_header,
-    input logic                     s_rec_take,
-    input logic                     write_valid,
-    input logic [              2:0] write_count,
-    input logic [            255:0] write_data,
-    input logic                     read_enable,
-    input logic [     ADDR_WIDTH:0] stored,
-    input logic [             63:0] m_rdo_data,
-    input logic                     m_rdo_valid,
-    input logic                     m_rdo_last,
-    input logic                     m_rdo_ready,
-    input logic                     sent_word,
-    input logic                     sent_packet
+    input logic                clk,
+    input logic                rst,
+    input logic                s_rec_valid,
+    input logic [        63:0] s_rec_header,
+    input logic                s_rec_take,
+    input logic                write_valid,
+    input logic [         2:0] write_count,
+    input logic [       255:0] write_data,
+    input logic                read_enable,
+    input logic [ADDR_WIDTH:0] stored,
+    input logic [        63:0] m_rdo_data,
+    input logic                m_rdo_valid,
+    input logic                m_rdo_last,
+    input logic                m_rdo_ready,
+    input logic                sent_word,
+    input logic                sent_packet
 );
 
   localparam int DEPTH = 2 ** ADDR_WIDTH;
@@ -28,7 +28,11 @@ module abd_rdo_readout_checker #(
   // PORT HANDSHAKE
   word_held_under_backpressure :
   assert property (@(posedge clk) disable iff (rst)
-    m_rdo_valid && !m_rdo_ready |=> m_rdo_valid && $stable(m_rdo_data) && $stable(m_rdo_last));
+    m_rdo_valid && !m_rdo_ready |=> m_rdo_valid && $stable(
+      m_rdo_data
+  ) && $stable(
+      m_rdo_last
+  ));
 
   sent_pulses_follow_the_port :
   assert property (@(posedge clk) disable iff (rst)
@@ -136,25 +140,26 @@ module abd_rdo_readout_checker #(
   end
 
   port_keeps_moving :
-  assert property (@(posedge clk) disable iff (rst)
-    ready_run_reg == 4 && $past(stored, 3) != '0 |-> m_rdo_valid);
+  assert property (@(posedge clk) disable iff (rst) ready_run_reg == 4 && $past(
+      stored, 3
+  ) != '0 |-> m_rdo_valid);
 
 endmodule
 
 module abd_rdo_copy_checker (
-    input logic                                          clk,
-    input logic                                          rst,
-    input logic                                          s_rec_valid,
-    input logic                                          record_full,
-    input logic [         `ABD_RDO_COPY_TIME_WIDTH-1:0] record_copy_time,
-    input logic                                          s_rec_take,
-    input logic [                                   1:0] phase_reg,
-    input logic                                          row_done,
-    input logic [                                   4:0] row_reg,
-    input logic                                          m_write_valid,
-    input logic [                                   2:0] m_write_count,
-    input logic                                          m_frame_read_valid,
-    input logic                                          m_tower_read_valid
+    input logic                                clk,
+    input logic                                rst,
+    input logic                                s_rec_valid,
+    input logic                                record_full,
+    input logic [`ABD_RDO_COPY_TIME_WIDTH-1:0] record_copy_time,
+    input logic                                s_rec_take,
+    input logic [                         1:0] phase_reg,
+    input logic                                row_done,
+    input logic [                         4:0] row_reg,
+    input logic                                m_write_valid,
+    input logic [                         2:0] m_write_count,
+    input logic                                m_frame_read_valid,
+    input logic                                m_tower_read_valid
 );
 
   // COPY TIME
@@ -196,6 +201,30 @@ module abd_rdo_copy_checker (
 
 endmodule
 
+module abd_rdo_packet_checker (
+    input logic       clk,
+    input logic       rst,
+    input logic [1:0] fetch_write_reg,
+    input logic [1:0] fetch_read_reg,
+    input logic [2:0] fetch_count_reg,
+    input logic       in_flight_reg,
+    input logic       crc_pending_reg,
+    input logic       at_header
+);
+
+  // FETCH BUFFER AND FRAMING
+  fetch_pointers_agree :
+  assert property (@(posedge clk) disable iff (rst)
+    fetch_write_reg == fetch_read_reg + fetch_count_reg[1:0]);
+
+  fetch_bounded :
+  assert property (@(posedge clk) disable iff (rst) 32'(fetch_count_reg) + 32'(in_flight_reg) <= 4);
+
+  crc_after_last_word :
+  assert property (@(posedge clk) disable iff (rst) crc_pending_reg |-> at_header);
+
+endmodule
+
 bind abd_rdo_readout abd_rdo_readout_checker #(
     .ADDR_WIDTH(ADDR_WIDTH)
 ) u_checker (
@@ -231,4 +260,15 @@ bind abd_rdo_copy abd_rdo_copy_checker u_checker (
     .m_write_count     (m_write_count),
     .m_frame_read_valid(m_frame_read_valid),
     .m_tower_read_valid(m_tower_read_valid)
+);
+
+bind abd_rdo_packet abd_rdo_packet_checker u_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .fetch_write_reg(fetch_write_reg),
+    .fetch_read_reg (fetch_read_reg),
+    .fetch_count_reg(fetch_count_reg),
+    .in_flight_reg  (in_flight_reg),
+    .crc_pending_reg(crc_pending_reg),
+    .at_header      (at_header)
 );

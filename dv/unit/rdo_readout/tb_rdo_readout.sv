@@ -14,30 +14,30 @@ module tb_rdo_readout;
   end
 
   // DUT
-  logic                                  rst;
-  logic                                  s_rec_valid;
-  logic [             `ABD_RD_WIDTH-1:0] s_rec_record;
-  logic                                  s_rec_take;
-  logic                                  m_frame_read_valid;
-  logic [`ABD_RDO_FRAME_ADDR_WIDTH-1:0]  m_frame_read_addr;
-  logic [                         255:0] s_frame_read_data;
-  logic                                  m_tower_read_valid;
-  logic [`ABD_RDO_TOWER_ADDR_WIDTH-1:0]  m_tower_read_addr;
-  logic [                        1023:0] s_tower_read_data;
-  logic [                          63:0] m_rdo_data;
-  logic                                  m_rdo_valid;
-  logic                                  m_rdo_last;
-  logic                                  m_rdo_ready;
-  logic                                  sent_word;
-  logic                                  sent_packet;
+  logic                                 rst;
+  logic                                 s_rec_valid;
+  logic [            `ABD_RD_WIDTH-1:0] s_rec_record;
+  logic                                 s_rec_take;
+  logic                                 m_frame_read_valid;
+  logic [`ABD_RDO_FRAME_ADDR_WIDTH-1:0] m_frame_read_addr;
+  logic [                        255:0] s_frame_read_data;
+  logic                                 m_tower_read_valid;
+  logic [`ABD_RDO_TOWER_ADDR_WIDTH-1:0] m_tower_read_addr;
+  logic [                       1023:0] s_tower_read_data;
+  logic [                         63:0] m_rdo_data;
+  logic                                 m_rdo_valid;
+  logic                                 m_rdo_last;
+  logic                                 m_rdo_ready;
+  logic                                 sent_word;
+  logic                                 sent_packet;
 
   abd_rdo_readout u_dut (.*);
 
   // RINGS
   // Read data are valid only in the cycle after the request; any other cycle carries noise, so a
   // late or early use of the ring output shows as a data error.
-  logic [ 255:0] frame_ring[int];
-  logic [1023:0] tower_ring[int];
+  logic [ 255:0] frame_ring  [int];
+  logic [1023:0] tower_ring  [int];
   int            errors;
   int            ring_errors;
 
@@ -63,15 +63,15 @@ module tb_rdo_readout;
   end
 
   // CASE DATA
-  string                          case_name;
-  int                             ready_mode;
-  int                             ready_percent;
-  int                             ready_after;
-  int                             reset_at;
-  logic [   `ABD_RD_WIDTH-1:0]    segment_record  [2][$];
-  int                             segment_arrival [2][$];
-  int                             segment_size    [2][$];
-  logic [                 64:0]   segment_word    [2][$];  // last flag and word
+  string                     case_name;
+  int                        ready_mode;
+  int                        ready_percent;
+  int                        ready_after;
+  int                        reset_at;
+  logic  [`ABD_RD_WIDTH-1:0] segment_record [2][$];
+  int                        segment_arrival[2][$];
+  int                        segment_size   [2][$];
+  logic  [             64:0] segment_word   [2][$];  // last flag and word
 
   function automatic bit read_case(int file);
     string command;
@@ -93,8 +93,9 @@ module tb_rdo_readout;
       segment_word[index].delete();
     end
     segment = 0;
-    if ($fscanf(file, " C %s %d %d %d %d", case_name, ready_mode, ready_percent, ready_after,
-                reset_at) != 5) begin
+    if ($fscanf(
+            file, " C %s %d %d %d %d", case_name, ready_mode, ready_percent, ready_after, reset_at
+        ) != 5) begin
       return 0;
     end
 
@@ -196,7 +197,7 @@ module tb_rdo_readout;
           void'(segment_arrival[segment].pop_front());
           void'(segment_size[segment].pop_front());
           busy_until = cycle + int'(copy_time);
-          presented = 1'b0;
+          presented  = 1'b0;
         end
 
         // Port
@@ -304,7 +305,9 @@ module tb_rdo_readout;
     if (!$value$plusargs("cases=%s", folder)) folder = "build/rdo_readout";
     file = $fopen({folder, "/readout_cases.txt"}, "r");
     if (file == 0) $fatal(1, "no stimulus in %s", folder);
-    while (read_case(file)) begin
+    while (read_case(
+        file
+    )) begin
       run_case();
       cases++;
     end
