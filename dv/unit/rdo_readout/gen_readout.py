@@ -272,6 +272,20 @@ def build(rng):
         case.record(rng, 0, False)
     cases.append(case)
 
+    # Exactly the whole derandomizer waits for the sink, then leaves at full rate
+    case = Case("derandomizer_full", READY_AFTER, 100, ready_after=4000)
+    for _ in range(7):
+        case.record(rng, 0, True, 128, towers_full(rng))
+    for _ in range((DERAND_WORDS - 7 * (2 + 4 + 4 * 128 + DENSE_WORDS)) // 2):
+        case.record(rng, 0, False)
+    cases.append(case)
+
+    # The largest packets back to back, so the pointers wrap while the buffer stays nearly full
+    case = Case("derandomizer_wrap", READY_RANDOM, 90)
+    for _ in range(20):
+        case.record(rng, 0, True, 128, towers_full(rng))
+    cases.append(case)
+
     case = Case("reset_mid_packet", READY_RANDOM, 50)
     case.record(rng, 0, True, 128, towers_full(rng))
     case.record(rng, 0, True, 10, towers_random(rng, 300))
