@@ -1289,6 +1289,11 @@ top level.
   banks are exported by rdo as ``cfg_scalars0`` and ``cfg_scalars1``.
 * ``lnk_*`` (lnk to unp): the 16 words of a read cycle, the per-lane usable,
   TC-word and tower-word bits, the event's ``T_max`` and per-lane error bits.
+* ``unp_lane_misaligned`` (unp to lnk): a one-cycle pulse per lane, registered
+  after the vote, five cycles after lnk read the judged word. lnk treats the lane
+  as lost right after that read and hunts the words written since. The word read
+  next has already left lnk marked usable, so unp masks it, and lnk withdraws its
+  word count and CRC error.
 * ``unp_*`` (unp to hst, clu, acc, twr): 32 cell slots (valid, row, phi, layer,
   ``E``, ``H``, region), the open row before and after the cycle, the pair, the
   TC-end strobe, the event's weighted input total and its flags; and 32 tower

@@ -32,12 +32,13 @@ Deviations and weaknesses
 - acc relies on the seed window cap (a cluster takes no cells once the cluster
   32 IDs above it has one) and on event spacing for its two-event store; an
   assertion fires if either is broken, and there is no fallback path.
-- lnk reacts to the vote's misalignment pulse a few cycles late, so a BC0 header
-  arriving in those cycles is missed and the lane realigns one orbit later.
-- A lane declared misaligned by the vote on one of the last three words of a
-  packet that is almost all TC words (T from 9P - 4 to 9P - 2) is still taken as
-  usable at word 0 of the next event, because lnk hears the vote three reads
-  late. The model has it hunting there. No test covers the case.
+- lnk hears the vote's misalignment pulse five cycles after it read the judged
+  word and then puts the lane where a hunt begun right after that read would be.
+  One case still differs from the model. A lane that has slipped a word and is
+  declared misaligned on one of its last TC words just before a bunch-0 slot,
+  with its BC0 header arriving after the judged read, realigns one orbit later,
+  because the word it read at that word 0 was not the header. test-lnk covers
+  the other cases at unit level, and no top-level case covers any of them yet.
 - ``LATENCY`` accepts any L up to 126. L_MIN (106, measured by
   ``make test-latency`` on the two design review 11 cases) is not yet a
   design constant, so a write below it is not refused as the register map

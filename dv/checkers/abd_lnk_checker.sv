@@ -93,7 +93,10 @@ module abd_lnk_lane_checker (
     input logic       pop,
     input logic       flush,
     input logic       header_fail,
-    input logic       read_ok
+    input logic       read_ok,
+    input logic       vote,
+    input logic       realigned,
+    input logic       rewind
 );
 
   localparam logic [1:0] STATE_WAIT = 2'd1;
@@ -131,6 +134,25 @@ module abd_lnk_lane_checker (
   lane_wait_holds_words :
   assert property (state_reg == STATE_WAIT |-> !empty);
 
+  // VOTE LOSS
+  vote_rewind_holds_header :
+  assert property (rewind |=> state_reg == STATE_WAIT && !empty);
+
+  vote_rewind_reads_nothing :
+  assert property (rewind |-> !read_ok);
+
+  vote_realigned_stays_aligned :
+  assert property (vote && realigned |=> state_reg == STATE_ALIGNED);
+
+  vote_lost_lane_not_aligned :
+  assert property (vote && !realigned |=> state_reg != STATE_ALIGNED);
+
+  vote_realigned_seen :
+  cover property (vote && realigned);
+
+  vote_rewind_seen :
+  cover property (rewind);
+
 endmodule
 
 bind abd_lnk abd_lnk_checker u_checker (
@@ -165,5 +187,8 @@ bind abd_lnk_lane abd_lnk_lane_checker u_checker (
     .pop(pop),
     .flush(flush),
     .header_fail(header_fail),
-    .read_ok(read_ok)
+    .read_ok(read_ok),
+    .vote(vote),
+    .realigned(realigned),
+    .rewind(rewind)
 );

@@ -148,6 +148,7 @@ module abd_lnk (
 
   // LANES
   wire [              LANES*8-1:0] tc_count;
+  wire [                LANES-1:0] lane_vote_loss;
   wire [LANES*`ABD_LANE_WIDTH-1:0] lane_data;
   wire [                LANES-1:0] lane_usable;
   wire [                LANES-1:0] lane_tc;
@@ -179,7 +180,6 @@ module abd_lnk (
           .usable_valid(usable_valid_reg),
           .usable_first(usable_first_reg),
           .usable_active(usable_mask_reg[lane]),
-          .usable_tc_count(tc_count[lane*8+:8]),
           .out_valid(out_valid_reg),
           .out_first(out_first_reg),
           .out_last(out_last_reg),
@@ -192,6 +192,8 @@ module abd_lnk (
           .out_header_error(lane_header_error[lane]),
           .out_crc_error(lane_crc_error[lane]),
           .out_align_error(lane_align_error[lane]),
+          .out_tc_count(tc_count[lane*8+:8]),
+          .vote_loss(lane_vote_loss[lane]),
           .stat_index(cfg_addr[2:0]),
           .stat_value(lane_stat[lane*32+:32])
       );
@@ -199,33 +201,15 @@ module abd_lnk (
   endgenerate
 
   // LARGEST TC COUNT
-  // Two levels of the 16-input maximum per stage, the first on the usable stage.
-  wire [31:0] tc_quarter;
-  wire [15:0] tc_half;
-  wire [ 7:0] tc_all;
-  reg  [31:0] tc_quarter_reg;
-  reg  [ 7:0] tc_max_reg;
+  // Taken on the out stage, where a vote loss can still clear a lane's word 0
+  reg     [7:0] tc_all;
+  reg     [7:0] tc_max_reg;
+  integer       tc_lane;
 
-  genvar quarter;
-  generate
-    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
-      wire [7:0] low = tc_count[quarter*32+:8] > tc_count[quarter*32+8+:8] ?
-          tc_count[quarter*32+:8] : tc_count[quarter*32+8+:8];
-      wire [7:0] high = tc_count[quarter*32+16+:8] > tc_count[quarter*32+24+:8] ?
-          tc_count[quarter*32+16+:8] : tc_count[quarter*32+24+:8];
-
-      assign tc_quarter[quarter*8+:8] = low > high ? low : high;
-    end
-  endgenerate
-
-  assign tc_half[7:0] = tc_quarter_reg[7:0] > tc_quarter_reg[15:8] ?
-      tc_quarter_reg[7:0] : tc_quarter_reg[15:8];
-  assign tc_half[15:8] = tc_quarter_reg[23:16] > tc_quarter_reg[31:24] ?
-      tc_quarter_reg[23:16] : tc_quarter_reg[31:24];
-  assign tc_all = tc_half[7:0] > tc_half[15:8] ? tc_half[7:0] : tc_half[15:8];
-
-  always @(posedge clk) begin
-    tc_quarter_reg <= tc_quarter;
+  always @* begin
+    tc_all = 8'd0;
+    for (tc_lane = 0; tc_lane < LANES; tc_lane = tc_lane + 1)
+    if (tc_count[tc_lane*8+:8] > tc_all) tc_all = tc_count[tc_lane*8+:8];
   end
 
   always @(posedge clk) begin
@@ -288,7 +272,7 @@ module abd_lnk (
   assign m_lnk_lane_tower = m_tower_reg;
   assign m_lnk_tc_max = tc_max_reg;
   assign m_lnk_lane_header_error = m_header_error_reg;
-  assign m_lnk_lane_crc_error = m_crc_error_reg;
+  assign m_lnk_lane_crc_error = m_crc_error_reg & ~lane_vote_loss;
   assign m_lnk_lane_align_error = m_align_error_reg;
 
   // CONFIGURATION PORT

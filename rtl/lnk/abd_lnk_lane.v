@@ -23,10 +23,9 @@ module abd_lnk_lane (
     input wire                        check_active,
 
     // Usable stage, two cycles after the read
-    input  wire       usable_valid,
-    input  wire       usable_first,
-    input  wire       usable_active,
-    output wire [7:0] usable_tc_count, // T when usable at word 0, else 0
+    input wire usable_valid,
+    input wire usable_first,
+    input wire usable_active,
 
     // Output stage, three cycles after the read
     input  wire                             out_valid,
@@ -41,6 +40,8 @@ module abd_lnk_lane (
     output wire                             out_header_error,
     output wire                             out_crc_error,
     output wire                             out_align_error,
+    output wire [                      7:0] out_tc_count,      // T when usable at word 0, else 0
+    output wire                             vote_loss,         // withdraws the word behind out
 
     // Statistics read
     input  wire [ 2:0] stat_index,
@@ -88,30 +89,114 @@ module abd_lnk_lane (
   reg [1:0] state_reg;
   reg [ADDR_WIDTH:0] write_pointer_reg;
   reg [ADDR_WIDTH:0] read_pointer_reg;
-  wire header_fail;
 
   wire [ADDR_WIDTH:0] occupancy = write_pointer_reg - read_pointer_reg;
   wire empty = occupancy == 0;
   wire full = occupancy[ADDR_WIDTH];
   wire aligned = state_reg == STATE_ALIGNED;
 
+  // VOTE LOSS
+  // The vote pulse comes five cycles after the read of the word it judged (the word leaves lnk
+  // four cycles after its read, and unp registers its verdict). The lane is then put where it
+  // would be had it started hunting right after that read: the words written since then are
+  // hunted from the FIFO, whose entries a pop does not erase, and a lane that meanwhile read a
+  // bunch-0 word 0 at the first such header is aligned exactly as that hunt would have left it.
+  localparam HISTORY = 4;
+  localparam POINTER_WIDTH = ADDR_WIDTH + 1;
+
+  reg [DEPTH-1:0] bc0_entry_reg;  // entry holds a BC0 header
+  reg [HISTORY*POINTER_WIDTH-1:0] write_history_reg;  // write pointer 1 to 4 cycles ago
+  reg [(HISTORY-1)*POINTER_WIDTH-1:0] read_history_reg;  // read pointer 1 to 3 cycles ago
+  reg [HISTORY-2:0] bc0_read_history_reg;  // aligned pop of a bunch-0 word 0, 1 to 3 ago
+  wire header_fail;
+  wire bc0_read = read_valid && read_bc0_slot && aligned && !empty;
+
+  // First header written since the judged read, at most four entries
+  wire [POINTER_WIDTH-1:0] hunt_start = write_history_reg[(HISTORY-1)*POINTER_WIDTH+:POINTER_WIDTH];
+  wire [POINTER_WIDTH-1:0] hunt_count = write_pointer_reg - hunt_start;
+  reg hunt_found;
+  reg [POINTER_WIDTH-1:0] hunt_header;
+  integer entry;
+
+  always @* begin
+    hunt_found  = 1'b0;
+    hunt_header = hunt_start;
+    for (entry = HISTORY - 1; entry >= 0; entry = entry - 1) begin
+      if (entry < hunt_count && bc0_entry_reg[hunt_start[ADDR_WIDTH-1:0]+entry[ADDR_WIDTH-1:0]])
+      begin
+        hunt_found  = 1'b1;
+        hunt_header = hunt_start + entry[POINTER_WIDTH-1:0];
+      end
+    end
+  end
+
+  // Realignment at a bunch-0 word 0 read 0 to 3 cycles ago at that header, the header having
+  // been written before the read. Cycle 4 ago is the judged read's successor, written after.
+  reg [HISTORY-1:0] realign_at;
+  reg [HISTORY-1:0] realign_bc0;
+  reg [POINTER_WIDTH*HISTORY-1:0] realign_read;
+  reg [POINTER_WIDTH*HISTORY-1:0] realign_write;
+  integer age;
+
+  always @* begin
+    realign_bc0   = {bc0_read_history_reg[HISTORY-2:0], bc0_read};
+    realign_read  = {read_history_reg[0+:(HISTORY-1)*POINTER_WIDTH], read_pointer_reg};
+    realign_write = {write_history_reg[0+:(HISTORY-1)*POINTER_WIDTH], write_pointer_reg};
+    for (age = 0; age < HISTORY; age = age + 1) begin
+      realign_at[age] = realign_bc0[age] && hunt_found &&
+          realign_read[age*POINTER_WIDTH+:POINTER_WIDTH] == hunt_header &&
+          hunt_header - hunt_start <
+          realign_write[age*POINTER_WIDTH+:POINTER_WIDTH] - hunt_start;
+    end
+  end
+
+  wire vote = aligned && misaligned;
+  wire realigned = |realign_at;
+  wire vote_drop = vote && !realigned;
+  wire rewind = vote_drop && hunt_found;
+
+  // Stages holding words of the old event are cleared; a realigned lane keeps the new event's
+  // words, which were read from the realigning read on.
+  wire kill_check = vote && !(realigned && |realign_at[HISTORY-1:1]);
+  wire kill_usable = vote && !(realigned && |realign_at[HISTORY-1:2]);
+  wire kill_out = vote && !(realigned && realign_at[HISTORY-1]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_history_reg    <= {HISTORY * POINTER_WIDTH{1'b0}};
+      read_history_reg     <= {(HISTORY - 1) * POINTER_WIDTH{1'b0}};
+      bc0_read_history_reg <= {(HISTORY - 1) {1'b0}};
+    end else begin
+      write_history_reg <= {write_history_reg[0+:(HISTORY-1)*POINTER_WIDTH], write_pointer_reg};
+      read_history_reg <= {read_history_reg[0+:(HISTORY-2)*POINTER_WIDTH], read_pointer_reg};
+      bc0_read_history_reg <= {bc0_read_history_reg[HISTORY-3:0], bc0_read};
+    end
+  end
+
   // The word on hand arrived before the read of this cycle, so the read does not make room for
   // it. A header error belongs to the read before that word and has already emptied the FIFO.
   wire write_request = word_valid && (state_reg != STATE_HUNT || header_seen);
-  wire overflow = write_request && full && !header_fail;
+  wire overflow = write_request && full && !header_fail && !rewind;
   wire pop_aligned = aligned && !empty;
   wire pop_align = state_reg == STATE_WAIT && read_valid && read_bc0_slot && !empty;
   wire pop = pop_aligned || pop_align;
   wire empty_read = aligned && empty;
-  wire flush = overflow || empty_read || (aligned && misaligned) || header_fail;
+  wire hunt_on_hand = header_fail || vote_drop && !hunt_found;
+  wire flush = overflow || empty_read || hunt_on_hand;
 
-  // After a header error the word on hand is hunted; after any other loss it is dropped
-  wire write_enable = header_fail ? word_valid && header_seen : write_request && !flush;
-  wire read_ok = read_valid && pop && !flush;
+  // After a header error or a vote loss the word on hand is hunted, after a rewind it joins the
+  // held header, and after any other loss it is dropped
+  wire write_enable = hunt_on_hand ? word_valid && header_seen :
+      rewind ? word_valid : write_request && !flush;
+  wire read_ok = read_valid && pop && !flush && !rewind;
 
   // Aligned at this read. An overflow or a vote pulse that flushes the lane here was decided
   // before the read, and the model counts the lane as hunting from that point.
-  wire read_aligned = (aligned || pop_align) && !overflow && !(aligned && misaligned);
+  wire read_aligned = (aligned || pop_align) && !overflow && !vote_drop;
+
+  always @(posedge clk) begin
+    if (write_enable) bc0_entry_reg[write_pointer_reg[ADDR_WIDTH-1:0]] <= header_seen;
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -120,10 +205,13 @@ module abd_lnk_lane (
       read_pointer_reg  <= {(ADDR_WIDTH + 1) {1'b0}};
     end else begin
       write_pointer_reg <= write_pointer_reg + {{ADDR_WIDTH{1'b0}}, write_enable};
-      if (flush) read_pointer_reg <= write_pointer_reg;
+      if (rewind) read_pointer_reg <= hunt_header;
+      else if (flush) read_pointer_reg <= write_pointer_reg;
       else read_pointer_reg <= read_pointer_reg + {{ADDR_WIDTH{1'b0}}, pop};
 
-      if (flush) begin
+      if (rewind) begin
+        state_reg <= STATE_WAIT;
+      end else if (flush) begin
         state_reg <= write_enable ? STATE_WAIT : STATE_HUNT;
       end else begin
         case (state_reg)
@@ -171,7 +259,7 @@ module abd_lnk_lane (
   `ABD_HDR_MARKER
   && read_data[`ABD_HDR_BC0_BIT] == (check_bunch == {`ABD_BUNCH_WIDTH{1'b0}}) &&
       read_data[`ABD_HDR_TAG_RANGE] == check_bunch && packet_words <= {1'b0, check_limit};
-  wire header_error = check_read_ok_reg && check_first && !header_pass;
+  wire header_error = check_read_ok_reg && check_first && !header_pass && !kill_check;
 
   // Header errors of inactive lanes are not events, so they cost no alignment
   assign header_fail = header_error && aligned && check_active;
@@ -208,7 +296,7 @@ module abd_lnk_lane (
     if (rst) begin
       usable_read_ok_reg <= 1'b0;
     end else begin
-      usable_read_ok_reg <= check_read_ok_reg && !misaligned;
+      usable_read_ok_reg <= check_read_ok_reg && !kill_check;
     end
   end
 
@@ -219,18 +307,16 @@ module abd_lnk_lane (
     usable_tc_reg           <= read_data[`ABD_HDR_TC_COUNT_RANGE];
     usable_tower_end_reg    <= packet_words;
     usable_data_reg         <= read_data;
-    usable_aligned_reg      <= check_aligned_reg;
+    usable_aligned_reg      <= check_aligned_reg && !kill_check;
   end
 
-  wire usable_word = usable_read_ok_reg && !misaligned
+  wire usable_word = usable_read_ok_reg && !kill_usable
       && (usable_first ? usable_pass_reg && usable_active : usable_event_reg);
 
   always @(posedge clk) begin
     if (rst) usable_event_reg <= 1'b0;
     else if (usable_valid) usable_event_reg <= usable_word;
   end
-
-  assign usable_tc_count = usable_first && usable_word ? usable_tc_reg : 8'd0;
 
   // OUTPUT STAGE
   reg                       out_usable_reg;
@@ -246,13 +332,15 @@ module abd_lnk_lane (
     else out_usable_reg <= usable_valid && usable_word;
   end
 
+  // A lane hunting at word 0 is not aligned there, so a vote loss that clears word 0 clears it
   always @(posedge clk) begin
     if (rst) event_aligned_reg <= 1'b0;
-    else if (usable_valid && usable_first) event_aligned_reg <= usable_aligned_reg;
+    else if (usable_valid && usable_first) event_aligned_reg <= usable_aligned_reg && !kill_usable;
+    else if (out_valid && out_first && kill_out) event_aligned_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
-    out_header_error_reg <= usable_header_error_reg;
+    out_header_error_reg <= usable_header_error_reg && !kill_usable;
     out_mismatch_reg     <= usable_mismatch_reg;
     out_data_reg         <= usable_data_reg;
     if (usable_valid && usable_first) begin
@@ -261,15 +349,20 @@ module abd_lnk_lane (
     end
   end
 
-  wire usable_now = out_usable_reg && !misaligned;
+  wire usable_now = out_usable_reg && !kill_out;
 
   assign out_data = out_data_reg;
   assign out_usable = usable_now;
   assign out_tc = usable_now && out_word != 0 && out_word <= event_tc_reg;
   assign out_tower = usable_now && out_word > event_tc_reg && {1'b0, out_word} <= event_tower_end_reg;
-  assign out_header_error = out_valid && out_first && out_active && out_header_error_reg;
+  assign out_header_error = out_valid && out_first && out_active && out_header_error_reg && !kill_out;
   assign out_crc_error = out_valid && out_last && usable_now && out_mismatch_reg;
   assign out_align_error = out_valid && out_last && out_active && event_aligned_reg && !usable_now;
+  assign out_tc_count = out_valid && out_first && usable_now ? event_tc_reg : 8'd0;
+
+  // The word behind the out stage was read after the judged one and has left the unit, so a vote
+  // loss withdraws its CRC error and its word count
+  assign vote_loss = vote;
 
   // STATISTICS
   reg [STAT_WIDTH-1:0] words_reg;
@@ -278,9 +371,22 @@ module abd_lnk_lane (
   reg [STAT_WIDTH-1:0] crc_errors_reg;
   reg [STAT_WIDTH-1:0] align_losses_reg;
 
-  wire count_word = out_valid && out_active && (usable_now || out_header_error);
+  reg word_pending_reg;
+  reg crc_pending_reg;
+  wire count_word = word_pending_reg && !vote;
+  wire count_crc = crc_pending_reg && !vote;
   wire count_packet = out_valid && out_first && usable_now;
   wire count_loss = aligned && (read_active && (overflow || empty_read || misaligned) || header_fail);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      word_pending_reg <= 1'b0;
+      crc_pending_reg  <= 1'b0;
+    end else begin
+      word_pending_reg <= out_valid && out_active && (usable_now || out_header_error);
+      crc_pending_reg  <= out_crc_error;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst || stat_clear) begin
@@ -293,7 +399,7 @@ module abd_lnk_lane (
       if (count_word && ~&words_reg) words_reg <= words_reg + 1'b1;
       if (count_packet && ~&packets_reg) packets_reg <= packets_reg + 1'b1;
       if (out_header_error && ~&header_errors_reg) header_errors_reg <= header_errors_reg + 1'b1;
-      if (out_crc_error && ~&crc_errors_reg) crc_errors_reg <= crc_errors_reg + 1'b1;
+      if (count_crc && ~&crc_errors_reg) crc_errors_reg <= crc_errors_reg + 1'b1;
       if (count_loss && ~&align_losses_reg) align_losses_reg <= align_losses_reg + 1'b1;
     end
   end

@@ -3,8 +3,10 @@
 
 The schedule is driven directly: word j of a slot starting on port cycle T is strobed on
 s_sch at T + 2 + j, so the read cycle of the specification is the strobe cycle minus 2.
-Outputs appear 4 cycles after the strobe. A row-vote pulse on cycle v acts as a loss at read
-v - 2 and withdraws the words read from v - 5 on.
+Outputs appear 4 cycles after the strobe. A row-vote pulse on cycle v judges the word strobed on
+v - 5: the lane is lost right after that read, as if it had hunted from there. The word strobed on
+v - 4 has already left with its usable bit, so only its word count and CRC error are withdrawn.
+Word and CRC counts land one cycle after the word leaves the out stage.
 """
 
 import argparse
@@ -82,7 +84,8 @@ class Scenario:
         seq = 0
         for orbit in orbits:
             epoch = 1 if orbit in (2, 3, 4) else 0
-            p = P_OF_EPOCH[epoch]
+            # Orbit 6 has no tail gap, so the BC0 slot of orbit 7 follows its last slot directly
+            p = 8 if orbit == 6 else P_OF_EPOCH[epoch]
             bunch = 0
             while bunch + p <= ORBIT:
                 start = self.crossing(orbit, bunch)
@@ -128,6 +131,7 @@ class Model:
         self.mask_hold = 0
         self.event = None
         self.usable_hold = [False] * LANES
+        self.vote_losses = set()
 
     def flush(self, lane):
         self.fifo[lane].clear()
@@ -147,7 +151,7 @@ class Model:
                 reset_end = port
                 self.drop_outputs_after(port)
                 continue
-            self.read(c, s.sch.get(port), s.votes.get(port, 0))
+            self.read(c, s.sch.get(port), s.votes.get(port + 3, 0), s.votes.get(port, 0))
             for lane in range(LANES):
                 if c > reset_end and c in s.lanes[lane]:
                     self.arrive(c, lane, s.lanes[lane][c])
@@ -160,8 +164,9 @@ class Model:
         for cycle in [cycle for cycle in self.expected if cycle > port]:
             del self.expected[cycle]
 
-    def read(self, c, sch, votes):
-        """Read cycle c, strobed on port cycle c + 2."""
+    def read(self, c, sch, votes, pulses):
+        """Read cycle c, strobed on port cycle c + 2. votes are the pulses three cycles later,
+        which judge the read two cycles back; pulses are those of this cycle, which count the loss."""
         strobe = c + SCH_OFFSET
         mask = MASK[sch[4]] if sch else self.mask_hold
         if sch:
@@ -171,11 +176,11 @@ class Model:
         aligned = [False] * LANES
         for lane in range(LANES):
             active = bool(mask >> lane & 1)
-            if votes >> lane & 1:
-                self.withdraw(c, lane)
-                if self.state[lane] == ALIGNED:
-                    self.count(strobe, lane, LOSSES, active)
-                    self.flush(lane)
+            if votes >> lane & 1 and self.state[lane] == ALIGNED:
+                self.lose_after(c - 2, lane)
+            if pulses >> lane & 1 and lane in self.vote_losses:
+                self.vote_losses.discard(lane)
+                self.count(strobe, lane, LOSSES, active)
             fifo = self.fifo[lane]
             if self.state[lane] == ALIGNED:
                 aligned[lane] = True
@@ -196,16 +201,22 @@ class Model:
         if sch:
             self.word(c, sch, mask, values, read_ok, aligned)
 
-    def withdraw(self, c, lane):
-        """A vote pulse on port cycle c + 2 clears the lane in the three words behind the read."""
-        for read in (c - 3, c - 2, c - 1):
-            item = self.expected.get(read + SCH_OFFSET + OUT_OFFSET)
-            if item is None or not item["usable"] >> lane & 1:
-                continue
-            assert not item["sch"][1] and not item["sch"][2], "vote window holds a first or last word"
-            for key in ("usable", "tc", "tower"):
-                item[key] &= ~(1 << lane)
-            self.increments.remove((read + SCH_OFFSET + OUT_OFFSET - 1, lane, WORDS))
+    def lose_after(self, judged, lane):
+        """The lane is lost right after read cycle judged: it hunts the words that arrived from
+        then on. The word read one cycle later has left, but its counts are withdrawn."""
+        kept = [item for item in self.fifo[lane] if item[0] >= judged]
+        while kept and not (kept[0][1] >> 56 == MARKER and kept[0][1] >> 55 & 1):
+            kept.pop(0)
+        self.fifo[lane] = deque(kept)
+        self.state[lane] = WAIT if kept else HUNT
+        self.vote_losses.add(lane)
+        out = judged + 1 + SCH_OFFSET + OUT_OFFSET
+        item = self.expected.get(out)
+        if item is not None and item["usable"] >> lane & 1:
+            self.increments.remove((out, lane, WORDS))
+            if item["crc"] >> lane & 1:
+                item["crc"] &= ~(1 << lane)
+                self.increments.remove((out, lane, CRC_ERRORS))
         if self.event is not None:
             self.event["usable"][lane] = False
 
@@ -279,13 +290,13 @@ class Model:
         for lane in range(LANES):
             active = bool(mask >> lane & 1)
             if active and (usable[lane] or header_error[lane]):
-                self.count(out - 1, lane, WORDS)
+                self.count(out, lane, WORDS)
             if first and usable[lane]:
                 self.count(out - 1, lane, PACKETS)
             if header_error[lane]:
                 self.count(out - 1, lane, HEADER_ERRORS)
             if crc_error[lane]:
-                self.count(out - 1, lane, CRC_ERRORS)
+                self.count(out, lane, CRC_ERRORS)
 
         def bits(flags):
             return sum(1 << k for k in range(LANES) if flags[k])
@@ -324,7 +335,7 @@ def build(seed):
         (4, 7, 14): "crc",       # inactive in epoch 1
         (4, 14, 14): "marker",
     }
-    s.schedule(range(0, 6), faults)
+    s.schedule(range(0, 8), faults)
 
     # Skews: the window edges on alternate lanes, swapped after the reset
     skews1 = [2 if lane % 2 == 0 else 28 for lane in range(LANES)]
@@ -344,8 +355,22 @@ def build(seed):
     lost[0] = [slot3 + 25 - 2]                                           # slip at skew 2
     s.send(skews1, 0, switch, lost)
     # Lane 1 has skew 2 after the reset, so losing word 0 of a slot makes its read empty
-    s.send(skews2, switch, s.crossing(6, 0), {1: [s.crossing(5, 6) - 2]})
-    s.votes[s.crossing(1, 24) + SCH_OFFSET + 17] = 1 << 9
+    s.send(skews2, switch, s.crossing(8, 0), {1: [s.crossing(5, 6) - 2]})
+
+    # Vote pulses judge the word strobed five cycles before them
+    def vote(orbit, bunch, word, lane):
+        port = s.crossing(orbit, bunch) + SCH_OFFSET + word + 5
+        s.votes[port] = s.votes.get(port, 0) | 1 << lane
+
+    vote(1, 24, 12, 9)          # mid-event
+    # Orbit 6 (P = 8): lane 0 (skew 28) is lost on word 42 of the last slot, while the BC0
+    # header of orbit 7 arrives; it keeps the header and aligns at orbit 7
+    vote(6, 32, 42, 0)
+    vote(6, 32, 70, 1)          # skew 2, last TC word: realigns at the BC0 word 0 read meanwhile
+    vote(6, 24, 69, 2)          # skew 28, word 9P - 3: hunting at word 0 of the next slot
+    vote(6, 8, 68, 3)           # skew 2, word 9P - 4
+    vote(6, 0, 70, 5)           # skew 2, word 9P - 2, next slot not at bunch 0
+    vote(6, 16, 70, 6)          # skew 28, word 9P - 2
 
     s.resets.update(range(0, 4))
     s.resets.update(range(reset_at, reset_at + 4))
@@ -362,7 +387,10 @@ def build(seed):
     final = s.crossing(5, 14)
     for offset, address in enumerate(addresses):
         s.reads[final + offset] = address
-    cycles = s.crossing(6, 0) + 40
+    last = s.crossing(7, 20)
+    for offset, address in enumerate(addresses):
+        s.reads[last + offset] = address
+    cycles = s.crossing(8, 0) + 40
     return s, cycles
 
 
