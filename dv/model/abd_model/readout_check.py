@@ -98,6 +98,18 @@ def expected_throttle(readouts, resets, cycle):
     return 1
 
 
+def split_packets(words):
+    """Observed packets, each ended by a word with last set; a trailing cut packet last."""
+    packets = [[]]
+    for item in words:
+        packets[-1].append(item)
+        if item[3]:
+            packets.append([])
+    if not packets[-1]:
+        packets.pop()
+    return packets
+
+
 def compare_packets(readouts, transfers, cycles, fails):
     """Every packet word and CRC of every segment; a segment cut by a reset may end early."""
     used = set()
@@ -107,35 +119,44 @@ def compare_packets(readouts, transfers, cycles, fails):
                  if segment.first <= cycle <= segment.last]
         used.update(index for index, _, _, _ in words)
         cut = segment.last < cycles - 1
-        position = 0
+        observed = split_packets(words)
         for number, record in enumerate(item.records):
-            packet = words[position:position + len(record.words)]
-            position += len(packet)
             label = "packet %d (event number %d, crossing %d)" % (
                 number, record.number, (record.slot - segment.lock) // 9)
+            if number >= len(observed):
+                if not cut:
+                    fails.append("FAIL %s was never sent" % label)
+                continue
+            packet = observed[number]
+            complete = bool(packet[-1][3])
+            if packet[0][1] <= record.accepted:
+                fails.append("FAIL %s leaves at cycle %d, before its L1A is accepted at %d"
+                             % (label, packet[0][1] - segment.lock,
+                                record.accepted - segment.lock))
             for offset, (_, cycle, word, last) in enumerate(packet):
-                want = record.words[offset]
+                want = record.words[offset] if offset < len(record.words) else None
                 want_last = offset == len(record.words) - 1
-                if word != want or last != want_last:
-                    fails.append("FAIL %s word %d at cycle %d: expected %016x last %d, "
-                                 "observed %016x last %d" % (label, offset, cycle - segment.lock,
-                                                              want, want_last, word, last))
+                if want is None or word != want or last != want_last:
+                    fails.append("FAIL %s word %d at cycle %d: expected %s, observed %016x last %d"
+                                 % (label, offset, cycle - segment.lock,
+                                    "no word" if want is None else "%016x last %d"
+                                    % (want, want_last), word, last))
                     break
-                if offset == 0 and cycle <= record.accepted:
-                    fails.append("FAIL %s leaves at cycle %d, before its L1A is accepted at %d"
-                                 % (label, cycle - segment.lock, record.accepted - segment.lock))
-            if len(packet) == len(record.words):
+            if complete:
                 body = [word for _, _, word, _ in packet[:-1]]
                 crc = zlib.crc32(b"".join(word.to_bytes(8, "little") for word in body))
                 if packet[-1][2] != crc:
                     fails.append("FAIL %s CRC word %016x, zlib.crc32 gives %08x"
                                  % (label, packet[-1][2], crc))
+                if len(packet) < len(record.words):
+                    fails.append("FAIL %s has %d words, expected %d"
+                                 % (label, len(packet), len(record.words)))
             elif not cut:
                 fails.append("FAIL %s: %d of %d words sent" % (label, len(packet),
                                                                 len(record.words)))
-        for _, cycle, word, _ in words[position:]:
-            fails.append("FAIL unexpected readout word %016x at cycle %d"
-                         % (word, cycle - segment.lock))
+        for packet in observed[len(item.records):]:
+            fails.append("FAIL unexpected readout packet of %d words from cycle %d"
+                         % (len(packet), packet[0][1] - segment.lock))
 
     for index, (cycle, word, _) in enumerate(transfers):
         if index not in used:
