@@ -9,9 +9,9 @@ Features not built
 
 - The tree unit (bdt) is not built. The score field of every cluster record is
   zero and the tree registers are unmapped (PSLVERR).
-- The readout path of rdo is not built: no event ring, L1A copy, derandomizer or
-  packetizer. ``m_rdo_valid`` stays low and ``m_throttle`` is high only during a
-  core reset. The SymbiYosys proofs of the readout buffer therefore do not exist.
+- The SymbiYosys proofs of the readout (the derandomizer loses and duplicates
+  nothing, throttle rises before overflow) are not written. The same properties
+  run only as concurrent assertions of the rdo checker in simulation.
 - The coverage, formal and mutant targets of the full chip are not in CI yet,
   because not every unit runs at the top level.
 
@@ -39,10 +39,21 @@ Deviations and weaknesses
   with its BC0 header arriving after the judged read, realigns one orbit later,
   because the word it read at that word 0 was not the header. test-lnk covers
   the other cases at unit level, and no top-level case covers any of them yet.
-- ``LATENCY`` accepts any L up to 126. L_MIN (106, measured by
-  ``make test-latency`` on the two design review 11 cases) is not yet a
-  design constant, so a write below it is not refused as the register map
-  says. L_MIN is measured on those two cases only.
+- L_MIN (106) is measured by ``make test-latency`` on the two design review 11
+  cases only.
+- The ring write queues of rdo hold four rows per bank. Rows are written in
+  address order and the copy engine reads at most one row per cycle, so we
+  expect at most two in a queue, but no bound proves it. The rdo checker
+  asserts that no queue overflows.
+- The rdo acceptance test holds the readout port not ready, so ``O`` only grows
+  there. The decrement of ``O`` by sent words and the packet and word
+  statistics are checked only by the top-level readout tests. The expired
+  outcome cannot occur with ``L1A_LATENCY`` up to 1000 and ``R = 12288``, and
+  the overflow caused by the copy backlog alone is not reached by any test.
+- An event that twr skips (one starting during its store clear after a core
+  reset) has no tower rows. rdo then records it with no non-zero towers, but the
+  copy engine scans whatever the tower ring holds in that slot, so such a packet
+  can carry stale tower entries.
 - out keeps cluster energies for two events (seq[0]). Its checker asserts that
   an event's first cluster never arrives before the event two earlier has had
   its energies summed, and no test has fired it, but no bound proves it.
