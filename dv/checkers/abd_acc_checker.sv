@@ -222,11 +222,11 @@ module abd_acc_bank_checker (
     input logic       take,
     input logic       write_back,
     input logic       send_valid,
-    input logic [2:0] write_address,
-    input logic [2:0] read_address,
+    input logic [3:0] write_address,
+    input logic [3:0] read_address,
     input logic [1:0] s_tag,
     input logic [1:0] s_slot,
-    input logic [7:0] stored_reg
+    input logic [15:0] stored_reg
 );
 
   // A cluster is never updated on the cycle it is sent
@@ -241,7 +241,7 @@ module abd_acc_bank_checker (
   // A cluster that was written back never starts again from zero
   no_restart_of_a_written_cluster :
   assert property (@(posedge clk) disable iff (rst)
-      install |-> !stored_reg[{s_tag[0], s_slot}] || (send_valid && read_address == {s_tag[0], s_slot}));
+      install |-> !stored_reg[{s_tag, s_slot}] || (send_valid && read_address == {s_tag, s_slot}));
 
 endmodule
 

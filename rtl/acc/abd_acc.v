@@ -56,7 +56,7 @@ module abd_acc (
   // A 5-bit key lets five compare-exchange levels share one cycle
   localparam SORT_LEVELS_PER_STAGE = 5;
   localparam SORT_LATENCY = (15 + SORT_LEVELS_PER_STAGE - 1) / SORT_LEVELS_PER_STAGE;
-  localparam MERGE_LATENCY = 3;
+  localparam MERGE_LATENCY = 4;
   localparam ROUTE_LATENCY = 1;
   localparam UPDATE_DELAY = SORT_LATENCY + MERGE_LATENCY + ROUTE_LATENCY;
   localparam TREE_LEVELS = 5;
@@ -273,8 +273,6 @@ module abd_acc (
   wire [BANKS-1:0] bank_send_valid;
   wire [`ABD_ACC_TAG_WIDTH-1:0] bank_send_tag;
   wire [1:0] bank_send_slot;
-  wire [BANKS-1:0] bank_send_held;
-  wire [BANKS-1:0] bank_send_stored;
   wire [BANKS*RAW_WIDTH-1:0] bank_held_raw;
   wire [BANKS*RAW_WIDTH-1:0] bank_store_raw;
 
@@ -290,10 +288,8 @@ module abd_acc (
           .send_valid(bank_send_valid[bank]),
           .send_tag(bank_send_tag),
           .send_slot(bank_send_slot),
-          .send_held(bank_send_held[bank]),
-          .send_stored(bank_send_stored[bank]),
-          .held_raw(bank_held_raw[bank*RAW_WIDTH+:RAW_WIDTH]),
-          .store_raw(bank_store_raw[bank*RAW_WIDTH+:RAW_WIDTH])
+          .send_held_raw(bank_held_raw[bank*RAW_WIDTH+:RAW_WIDTH]),
+          .send_store_raw(bank_store_raw[bank*RAW_WIDTH+:RAW_WIDTH])
       );
     end
   endgenerate
@@ -324,8 +320,6 @@ module abd_acc (
       .bank_send_valid(bank_send_valid),
       .bank_send_tag(bank_send_tag),
       .bank_send_slot(bank_send_slot),
-      .bank_send_held(bank_send_held),
-      .bank_send_stored(bank_send_stored),
       .bank_held_raw(bank_held_raw),
       .bank_store_raw(bank_store_raw),
       .m_acc_valid(m_acc_valid),

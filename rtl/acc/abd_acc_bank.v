@@ -6,21 +6,21 @@ module abd_acc_bank (
     input  wire                          clk,
     input  wire                          rst,
     input  wire                          s_valid,
-    input  wire [`ABD_ACC_TAG_WIDTH-1:0] s_tag,        // seq bits of the word's event
-    input  wire [                   1:0] s_slot,       // cluster ID bits 6:5
+    input  wire [`ABD_ACC_TAG_WIDTH-1:0] s_tag,          // seq bits of the word's event
+    input  wire [                   1:0] s_slot,         // cluster ID bits 6:5
     input  wire [`ABD_ACC_INC_WIDTH-1:0] s_increment,
     input  wire                          send_valid,
     input  wire [`ABD_ACC_TAG_WIDTH-1:0] send_tag,
     input  wire [                   1:0] send_slot,
-    output wire                          send_held,    // the cluster is the held one
-    output wire                          send_stored,  // the cluster was written back
-    output wire [`ABD_ACC_RAW_WIDTH-1:0] held_raw,
-    output wire [`ABD_ACC_RAW_WIDTH-1:0] store_raw     // RAM word, one cycle after send_valid
+    output wire [`ABD_ACC_RAW_WIDTH-1:0] send_held_raw,  // zero unless sent
+    output wire [`ABD_ACC_RAW_WIDTH-1:0] send_store_raw  // one cycle after send_valid
 );
 
   localparam TAG_WIDTH = `ABD_ACC_TAG_WIDTH;
   localparam RAW_WIDTH = `ABD_ACC_RAW_WIDTH;
   localparam LAYER_WIDTH = `ABD_LAYER_WIDTH;
+  localparam ADDRESS_WIDTH = TAG_WIDTH + 2;
+  localparam WORDS = 1 << ADDRESS_WIDTH;
 
   // HELD CLUSTER
   // A cluster gets no more cells once the cluster 32 IDs above it has some, because the seed cap
@@ -30,7 +30,8 @@ module abd_acc_bank (
   reg [TAG_WIDTH-1:0] held_tag_reg;
   reg [1:0] held_slot_reg;
   reg [RAW_WIDTH-1:0] held_raw_reg;
-  reg [7:0] stored_reg;  // per half and slot: the RAM word belongs to an unsent cluster
+  reg [WORDS-1:0] stored_reg;  // per tag and slot: the RAM word belongs to an unsent cluster
+  reg read_stored_reg;
 
   wire hit = s_valid && held_valid_reg && held_tag_reg == s_tag && held_slot_reg == s_slot;
   wire install = s_valid && !hit;
@@ -38,8 +39,8 @@ module abd_acc_bank (
 
   // A held cluster that is sent on the cycle it is replaced needs no write-back
   wire write_back = install && held_valid_reg && !take;
-  wire [2:0] write_address = {held_tag_reg[0], held_slot_reg};
-  wire [2:0] read_address = {send_tag[0], send_slot};
+  wire [ADDRESS_WIDTH-1:0] write_address = {held_tag_reg, held_slot_reg};
+  wire [ADDRESS_WIDTH-1:0] read_address = {send_tag, send_slot};
 
   // ACCUMULATION
   wire [RAW_WIDTH-1:0] updated;
@@ -166,14 +167,13 @@ module abd_acc_bank (
 
   // HELD REGISTER
   reg held_valid_next;
-  reg [7:0] stored_next;
+  reg [WORDS-1:0] stored_next;
 
   always @(*) begin
     held_valid_next = held_valid_reg;
     if (take) held_valid_next = 1'b0;
     if (install) held_valid_next = 1'b1;
 
-    // A write-back into a word that is being sent wins, because that word was read this cycle
     stored_next = stored_reg;
     if (send_valid) stored_next[read_address] = 1'b0;
     if (write_back) stored_next[write_address] = 1'b1;
@@ -182,10 +182,12 @@ module abd_acc_bank (
   always @(posedge clk) begin
     if (rst) begin
       held_valid_reg <= 1'b0;
-      stored_reg <= 8'd0;
+      stored_reg <= {WORDS{1'b0}};
+      read_stored_reg <= 1'b0;
     end else begin
       held_valid_reg <= held_valid_next;
       stored_reg <= stored_next;
+      read_stored_reg <= send_valid && !take && stored_reg[read_address];
     end
   end
 
@@ -198,10 +200,14 @@ module abd_acc_bank (
   end
 
   // BANK RAM
+  // Two tag bits address the RAM, so four events fit. The macro behind it is 32 words deep, so
+  // this costs no area, and a write-back never meets the read of the word it replaces.
+  wire [RAW_WIDTH-1:0] read_raw;
+
   abd_ram_1r1w #(
       .WIDTH(RAW_WIDTH),
-      .DEPTH(8),
-      .ADDR_WIDTH(3)
+      .DEPTH(WORDS),
+      .ADDR_WIDTH(ADDRESS_WIDTH)
   ) u_store (
       .clk(clk),
       .write_enable(write_back),
@@ -209,11 +215,12 @@ module abd_acc_bank (
       .write_data(held_raw_reg),
       .read_enable(send_valid),
       .read_address(read_address),
-      .read_data(store_raw)
+      .read_data(read_raw)
   );
 
-  assign send_held = take;
-  assign send_stored = stored_reg[read_address];
-  assign held_raw = held_raw_reg;
+  // HAND-OFF
+  // Zero unless selected, so the hand-off combines its eight candidate banks with an OR
+  assign send_held_raw  = {RAW_WIDTH{take}} & held_raw_reg;
+  assign send_store_raw = {RAW_WIDTH{read_stored_reg}} & read_raw;
 
 endmodule

@@ -3,20 +3,21 @@
 `define ABD_ACC_DEFS_VH
 
 // PER-CYCLE INCREMENT, one merged cluster of one word
+// Fields above 32 bits keep their carry out of bit 31 in the top bit, as the held sums do
 `define ABD_ACC_INC_E 20:0
 `define ABD_ACC_INC_EX 47:21
-`define ABD_ACC_INC_EX2 80:48
-`define ABD_ACC_INC_EY 109:81
-`define ABD_ACC_INC_EY2 146:110
-`define ABD_ACC_INC_EL 173:147
-`define ABD_ACC_INC_EL2 206:174
-`define ABD_ACC_INC_ER0 227:207
-`define ABD_ACC_INC_ER1 248:228
-`define ABD_ACC_INC_ER2 269:249
-`define ABD_ACC_INC_COUNT 275:270
-`define ABD_ACC_INC_FIRST 281:276
-`define ABD_ACC_INC_LAST 287:282
-`define ABD_ACC_INC_WIDTH 288
+`define ABD_ACC_INC_EX2 81:48
+`define ABD_ACC_INC_EY 110:82
+`define ABD_ACC_INC_EY2 148:111
+`define ABD_ACC_INC_EL 175:149
+`define ABD_ACC_INC_EL2 209:176
+`define ABD_ACC_INC_ER0 230:210
+`define ABD_ACC_INC_ER1 251:231
+`define ABD_ACC_INC_ER2 272:252
+`define ABD_ACC_INC_COUNT 278:273
+`define ABD_ACC_INC_FIRST 284:279
+`define ABD_ACC_INC_LAST 290:285
+`define ABD_ACC_INC_WIDTH 291
 
 // HELD SUMS, fields above 32 bits keep their carry out of bit 31 in the top bit
 `define ABD_ACC_RAW_E 28:0

@@ -32,6 +32,11 @@ module abd_acc_merge (
   localparam EL2_WIDTH = ENERGY_WIDTH + 2 * LAYER_WIDTH;
   localparam COUNT_WIDTH = 6;
 
+  // Merged totals, with a carry bit on top of those above 32 bits
+  localparam EX2_TOTAL_WIDTH = EX2_WIDTH + 6;
+  localparam EY2_TOTAL_WIDTH = EY2_WIDTH + 6;
+  localparam EL2_TOTAL_WIDTH = EL2_WIDTH + 6;
+
   genvar entry;
   genvar level;
 
@@ -184,18 +189,21 @@ module abd_acc_merge (
     end
   endgenerate
 
-  // STAGE C: SEGMENTED MERGE
+  // STAGES C AND D: SEGMENTED MERGE
+  // The segment sums register their carry-save pair at the end of stage C and add it in stage D
   wire [ENTRIES*(ENERGY_WIDTH+5)-1:0] energy_total;
   wire [ENTRIES*(EX_WIDTH+5)-1:0] ex_total;
-  wire [ENTRIES*(EX2_WIDTH+5)-1:0] ex2_total;
+  wire [ENTRIES*EX2_TOTAL_WIDTH-1:0] ex2_total;
   wire [ENTRIES*(EY_WIDTH+5)-1:0] ey_total;
-  wire [ENTRIES*(EY2_WIDTH+5)-1:0] ey2_total;
+  wire [ENTRIES*EY2_TOTAL_WIDTH-1:0] ey2_total;
   wire [ENTRIES*(EL_WIDTH+5)-1:0] el_total;
-  wire [ENTRIES*(EL2_WIDTH+5)-1:0] el2_total;
+  wire [ENTRIES*EL2_TOTAL_WIDTH-1:0] el2_total;
   wire [3*ENTRIES*(ENERGY_WIDTH+5)-1:0] region_total;
   wire [ENTRIES*COUNT_WIDTH-1:0] count_total;
   wire [ENTRIES*LAYER_WIDTH-1:0] first_layer;
   wire [ENTRIES*LAYER_WIDTH-1:0] last_layer;
+  reg [ENTRIES*LAYER_WIDTH-1:0] first_layer_reg;
+  reg [ENTRIES*LAYER_WIDTH-1:0] last_layer_reg;
 
   // Operands widened by the five bits that a run of 32 can add
   wire [ENTRIES*(ENERGY_WIDTH+5)-1:0] energy_wide;
@@ -238,6 +246,7 @@ module abd_acc_merge (
       abd_acc_segment_sum #(
           .WIDTH(ENERGY_WIDTH + 5)
       ) u_region (
+          .clk(clk),
           .value(region_wide[level*ENTRIES*(ENERGY_WIDTH+5)+:ENTRIES*(ENERGY_WIDTH+5)]),
           .join_left(join_b_reg),
           .total(region_total[level*ENTRIES*(ENERGY_WIDTH+5)+:ENTRIES*(ENERGY_WIDTH+5)])
@@ -248,6 +257,7 @@ module abd_acc_merge (
   abd_acc_segment_sum #(
       .WIDTH(ENERGY_WIDTH + 5)
   ) u_energy (
+      .clk(clk),
       .value(energy_wide),
       .join_left(join_b_reg),
       .total(energy_total)
@@ -256,6 +266,7 @@ module abd_acc_merge (
   abd_acc_segment_sum #(
       .WIDTH(EX_WIDTH + 5)
   ) u_ex (
+      .clk(clk),
       .value(ex_wide),
       .join_left(join_b_reg),
       .total(ex_total)
@@ -264,6 +275,7 @@ module abd_acc_merge (
   abd_acc_segment_sum #(
       .WIDTH(EX2_WIDTH + 5)
   ) u_ex2 (
+      .clk(clk),
       .value(ex2_wide),
       .join_left(join_b_reg),
       .total(ex2_total)
@@ -272,6 +284,7 @@ module abd_acc_merge (
   abd_acc_segment_sum #(
       .WIDTH(EY_WIDTH + 5)
   ) u_ey (
+      .clk(clk),
       .value(ey_wide),
       .join_left(join_b_reg),
       .total(ey_total)
@@ -280,6 +293,7 @@ module abd_acc_merge (
   abd_acc_segment_sum #(
       .WIDTH(EY2_WIDTH + 5)
   ) u_ey2 (
+      .clk(clk),
       .value(ey2_wide),
       .join_left(join_b_reg),
       .total(ey2_total)
@@ -288,6 +302,7 @@ module abd_acc_merge (
   abd_acc_segment_sum #(
       .WIDTH(EL_WIDTH + 5)
   ) u_el (
+      .clk(clk),
       .value(el_wide),
       .join_left(join_b_reg),
       .total(el_total)
@@ -296,6 +311,7 @@ module abd_acc_merge (
   abd_acc_segment_sum #(
       .WIDTH(EL2_WIDTH + 5)
   ) u_el2 (
+      .clk(clk),
       .value(el2_wide),
       .join_left(join_b_reg),
       .total(el2_total)
@@ -304,6 +320,7 @@ module abd_acc_merge (
   abd_acc_segment_sum #(
       .WIDTH(COUNT_WIDTH)
   ) u_count (
+      .clk(clk),
       .value(count_one),
       .join_left(join_b_reg),
       .total(count_total)
@@ -327,12 +344,16 @@ module abd_acc_merge (
       .extreme(last_layer)
   );
 
-  // OUTPUT REGISTERS
+  always @(posedge clk) begin
+    first_layer_reg <= first_layer;
+    last_layer_reg  <= last_layer;
+  end
+
+  // STAGE C REGISTERS
   reg [ENTRIES-1:0] valid_c_reg;
   reg [ENTRIES*2-1:0] slot_c_reg;
   reg [ENTRIES*KEY_WIDTH-1:0] compact_shift_c_reg;
   reg [ENTRIES*KEY_WIDTH-1:0] expand_shift_c_reg;
-  reg [ENTRIES*INC_WIDTH-1:0] increment_c_reg;
 
   always @(posedge clk) begin
     if (rst) valid_c_reg <= {ENTRIES{1'b0}};
@@ -345,34 +366,52 @@ module abd_acc_merge (
     expand_shift_c_reg <= expand_shift_b_reg;
   end
 
+  // OUTPUT REGISTERS
+  reg [ENTRIES-1:0] valid_d_reg;
+  reg [ENTRIES*2-1:0] slot_d_reg;
+  reg [ENTRIES*KEY_WIDTH-1:0] compact_shift_d_reg;
+  reg [ENTRIES*KEY_WIDTH-1:0] expand_shift_d_reg;
+  reg [ENTRIES*INC_WIDTH-1:0] increment_d_reg;
+
+  always @(posedge clk) begin
+    if (rst) valid_d_reg <= {ENTRIES{1'b0}};
+    else valid_d_reg <= valid_c_reg;
+  end
+
+  always @(posedge clk) begin
+    slot_d_reg <= slot_c_reg;
+    compact_shift_d_reg <= compact_shift_c_reg;
+    expand_shift_d_reg <= expand_shift_c_reg;
+  end
+
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_increment
       wire [INC_WIDTH-1:0] increment;
 
       assign increment[`ABD_ACC_INC_E] = energy_total[entry*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5];
       assign increment[`ABD_ACC_INC_EX] = ex_total[entry*(EX_WIDTH+5)+:EX_WIDTH+5];
-      assign increment[`ABD_ACC_INC_EX2] = ex2_total[entry*(EX2_WIDTH+5)+:EX2_WIDTH+5];
+      assign increment[`ABD_ACC_INC_EX2] = ex2_total[entry*EX2_TOTAL_WIDTH+:EX2_TOTAL_WIDTH];
       assign increment[`ABD_ACC_INC_EY] = ey_total[entry*(EY_WIDTH+5)+:EY_WIDTH+5];
-      assign increment[`ABD_ACC_INC_EY2] = ey2_total[entry*(EY2_WIDTH+5)+:EY2_WIDTH+5];
+      assign increment[`ABD_ACC_INC_EY2] = ey2_total[entry*EY2_TOTAL_WIDTH+:EY2_TOTAL_WIDTH];
       assign increment[`ABD_ACC_INC_EL] = el_total[entry*(EL_WIDTH+5)+:EL_WIDTH+5];
-      assign increment[`ABD_ACC_INC_EL2] = el2_total[entry*(EL2_WIDTH+5)+:EL2_WIDTH+5];
+      assign increment[`ABD_ACC_INC_EL2] = el2_total[entry*EL2_TOTAL_WIDTH+:EL2_TOTAL_WIDTH];
       assign increment[`ABD_ACC_INC_ER0] = region_total[(0*ENTRIES+entry)*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5];
       assign increment[`ABD_ACC_INC_ER1] = region_total[(1*ENTRIES+entry)*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5];
       assign increment[`ABD_ACC_INC_ER2] = region_total[(2*ENTRIES+entry)*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5];
       assign increment[`ABD_ACC_INC_COUNT] = count_total[entry*COUNT_WIDTH+:COUNT_WIDTH];
-      assign increment[`ABD_ACC_INC_FIRST] = first_layer[entry*LAYER_WIDTH+:LAYER_WIDTH];
-      assign increment[`ABD_ACC_INC_LAST] = last_layer[entry*LAYER_WIDTH+:LAYER_WIDTH];
+      assign increment[`ABD_ACC_INC_FIRST] = first_layer_reg[entry*LAYER_WIDTH+:LAYER_WIDTH];
+      assign increment[`ABD_ACC_INC_LAST] = last_layer_reg[entry*LAYER_WIDTH+:LAYER_WIDTH];
 
       always @(posedge clk) begin
-        increment_c_reg[entry*INC_WIDTH+:INC_WIDTH] <= increment;
+        increment_d_reg[entry*INC_WIDTH+:INC_WIDTH] <= increment;
       end
     end
   endgenerate
 
-  assign m_valid = valid_c_reg;
-  assign m_slot = slot_c_reg;
-  assign m_compact_shift = compact_shift_c_reg;
-  assign m_expand_shift = expand_shift_c_reg;
-  assign m_increment = increment_c_reg;
+  assign m_valid = valid_d_reg;
+  assign m_slot = slot_d_reg;
+  assign m_compact_shift = compact_shift_d_reg;
+  assign m_expand_shift = expand_shift_d_reg;
+  assign m_increment = increment_d_reg;
 
 endmodule

@@ -1,10 +1,12 @@
-// Segmented prefix sum over 32 sorted entries in carry-save form with one final carry-propagate add.
+// Segmented prefix sum over 32 sorted entries, registered in carry-save form before the final add.
 module abd_acc_segment_sum #(
-    parameter WIDTH = 32
+    parameter WIDTH = 32,
+    parameter TOTAL_WIDTH = WIDTH > 32 ? WIDTH + 1 : WIDTH
 ) (
-    input  wire [32*WIDTH-1:0] value,
-    input  wire [    5*32-1:0] join_left,  // bit 32*level+i: entry i takes entry i-2^level
-    output wire [32*WIDTH-1:0] total
+    input  wire                      clk,
+    input  wire [      32*WIDTH-1:0] value,
+    input  wire [          5*32-1:0] join_left,  // bit 32*level+i: entry i takes entry i-2^level
+    output wire [32*TOTAL_WIDTH-1:0] total       // one cycle after value
 );
 
   localparam ENTRIES = 32;
@@ -55,10 +57,32 @@ module abd_acc_segment_sum #(
       end
     end
 
-    // CARRY-PROPAGATE ADD
+  endgenerate
+
+  // CARRY-SAVE REGISTERS
+  reg [ENTRIES*WIDTH-1:0] sum_reg;
+  reg [ENTRIES*WIDTH-1:0] carry_reg;
+
+  always @(posedge clk) begin
+    sum_reg   <= sum_chain[LEVELS*ENTRIES*WIDTH+:ENTRIES*WIDTH];
+    carry_reg <= carry_chain[LEVELS*ENTRIES*WIDTH+:ENTRIES*WIDTH];
+  end
+
+  // CARRY-PROPAGATE ADD
+  // Totals above 32 bits keep the carry out of bit 31 on top, so no add is wider than 32 bits
+  generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_output
-      assign total[entry*WIDTH+:WIDTH] = sum_chain[LEVELS*ENTRIES*WIDTH+entry*WIDTH+:WIDTH] +
-          carry_chain[LEVELS*ENTRIES*WIDTH+entry*WIDTH+:WIDTH];
+      wire [WIDTH-1:0] sum = sum_reg[entry*WIDTH+:WIDTH];
+      wire [WIDTH-1:0] carry = carry_reg[entry*WIDTH+:WIDTH];
+
+      if (WIDTH > 32) begin : g_split
+        wire [32:0] low = {1'b0, sum[31:0]} + {1'b0, carry[31:0]};
+        wire [WIDTH-33:0] high = sum[WIDTH-1:32] + carry[WIDTH-1:32];
+
+        assign total[entry*TOTAL_WIDTH+:TOTAL_WIDTH] = {low[32], high, low[31:0]};
+      end else begin : g_direct
+        assign total[entry*TOTAL_WIDTH+:TOTAL_WIDTH] = sum + carry;
+      end
     end
   endgenerate
 

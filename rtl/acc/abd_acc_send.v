@@ -30,8 +30,6 @@ module abd_acc_send (
     output wire [                   `ABD_ACC_BANKS-1:0] bank_send_valid,
     output wire [               `ABD_ACC_TAG_WIDTH-1:0] bank_send_tag,
     output wire [                                  1:0] bank_send_slot,
-    input  wire [                   `ABD_ACC_BANKS-1:0] bank_send_held,
-    input  wire [                   `ABD_ACC_BANKS-1:0] bank_send_stored,
     input  wire [`ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_held_raw,
     input  wire [`ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_store_raw,
     // Hand-off
@@ -209,14 +207,42 @@ module abd_acc_send (
   assign bank_send_slot = group_reg[4:3];
 
   // READ STAGE
+  // Only the selected bank of each lane drives its raw sums, so each lane is an OR of eight banks
+  wire [4*RAW_WIDTH-1:0] lane_held_raw;
+  wire [4*RAW_WIDTH-1:0] lane_store_raw;
+
+  genvar lane_index;
+  genvar column;
+
+  generate
+    for (lane_index = 0; lane_index < 4; lane_index = lane_index + 1) begin : g_lane_or
+      wire [8*RAW_WIDTH-1:0] held_chain;
+      wire [8*RAW_WIDTH-1:0] store_chain;
+
+      for (column = 0; column < 8; column = column + 1) begin : g_column
+        localparam BANK = column * 4 + lane_index;
+
+        if (column == 0) begin : g_first
+          assign held_chain[0+:RAW_WIDTH]  = bank_held_raw[BANK*RAW_WIDTH+:RAW_WIDTH];
+          assign store_chain[0+:RAW_WIDTH] = bank_store_raw[BANK*RAW_WIDTH+:RAW_WIDTH];
+        end else begin : g_next
+          assign held_chain[column*RAW_WIDTH+:RAW_WIDTH] =
+              held_chain[(column-1)*RAW_WIDTH+:RAW_WIDTH] | bank_held_raw[BANK*RAW_WIDTH+:RAW_WIDTH];
+          assign store_chain[column*RAW_WIDTH+:RAW_WIDTH] =
+              store_chain[(column-1)*RAW_WIDTH+:RAW_WIDTH] | bank_store_raw[BANK*RAW_WIDTH+:RAW_WIDTH];
+        end
+      end
+
+      assign lane_held_raw[lane_index*RAW_WIDTH+:RAW_WIDTH]  = held_chain[7*RAW_WIDTH+:RAW_WIDTH];
+      assign lane_store_raw[lane_index*RAW_WIDTH+:RAW_WIDTH] = store_chain[7*RAW_WIDTH+:RAW_WIDTH];
+    end
+  endgenerate
+
   reg request_valid_reg;
   reg request_end_reg;
-  reg [2:0] request_column_reg;
   reg [SEQ_WIDTH-1:0] request_seq_reg;
   reg [6:0] request_base_reg;
   reg [3:0] request_lane_valid_reg;
-  reg [3:0] request_held_reg;
-  reg [3:0] request_stored_reg;
   reg [4*RAW_WIDTH-1:0] request_held_raw_reg;
   reg [7:0] request_count_reg;
   reg [`ABD_FLAG_WIDTH-1:0] request_flags_reg;
@@ -233,7 +259,6 @@ module abd_acc_send (
     end
   end
 
-  integer lane;
   reg [`ABD_FLAG_WIDTH-1:0] end_flags;
 
   always @(*) begin
@@ -244,7 +269,6 @@ module abd_acc_send (
   end
 
   always @(posedge clk) begin
-    request_column_reg <= group_reg[2:0];
     request_seq_reg <= send_end ? ended_seq_reg[half] : send_seq;
     request_base_reg <= base[6:0];
     request_lane_valid_reg <= lane_valid;
@@ -252,27 +276,17 @@ module abd_acc_send (
     request_flags_reg <= end_flags;
     request_unclustered_reg <= ended_unclustered_reg[half];
     request_dropped_reg <= ended_dropped_reg[half];
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      request_held_reg[lane] <= bank_send_held[group_reg[2:0]*4+lane];
-      request_stored_reg[lane] <= bank_send_stored[group_reg[2:0]*4+lane];
-      request_held_raw_reg[lane*RAW_WIDTH+:RAW_WIDTH] <=
-          bank_held_raw[(group_reg[2:0]*4+lane)*RAW_WIDTH+:RAW_WIDTH];
-    end
+    request_held_raw_reg <= lane_held_raw;
   end
 
   // SELECT AND RESOLVE
+  // A lane that is not valid reads no bank, so both of its sources are zero
   wire [4*CSUM_WIDTH-1:0] lane_csum;
-
-  genvar lane_index;
 
   generate
     for (lane_index = 0; lane_index < 4; lane_index = lane_index + 1) begin : g_lane
-      wire [RAW_WIDTH-1:0] stored_raw =
-          bank_store_raw[(request_column_reg*4+lane_index)*RAW_WIDTH+:RAW_WIDTH];
-      wire [RAW_WIDTH-1:0] held_raw = request_held_raw_reg[lane_index*RAW_WIDTH+:RAW_WIDTH];
-      wire [RAW_WIDTH-1:0] raw = !request_lane_valid_reg[lane_index] ? {RAW_WIDTH{1'b0}} :
-          request_held_reg[lane_index] ? held_raw :
-          request_stored_reg[lane_index] ? stored_raw : {RAW_WIDTH{1'b0}};
+      wire [RAW_WIDTH-1:0] raw = request_held_raw_reg[lane_index*RAW_WIDTH+:RAW_WIDTH] |
+          lane_store_raw[lane_index*RAW_WIDTH+:RAW_WIDTH];
 
       abd_acc_resolve u_resolve (
           .raw (raw),

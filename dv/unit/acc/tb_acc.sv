@@ -279,10 +279,12 @@ module tb_acc;
     handoffs_at_end.delete();
   endtask
 
+  string folder;
+
   task automatic run_case(string name);
-    load_expected({"build/acc/", name, "_expected.hex"});
+    load_expected({folder, "/", name, "_expected.hex"});
     checking = 1'b1;
-    drive_file({"build/acc/", name, "_stimulus.hex"}, -1);
+    drive_file({folder, "/", name, "_stimulus.hex"}, -1);
     drain(name);
     $display("%s: %0d groups and %0d event ends checked so far", name, groups_checked, ends_checked);
   endtask
@@ -318,6 +320,7 @@ module tb_acc;
     reset_unit(4);
 
     if (!$value$plusargs("only=%s", only)) only = "";
+    if (!$value$plusargs("folder=%s", folder)) folder = "build/acc";
     if (only == "" || only == "directed") run_case("directed");
     reset_unit(2);
     if (only == "" || only == "random") run_case("random");
@@ -325,7 +328,7 @@ module tb_acc;
     // Reset in mid-traffic, then traffic from the first cycle after it
     checking = 1'b0;
     reset_unit(2);
-    if (only == "" || only == "reset") drive_file("build/acc/directed_stimulus.hex", 380);
+    if (only == "" || only == "reset") drive_file({folder, "/directed_stimulus.hex"}, 380);
     reset_unit(3);
     if (only == "" || only == "tight" || only == "reset") run_case("tight");
 

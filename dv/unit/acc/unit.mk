@@ -6,4 +6,4 @@ TESTS += test-acc
 test-acc:
 	@mkdir -p $(BUILD)/acc
 	@$(PYTHON) dv/unit/acc/gen_acc.py --out $(BUILD)/acc --seed $(SEED) > $(BUILD)/acc/stimulus.log
-	$(call verilator_test,acc,tb_acc,$(ACC_SOURCES))
+	$(call verilator_test,acc,tb_acc,$(ACC_SOURCES),+folder=$(BUILD)/acc)
