@@ -26,9 +26,10 @@ Deviations and weaknesses
   only faulty-lane input produces. Its sort network runs five compare levels per
   stage, the merge and smoothing stages are a carry-save tree plus one add, and
   neither has been through synthesis.
-- acc's merge stage holds five carry-save levels and a 37-bit add in one stage,
-  more than one 32-bit add. Its synthesis ran out of memory, so its timing is
-  unconfirmed.
+- acc's merge registers its carry-save pair after the five levels and adds it
+  in the next stage, split at bit 32 with the carry out of bit 31 kept, so a
+  word reaches the banks nine cycles after it leaves clu instead of eight. The
+  L_MIN figure below was measured before that cycle was added.
 - acc relies on the seed window cap (a cluster takes no cells once the cluster
   32 IDs above it has one) and on event spacing for its two-event store; an
   assertion fires if either is broken, and there is no fallback path.
@@ -63,8 +64,11 @@ Missed targets
 
 - Timing: hst and acc have no synthesis figure. hst's first run failed on an
   accumulator array inferred as a memory over the flow's limit, which is now
-  fixed but was not re-run in time, and acc ran out of memory in synthesis. The
-  full chip has not been through ``make synth``. The other units meet 360 MHz
+  fixed but was not re-run in time. acc, with its cluster store now in
+  register-file macros, reached technology mapping at a 3 GB peak before the
+  machine ran out of memory under other builds and killed it, and a second run
+  had not finished when this was written. The full chip has not been through
+  ``make synth``. The other units meet 360 MHz
   at the slow corner before placement (sed after its first-row clear was moved
   off the comparator path; it missed by 35 ps before).
 - CI takes about 35 minutes (lint, test, elab and mutants) against an aim of
