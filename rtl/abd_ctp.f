@@ -42,6 +42,10 @@ rtl/prp/abd_prp_root_digit.v
 rtl/prp/abd_prp_width.v
 rtl/prp/abd_prp_lane.v
 rtl/prp/abd_prp.v
+rtl/bdt/abd_bdt_tables.v
+rtl/bdt/abd_bdt_tree.v
+rtl/bdt/abd_bdt_sum.v
+rtl/bdt/abd_bdt.v
 rtl/out/abd_out_energy_sum.v
 rtl/out/abd_out_rank.v
 rtl/out/abd_out.v

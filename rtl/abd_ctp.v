@@ -56,14 +56,16 @@ module abd_ctp (
   wire                               twr_cfg_hit;
   wire [`ABD_CFG_DATA_WIDTH-1:0]     out_cfg_rdata;
   wire                               out_cfg_hit;
+  wire [`ABD_CFG_DATA_WIDTH-1:0]     bdt_cfg_rdata;
+  wire                               bdt_cfg_hit;
   wire [`ABD_CFG_DATA_WIDTH-1:0]     cfg_rdata;
   wire                               cfg_hit;
 
   // Units answer with their own fields only, so the read data are ORed
   assign cfg_rdata = tfc_cfg_rdata | lnk_cfg_rdata | unp_cfg_rdata | hst_cfg_rdata |
-                     sed_cfg_rdata | clu_cfg_rdata | twr_cfg_rdata | out_cfg_rdata;
+                     sed_cfg_rdata | clu_cfg_rdata | twr_cfg_rdata | out_cfg_rdata | bdt_cfg_rdata;
   assign cfg_hit = tfc_cfg_hit | lnk_cfg_hit | unp_cfg_hit | hst_cfg_hit |
-                   sed_cfg_hit | clu_cfg_hit | twr_cfg_hit | out_cfg_hit;
+                   sed_cfg_hit | clu_cfg_hit | twr_cfg_hit | out_cfg_hit | bdt_cfg_hit;
 
   // COMMIT AND EPOCH
   wire                               commit_req;
@@ -197,7 +199,7 @@ module abd_ctp (
   wire [`ABD_EVENT_E_WIDTH-1:0]      acc_unclustered;
   wire [`ABD_FLAG_WIDTH-1:0]         acc_event_flags;
 
-  // PROPERTIES TO OUTPUT
+  // PROPERTIES TO TREES
   wire                               prp_valid;
   wire [`ABD_SEQ_WIDTH-1:0]          prp_seq;
   wire [`ABD_SEED_ID_WIDTH-1:0]      prp_base_id;
@@ -208,6 +210,18 @@ module abd_ctp (
   wire [7:0]                         prp_cluster_count;
   wire [`ABD_EVENT_E_WIDTH-1:0]      prp_unclustered;
   wire [`ABD_FLAG_WIDTH-1:0]         prp_event_flags;
+
+  // TREES TO OUTPUT
+  wire                               bdt_valid;
+  wire [`ABD_SEQ_WIDTH-1:0]          bdt_seq;
+  wire [`ABD_SEED_ID_WIDTH-1:0]      bdt_base_id;
+  wire [3:0]                         bdt_lane_valid;
+  wire [4*`ABD_OUT_WIDTH-1:0]        bdt_record;
+  wire                               bdt_event_end;
+  wire [`ABD_SEQ_WIDTH-1:0]          bdt_event_seq;
+  wire [7:0]                         bdt_cluster_count;
+  wire [`ABD_EVENT_E_WIDTH-1:0]      bdt_unclustered;
+  wire [`ABD_FLAG_WIDTH-1:0]         bdt_event_flags;
 
   // TIMING AND FAST CONTROL
   abd_tfc u_tfc (
@@ -562,10 +576,14 @@ module abd_ctp (
       .m_prp_event_flags(prp_event_flags)
   );
 
-  // OUTPUT
-  abd_out u_out (
+  // TREES
+  abd_bdt u_bdt (
       .clk(clk),
       .rst(rst),
+      .s_sch_valid(sch_valid),
+      .s_sch_first(sch_first),
+      .s_sch_seq(sch_seq),
+      .s_sch_epoch(sch_epoch),
       .s_prp_valid(prp_valid),
       .s_prp_seq(prp_seq),
       .s_prp_base_id(prp_base_id),
@@ -576,6 +594,42 @@ module abd_ctp (
       .s_prp_cluster_count(prp_cluster_count),
       .s_prp_unclustered(prp_unclustered),
       .s_prp_event_flags(prp_event_flags),
+      .cfg_scalars0(cfg_scalars0),
+      .cfg_scalars1(cfg_scalars1),
+      .cfg_valid(cfg_valid),
+      .cfg_write(cfg_write),
+      .cfg_addr(cfg_addr),
+      .cfg_wdata(cfg_wdata),
+      .cfg_bank(cfg_bank),
+      .cfg_copy(cfg_copy),
+      .cfg_rdata(bdt_cfg_rdata),
+      .cfg_hit(bdt_cfg_hit),
+      .m_bdt_valid(bdt_valid),
+      .m_bdt_seq(bdt_seq),
+      .m_bdt_base_id(bdt_base_id),
+      .m_bdt_lane_valid(bdt_lane_valid),
+      .m_bdt_record(bdt_record),
+      .m_bdt_event_end(bdt_event_end),
+      .m_bdt_event_seq(bdt_event_seq),
+      .m_bdt_cluster_count(bdt_cluster_count),
+      .m_bdt_unclustered(bdt_unclustered),
+      .m_bdt_event_flags(bdt_event_flags)
+  );
+
+  // OUTPUT
+  abd_out u_out (
+      .clk(clk),
+      .rst(rst),
+      .s_prp_valid(bdt_valid),
+      .s_prp_seq(bdt_seq),
+      .s_prp_base_id(bdt_base_id),
+      .s_prp_lane_valid(bdt_lane_valid),
+      .s_prp_record(bdt_record),
+      .s_prp_event_end(bdt_event_end),
+      .s_prp_event_seq(bdt_event_seq),
+      .s_prp_cluster_count(bdt_cluster_count),
+      .s_prp_unclustered(bdt_unclustered),
+      .s_prp_event_flags(bdt_event_flags),
       .s_unp_event_valid(unp_event_valid),
       .s_unp_event_seq(unp_event_seq),
       .s_unp_event_epoch(unp_event_epoch),
