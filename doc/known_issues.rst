@@ -68,9 +68,9 @@ Missed targets
   register-file macros, reached technology mapping at a 3 GB peak before the
   machine ran out of memory under other builds and killed it, and a second run
   had not finished when this was written. The full chip has not been through
-  ``make synth``. The other units meet 360 MHz
-  at the slow corner before placement (sed after its first-row clear was moved
-  off the comparator path; it missed by 35 ps before).
+  ``make synth``. The other units meet 360 MHz at the slow corner before
+  placement (sed after its first-row clear was moved off the comparator path;
+  it missed by 35 ps before).
 - CI takes about 35 minutes (lint, test, elab and mutants) against an aim of
   ten; the whole-chip Verilator build (about 7 minutes), the 2000-event cases
   and Yosys elaboration of the whole chip (about 14 minutes) dominate.
