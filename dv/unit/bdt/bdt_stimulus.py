@@ -1,8 +1,4 @@
-"""Cycle stimulus and expected outputs for the tree unit testbench.
-
-The expected scores come from the tree rules of the interface specification, evaluated here on the
-tables that the stimulus writes through the configuration port.
-"""
+"""Cycle stimulus and expected outputs, with scores from the specified tree rules."""
 
 import argparse
 import pathlib
