@@ -491,7 +491,7 @@ Cells are clustered only when every seed they can reach is final. We number the
 TC cycles of an event from 1 (word 1) and continue the numbering past the end
 of its packet. Row ``x`` closes at cycle ``close(x)``, the cycle at whose end
 the open row first exceeds ``x``, or at ``T_max`` when the TC section ends
-first. ``S = 12`` is a design constant.
+first. ``S = 14`` is a design constant.
 
 * A word is the set of cells accepted on one TC cycle. Its pair ``{c, c+1}`` and
   its floor ``f`` (the open row at the start of its cycle) are recorded with it.

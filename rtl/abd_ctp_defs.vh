@@ -78,7 +78,7 @@
 `define ABD_SMOOTH_WIDTH 22                 // smoothed bin
 
 // CLUSTERING
-`define ABD_SEED_DELAY 12                   // S, cycles from a raw row closing to the seeds two rows below
+`define ABD_SEED_DELAY 14                   // S, cycles from a row's closing word entering hst to the seeds two rows below
 `define ABD_SEEDS_MAX 128
 `define ABD_SEED_ID_WIDTH 7
 `define ABD_SEED_WINDOW 32                  // seeds per 8 consecutive rows

@@ -7,7 +7,7 @@ from .config import ROWS, PHI_BINS
 HIST_MAX = (1 << 20) - 1
 SEEDS_MAX = 128
 SEED_WINDOW = 32
-SEED_DELAY = 12
+SEED_DELAY = 14
 Q_CAP = 40
 
 
