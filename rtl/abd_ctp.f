@@ -15,6 +15,7 @@ rtl/unp/abd_unp_tables.v
 rtl/unp/abd_unp.v
 rtl/twr/abd_twr_slot.v
 rtl/twr/abd_twr.v
+rtl/hst/abd_hst_csa_tree.v
 rtl/hst/abd_hst_merge.v
 rtl/hst/abd_hst_smooth.v
 rtl/hst/abd_hst.v

@@ -24,6 +24,15 @@ module abd_hst_checker (
     input logic [6:0]                                        taken_end,
     input logic [1:0]                                        low_slot,
     input logic [1:0]                                        high_slot,
+    input logic [1:0]                                        write_lane_valid,
+    input logic                                              store_half_reg,
+    input logic [1:0]                                        read_lane_valid_reg,
+    input logic [6:0]                                        read_row_reg,
+    input logic                                              read_half_reg,
+    input logic [1:0]                                        write_enable,
+    input logic [11:0]                                       write_address,
+    input logic [1:0]                                        read_enable,
+    input logic [11:0]                                       read_address,
     input logic                                              m_hst_valid,
     input logic [15:0]                                       m_hst_seq,
     input logic [1:0]                                        m_hst_row_valid,
@@ -97,6 +106,93 @@ module abd_hst_checker (
   event_handover :
   assert property (@(posedge clk) disable iff (rst)
     event_start |-> !engine_active_reg || engine_end);
+
+  // HISTOGRAM STORE PORTS
+  // Each bank is one 1R1W macro array, so a bank takes at most one write and one read per cycle.
+  // The requests are counted here from the row lanes, independently of the bank select.
+  function automatic int bank_requests(input logic [1:0] lane_valid, input logic [6:0] lower_row,
+                                       input int parity);
+    int count;
+    count = 0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_valid[lane] && (int'(lower_row) + lane) % 2 == parity) count++;
+    end
+    return count;
+  endfunction
+
+  generate
+    for (genvar parity = 0; parity < 2; parity++) begin : g_bank
+      wire [1:0] write_requests = 2'(bank_requests(write_lane_valid, next_row_reg, parity));
+      wire [1:0] read_requests = 2'(bank_requests(read_lane_valid_reg, read_row_reg, parity));
+
+      one_write_per_bank :
+      assert property (@(posedge clk) disable iff (rst) write_requests <= 2'd1);
+
+      one_read_per_bank :
+      assert property (@(posedge clk) disable iff (rst) read_requests <= 2'd1);
+
+      write_port_matches_requests :
+      assert property (@(posedge clk) disable iff (rst)
+        write_enable[parity] == (write_requests != 2'd0));
+
+      read_port_matches_requests :
+      assert property (@(posedge clk) disable iff (rst)
+        read_enable[parity] == (read_requests != 2'd0));
+    end
+  endgenerate
+
+  rows_written_in_store_range :
+  assert property (@(posedge clk) disable iff (rst)
+    write_lane_valid[0] |-> next_row_reg < 7'd64);
+
+  read_follows_write_by_one_cycle :
+  assert property (@(posedge clk) disable iff (rst)
+    |write_lane_valid |=> read_lane_valid_reg == $past(write_lane_valid) &&
+        read_row_reg == $past(next_row_reg) && read_half_reg == $past(store_half_reg));
+
+  // STORE CONTENTS
+  // Every row written must be read before it is written again, and a read must never meet the
+  // write of its own row, because the store returns the old word then.
+  bit pending[2][2][32];  // [half][bank][address]
+  int written_cycle[2][2][32];
+  int store_cycle;
+
+  initial forever begin
+    @(posedge clk);
+    if (rst) begin
+      foreach (pending[half, bank, address]) pending[half][bank][address] = 1'b0;
+      store_cycle = 0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        int half;
+        int address;
+        if (read_enable[bank]) begin
+          half = int'(read_address[bank*6+5]);
+          address = int'(read_address[bank*6+:5]);
+          store_read_of_written_row :
+          assert (pending[half][bank][address] && written_cycle[half][bank][address] < store_cycle)
+          else $error("store half %0d bank %0d address %0d read before its write", half, bank,
+                      address);
+          pending[half][bank][address] = 1'b0;
+        end
+      end
+      for (int bank = 0; bank < 2; bank++) begin
+        int half;
+        int address;
+        if (write_enable[bank]) begin
+          half = int'(write_address[bank*6+5]);
+          address = int'(write_address[bank*6+:5]);
+          store_write_of_read_row :
+          assert (!pending[half][bank][address])
+          else $error("store half %0d bank %0d address %0d written again before its read", half,
+                      bank, address);
+          pending[half][bank][address] = 1'b1;
+          written_cycle[half][bank][address] = store_cycle;
+        end
+      end
+      store_cycle++;
+    end
+  end
 
   // Only the row fields of the cells are checked here
   wire unused_cells = &{1'b0, s_unp_cell};
@@ -186,6 +282,15 @@ bind abd_hst abd_hst_checker u_abd_hst_checker (
     .taken_end(taken_end),
     .low_slot(low_slot),
     .high_slot(high_slot),
+    .write_lane_valid(write_lane_valid),
+    .store_half_reg(store_half_reg),
+    .read_lane_valid_reg(read_lane_valid_reg),
+    .read_row_reg(read_row_reg),
+    .read_half_reg(read_half_reg),
+    .write_enable(write_enable),
+    .write_address(write_address),
+    .read_enable(read_enable),
+    .read_address(read_address),
     .m_hst_valid(m_hst_valid),
     .m_hst_seq(m_hst_seq),
     .m_hst_row_valid(m_hst_row_valid),

@@ -1,3 +1,4 @@
+rtl/hst/abd_hst_csa_tree.v
 rtl/hst/abd_hst_merge.v
 rtl/hst/abd_hst_smooth.v
 rtl/hst/abd_hst.v

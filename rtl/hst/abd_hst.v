@@ -49,10 +49,10 @@ module abd_hst (
   localparam HALF_WIDTHS = `ABD_ROWS * `ABD_HALF_WIDTH_WIDTH;
   localparam ALL_ROWS = 7'd64;
 
-  // Five compare levels per stage keep the sort at three cycles. A level is a 10-bit compare and
-  // a 2:1 mux, so five of them stay within the one-adder stage budget.
-  localparam SORT_LEVELS_PER_STAGE = 5;
-  localparam SORT_LATENCY = (15 + SORT_LEVELS_PER_STAGE - 1) / SORT_LEVELS_PER_STAGE;
+  // The merge takes unsorted records, so they reach the row accumulators three cycles after
+  // they enter. A closed row is written into the store and read back one cycle later.
+  localparam MERGE_LATENCY = 3;
+  localparam STORE_DEPTH = `ABD_ROWS;  // two events of one row parity
 
   // ROW MODULO 3
   function [1:0] modulo3;
@@ -116,11 +116,11 @@ module abd_hst (
     end
   end
 
-  // SORT BY BIN
+  // BIN KEYS
   wire input_cycle = s_unp_valid && (s_unp_tc || s_unp_tc_end);
-  wire [ENTRIES-1:0] sort_valid_in = s_unp_valid && s_unp_tc ? s_unp_cell_valid : {ENTRIES{1'b0}};
-  wire [ENTRIES*KEY_WIDTH-1:0] sort_key_in;
-  wire [ENTRIES*`ABD_ENERGY_WIDTH-1:0] sort_energy_in;
+  wire [ENTRIES-1:0] merge_valid_in = s_unp_valid && s_unp_tc ? s_unp_cell_valid : {ENTRIES{1'b0}};
+  wire [ENTRIES*KEY_WIDTH-1:0] merge_key_in;
+  wire [ENTRIES*`ABD_ENERGY_WIDTH-1:0] merge_energy_in;
 
   genvar entry;
 
@@ -137,31 +137,12 @@ module abd_hst (
       };
 
       // Cells lie in {c, c+1}, so the row parity against c tells the two rows apart
-      assign sort_key_in[entry*KEY_WIDTH+:KEY_WIDTH] = {
+      assign merge_key_in[entry*KEY_WIDTH+:KEY_WIDTH] = {
         row[0] ^ s_unp_pair[0], record[`ABD_CELL_PHI]
       };
-      assign sort_energy_in[entry*`ABD_ENERGY_WIDTH+:`ABD_ENERGY_WIDTH] = record[`ABD_CELL_HIST];
+      assign merge_energy_in[entry*`ABD_ENERGY_WIDTH+:`ABD_ENERGY_WIDTH] = record[`ABD_CELL_HIST];
     end
   endgenerate
-
-  wire [ENTRIES-1:0] sorted_valid;
-  wire [ENTRIES*KEY_WIDTH-1:0] sorted_key;
-  wire [ENTRIES*`ABD_ENERGY_WIDTH-1:0] sorted_energy;
-
-  abd_sort_network #(
-      .KEY_WIDTH(KEY_WIDTH),
-      .DATA_WIDTH(`ABD_ENERGY_WIDTH),
-      .LEVELS_PER_STAGE(SORT_LEVELS_PER_STAGE)
-  ) u_sort (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(sort_valid_in),
-      .s_key(sort_key_in),
-      .s_data(sort_energy_in),
-      .m_valid(sorted_valid),
-      .m_key(sorted_key),
-      .m_data(sorted_energy)
-  );
 
   // MERGE EQUAL BINS
   wire [ENTRIES-1:0] merged_end;
@@ -174,16 +155,16 @@ module abd_hst (
   ) u_merge (
       .clk(clk),
       .rst(rst),
-      .s_valid(sorted_valid),
-      .s_key(sorted_key),
-      .s_energy(sorted_energy),
+      .s_valid(merge_valid_in),
+      .s_key(merge_key_in),
+      .s_energy(merge_energy_in),
       .m_end(merged_end),
       .m_key(merged_key),
       .m_total(merged_total)
   );
 
-  // CYCLE CONTROL, DELAYED WITH THE SORT AND MERGE
-  localparam CONTROL_DELAY = SORT_LATENCY + 1;
+  // CYCLE CONTROL, DELAYED WITH THE MERGE
+  localparam CONTROL_DELAY = MERGE_LATENCY;
   localparam CONTROL_WIDTH = 1 + 7 + `ABD_ROW_WIDTH + `ABD_SEQ_WIDTH + 1;
 
   reg [CONTROL_DELAY-1:0] control_valid_reg;
@@ -255,16 +236,17 @@ module abd_hst (
   end
 
   // EVENT STATE
-  // The row engine of an event finishes no later than the cycle in which the next event's first
+  // The rows of an event are all written no later than the cycle in which the next event's first
   // message arrives here, because the packet trailer and header separate the two TC sections.
   reg input_open_reg;  // between the first message of an event and its TC end
   reg engine_active_reg;
   reg [6:0] closed_reg;  // rows below are closed
-  reg [6:0] next_row_reg;  // next row for the engine
+  reg [6:0] next_row_reg;  // next row to take from the accumulators
   reg [1:0] next_slot_reg;  // next_row mod 3
   reg [6:0] touched_end_reg;  // one past the highest row with a cell
   reg [`ABD_SEQ_WIDTH-1:0] event_seq_reg;
   reg event_epoch_reg;
+  reg store_half_reg;  // store half of the event being taken
 
   wire event_start = message_valid && !input_open_reg;
   wire event_message = message_valid && (input_open_reg || event_start);
@@ -273,11 +255,11 @@ module abd_hst (
   wire [6:0] message_touched_end =
       rows_touched[1] ? pair_row + 7'd2 : rows_touched[0] ? pair_row + 7'd1 : 7'd0;
 
-  // ROW ENGINE TAKE
-  // Rows are taken in order, up to two per cycle, in the cycle after they close. Once every row
-  // is closed, the rows past the last touched one are zero and are taken without a read, also
-  // past row 63. The engine stops two rows past the touched rows: the smoothed row just above
-  // them never exceeds the row below it, so it can hold no seed.
+  // ROW TAKE
+  // Rows are taken in order, up to two per cycle, in the cycle after they close, and written into
+  // the store. Once every row is closed, the rows past the last touched one are zero, and the take
+  // stops two rows past the touched rows: the smoothed row just above them never exceeds the row
+  // below it, so it can hold no seed. Rows past 63 are taken but never written.
   wire all_closed = closed_reg == ALL_ROWS;
   wire [6:0] pending_rows = closed_reg - next_row_reg;
   wire [1:0] take_count = !engine_active_reg ? 2'd0 :
@@ -314,6 +296,7 @@ module abd_hst (
       next_row_reg <= 7'd0;
       next_slot_reg <= 2'd0;
       touched_end_reg <= 7'd0;
+      store_half_reg <= 1'b0;
     end else begin
       if (message_valid) input_open_reg <= !message_tc_end;
 
@@ -322,6 +305,7 @@ module abd_hst (
         next_row_reg <= 7'd0;
         next_slot_reg <= 2'd0;
         touched_end_reg <= message_touched_end;
+        store_half_reg <= !store_half_reg;
       end else begin
         if (engine_end) engine_active_reg <= 1'b0;
         next_row_reg  <= taken_end;
@@ -382,33 +366,155 @@ module abd_hst (
     else accumulator_reg <= accumulator_next;
   end
 
+  // HISTOGRAM STORE WRITE
+  // Two banks by row parity, each holding both event halves, so the two rows taken in a cycle
+  // always go to different banks.
+  wire [6:0] second_row = next_row_reg + 7'd1;
+  wire [1:0] write_lane_valid = {
+    take_count == 2'd2 && !second_row[6], take_count != 2'd0 && !next_row_reg[6]
+  };
+  wire [2*ROW_BUS-1:0] write_lane_row = {
+    accumulator_reg[second_slot*ROW_BUS+:ROW_BUS], accumulator_reg[next_slot_reg*ROW_BUS+:ROW_BUS]
+  };
+  wire [2*`ABD_ROW_WIDTH-1:0] write_lane_address = {second_row[5:0], next_row_reg[5:0]};
+
+  wire [1:0] write_enable;
+  wire [11:0] write_address;
+  wire [2*ROW_BUS-1:0] write_data;
+
+  // READ CONTROL
+  // The read of a row follows its write by one cycle and the data by one more.
+  reg read_valid_reg;
+  reg read_first_reg;
+  reg read_end_reg;
+  reg [1:0] read_count_reg;
+  reg [1:0] read_lane_valid_reg;
+  reg [6:0] read_row_reg;
+  reg [`ABD_SEQ_WIDTH-1:0] read_seq_reg;
+  reg read_epoch_reg;
+  reg read_half_reg;
+
+  reg data_valid_reg;
+  reg data_first_reg;
+  reg data_end_reg;
+  reg [1:0] data_count_reg;
+  reg [1:0] data_lane_valid_reg;
+  reg [6:0] data_row_reg;
+  reg [`ABD_SEQ_WIDTH-1:0] data_seq_reg;
+  reg data_epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_valid_reg <= 1'b0;
+      read_first_reg <= 1'b0;
+      read_end_reg <= 1'b0;
+      read_count_reg <= 2'd0;
+      read_lane_valid_reg <= 2'b00;
+      data_valid_reg <= 1'b0;
+      data_first_reg <= 1'b0;
+      data_end_reg <= 1'b0;
+      data_count_reg <= 2'd0;
+      data_lane_valid_reg <= 2'b00;
+    end else begin
+      read_valid_reg <= take_count != 2'd0 || engine_end;
+      read_first_reg <= engine_first;
+      read_end_reg <= engine_end;
+      read_count_reg <= take_count;
+      read_lane_valid_reg <= write_lane_valid;
+      data_valid_reg <= read_valid_reg;
+      data_first_reg <= read_first_reg;
+      data_end_reg <= read_end_reg;
+      data_count_reg <= read_count_reg;
+      data_lane_valid_reg <= read_lane_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_row_reg   <= next_row_reg;
+    read_seq_reg   <= event_seq_reg;
+    read_epoch_reg <= event_epoch_reg;
+    read_half_reg  <= store_half_reg;
+    data_row_reg   <= read_row_reg;
+    data_seq_reg   <= read_seq_reg;
+    data_epoch_reg <= read_epoch_reg;
+  end
+
+  wire [5:0] read_second_row = read_row_reg[5:0] + 6'd1;
+  wire [2*`ABD_ROW_WIDTH-1:0] read_lane_address = {read_second_row, read_row_reg[5:0]};
+
+  wire [1:0] read_enable;
+  wire [11:0] read_address;
+  wire [2*ROW_BUS-1:0] read_data;
+
+  // BANKS
+  genvar parity;
+
+  generate
+    for (parity = 0; parity < 2; parity = parity + 1) begin : g_bank
+      // Lane 0 holds the lower row of the two, so the bank's lane follows from that row's parity
+      wire write_lane = next_row_reg[0] != parity[0];
+      wire read_lane = read_row_reg[0] != parity[0];
+      wire [`ABD_ROW_WIDTH-1:0] write_row =
+          write_lane_address[write_lane*`ABD_ROW_WIDTH+:`ABD_ROW_WIDTH];
+      wire [`ABD_ROW_WIDTH-1:0] read_row =
+          read_lane_address[read_lane*`ABD_ROW_WIDTH+:`ABD_ROW_WIDTH];
+      wire unused_row_bits = &{1'b0, write_row[0], read_row[0]};
+
+      assign write_enable[parity] = write_lane_valid[write_lane];
+      assign write_address[parity*6+:6] = {store_half_reg, write_row[5:1]};
+      assign write_data[parity*ROW_BUS+:ROW_BUS] = write_lane_row[write_lane*ROW_BUS+:ROW_BUS];
+      assign read_enable[parity] = read_lane_valid_reg[read_lane];
+      assign read_address[parity*6+:6] = {read_half_reg, read_row[5:1]};
+
+      abd_ram_1r1w #(
+          .WIDTH(ROW_BUS),
+          .DEPTH(STORE_DEPTH),
+          .ADDR_WIDTH(6)
+      ) u_store (
+          .clk(clk),
+          .write_enable(write_enable[parity]),
+          .write_address(write_address[parity*6+:6]),
+          .write_data(write_data[parity*ROW_BUS+:ROW_BUS]),
+          .read_enable(read_enable[parity]),
+          .read_address(read_address[parity*6+:6]),
+          .read_data(read_data[parity*ROW_BUS+:ROW_BUS])
+      );
+    end
+  endgenerate
+
+  // READ DATA
+  // A lane without a row read (rows past 63, or no second row) is zero.
+  wire data_swap = data_row_reg[0];
+  wire [ROW_BUS-1:0] data_lower = data_swap ? read_data[ROW_BUS+:ROW_BUS] : read_data[0+:ROW_BUS];
+  wire [ROW_BUS-1:0] data_upper = data_swap ? read_data[0+:ROW_BUS] : read_data[ROW_BUS+:ROW_BUS];
+  wire [2*ROW_BUS-1:0] data_hist = {
+    data_lane_valid_reg[1] ? data_upper : {ROW_BUS{1'b0}},
+    data_lane_valid_reg[0] ? data_lower : {ROW_BUS{1'b0}}
+  };
+
   // SMOOTHING
-  wire [`ABD_CS_WIDTH-1:0] scalars = event_epoch_reg ? cfg_scalars1 : cfg_scalars0;
+  wire [`ABD_CS_WIDTH-1:0] scalars = data_epoch_reg ? cfg_scalars1 : cfg_scalars0;
   wire [6:0] geometry_rows = scalars[`ABD_CS_ROWS];
   wire [`ABD_PHI_WIDTH-1:0] geometry_phi_bins = scalars[`ABD_CS_PHI_BINS];
-  wire [HALF_WIDTHS-1:0] half_widths = half_width_reg[event_epoch_reg];
-  wire [5:0] second_row = next_row_reg[5:0] + 6'd1;
-  wire [2*ROW_BUS-1:0] taken_hist = {
-    take_count == 2'd2 ? accumulator_reg[second_slot*ROW_BUS+:ROW_BUS] : {ROW_BUS{1'b0}},
-    take_count != 2'd0 ? accumulator_reg[next_slot_reg*ROW_BUS+:ROW_BUS] : {ROW_BUS{1'b0}}
-  };
-  wire [2*`ABD_HALF_WIDTH_WIDTH-1:0] taken_half_width = {
-    half_widths[second_row*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH],
-    half_widths[next_row_reg[5:0]*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH]
+  wire [HALF_WIDTHS-1:0] half_widths = half_width_reg[data_epoch_reg];
+  wire [5:0] data_second_row = data_row_reg[5:0] + 6'd1;
+  wire [2*`ABD_HALF_WIDTH_WIDTH-1:0] data_half_width = {
+    half_widths[data_second_row*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH],
+    half_widths[data_row_reg[5:0]*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH]
   };
 
   abd_hst_smooth u_smooth (
       .clk(clk),
       .rst(rst),
-      .s_valid(take_count != 2'd0 || engine_end),
-      .s_first(engine_first),
-      .s_end(engine_end),
-      .s_count(take_count),
-      .s_row(next_row_reg),
-      .s_seq(event_seq_reg),
-      .s_epoch(event_epoch_reg),
-      .s_hist(taken_hist),
-      .s_half_width(taken_half_width),
+      .s_valid(data_valid_reg),
+      .s_first(data_first_reg),
+      .s_end(data_end_reg),
+      .s_count(data_count_reg),
+      .s_row(data_row_reg),
+      .s_seq(data_seq_reg),
+      .s_epoch(data_epoch_reg),
+      .s_hist(data_hist),
+      .s_half_width(data_half_width),
       .s_rows(geometry_rows),
       .s_phi_bins(geometry_phi_bins),
       .m_valid(m_hst_valid),

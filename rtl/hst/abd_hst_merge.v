@@ -1,4 +1,4 @@
-// Segment sums of one cycle's sorted histogram entries.
+// Merge of one cycle's histogram entries that fall in the same bin, in three stages.
 `include "abd_ctp_defs.vh"
 
 module abd_hst_merge #(
@@ -16,49 +16,142 @@ module abd_hst_merge #(
 );
 
   localparam ENTRIES = `ABD_RECORDS_PER_CYCLE;
+  localparam ENERGY_WIDTH = `ABD_ENERGY_WIDTH;
+  localparam PAIRS = ENTRIES * (ENTRIES - 1) / 2;
 
-  reg [ENTRIES-1:0] end_next;
-  reg [ENTRIES*TOTAL_WIDTH-1:0] total_next;
-  reg [TOTAL_WIDTH-1:0] sum;
+  // Entry i and an earlier entry j share bit i*(i-1)/2 + j of the match triangle
+  function integer pair_index;
+    input integer later;
+    input integer earlier;
+    begin
+      pair_index = later * (later - 1) / 2 + earlier;
+    end
+  endfunction
 
-  integer entry;
-  integer total_entry;
+  // BIN MATCHES
+  // The last entry of each bin carries the bin's total. No entry order is needed, so the input
+  // is not sorted.
+  reg [PAIRS-1:0] match_next;
+  reg [ENTRIES-1:0] last_next;
+
+  integer later;
   integer earlier;
 
-  // SEGMENT ENDS
-  // The input is sorted, so an entry closes its segment when the next one differs or is invalid.
   always @(*) begin
-    for (entry = 0; entry < ENTRIES - 1; entry = entry + 1) begin
-      end_next[entry] = s_valid[entry] && !(s_valid[entry+1] &&
-          s_key[(entry+1)*KEY_WIDTH+:KEY_WIDTH] == s_key[entry*KEY_WIDTH+:KEY_WIDTH]);
+    match_next = {PAIRS{1'b0}};
+    for (later = 1; later < ENTRIES; later = later + 1) begin
+      for (earlier = 0; earlier < later; earlier = earlier + 1) begin
+        match_next[pair_index(later, earlier)] = s_valid[later] && s_valid[earlier] &&
+            s_key[later*KEY_WIDTH+:KEY_WIDTH] == s_key[earlier*KEY_WIDTH+:KEY_WIDTH];
+      end
     end
-    end_next[ENTRIES-1] = s_valid[ENTRIES-1];
   end
 
-  // SEGMENT TOTALS
-  // Each entry sums every earlier entry of its key as one multi-operand add, which maps to a
-  // carry-save tree and a single carry-propagate adder instead of a five-level scan.
+  always @(*) begin
+    last_next = s_valid;
+    for (later = 1; later < ENTRIES; later = later + 1) begin
+      for (earlier = 0; earlier < later; earlier = earlier + 1) begin
+        if (match_next[pair_index(later, earlier)]) last_next[earlier] = 1'b0;
+      end
+    end
+  end
+
+  reg [PAIRS-1:0] match_reg;
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] last_reg;
+  reg [ENTRIES*KEY_WIDTH-1:0] key_reg;
+  reg [ENTRIES*ENERGY_WIDTH-1:0] energy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {ENTRIES{1'b0}};
+      last_reg  <= {ENTRIES{1'b0}};
+    end else begin
+      valid_reg <= s_valid;
+      last_reg  <= last_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    match_reg  <= match_next;
+    key_reg    <= s_key;
+    energy_reg <= s_energy;
+  end
+
+  // CARRY-SAVE TOTALS
+  // Entry i reduces itself and every earlier entry of its bin.
+  wire [ENTRIES*TOTAL_WIDTH-1:0] partial_sum;
+  wire [ENTRIES*TOTAL_WIDTH-1:0] partial_carry;
+
+  genvar entry;
+  genvar source;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_total
+      wire [(entry+1)*TOTAL_WIDTH-1:0] operands;
+
+      for (source = 0; source <= entry; source = source + 1) begin : g_operand
+        wire selected;
+        wire [ENERGY_WIDTH-1:0] energy = energy_reg[source*ENERGY_WIDTH+:ENERGY_WIDTH];
+
+        if (source == entry) begin : g_own
+          assign selected = valid_reg[entry];
+        end else begin : g_earlier
+          assign selected = match_reg[pair_index(entry, source)];
+        end
+
+        assign operands[source*TOTAL_WIDTH+:TOTAL_WIDTH] = {
+          {(TOTAL_WIDTH - ENERGY_WIDTH) {1'b0}}, selected ? energy : {ENERGY_WIDTH{1'b0}}
+        };
+      end
+
+      abd_hst_csa_tree #(
+          .OPERANDS(entry + 1),
+          .WIDTH(TOTAL_WIDTH)
+      ) u_tree (
+          .s_operands(operands),
+          .m_sum(partial_sum[entry*TOTAL_WIDTH+:TOTAL_WIDTH]),
+          .m_carry(partial_carry[entry*TOTAL_WIDTH+:TOTAL_WIDTH])
+      );
+    end
+  endgenerate
+
+  reg [ENTRIES-1:0] reduced_last_reg;
+  reg [ENTRIES*KEY_WIDTH-1:0] reduced_key_reg;
+  reg [ENTRIES*TOTAL_WIDTH-1:0] reduced_sum_reg;
+  reg [ENTRIES*TOTAL_WIDTH-1:0] reduced_carry_reg;
+
+  always @(posedge clk) begin
+    if (rst) reduced_last_reg <= {ENTRIES{1'b0}};
+    else reduced_last_reg <= last_reg;
+  end
+
+  always @(posedge clk) begin
+    reduced_key_reg   <= key_reg;
+    reduced_sum_reg   <= partial_sum;
+    reduced_carry_reg <= partial_carry;
+  end
+
+  // FINAL ADD
+  reg [ENTRIES*TOTAL_WIDTH-1:0] total_next;
+
+  integer total_entry;
+
   always @(*) begin
     for (total_entry = 0; total_entry < ENTRIES; total_entry = total_entry + 1) begin
-      sum = {TOTAL_WIDTH{1'b0}};
-      for (earlier = 0; earlier <= total_entry; earlier = earlier + 1) begin
-        if (s_valid[earlier] &&
-            s_key[earlier*KEY_WIDTH+:KEY_WIDTH] == s_key[total_entry*KEY_WIDTH+:KEY_WIDTH])
-          sum = sum + {{(TOTAL_WIDTH - `ABD_ENERGY_WIDTH) {1'b0}},
-                       s_energy[earlier*`ABD_ENERGY_WIDTH+:`ABD_ENERGY_WIDTH]};
-      end
-      total_next[total_entry*TOTAL_WIDTH+:TOTAL_WIDTH] = sum;
+      total_next[total_entry*TOTAL_WIDTH+:TOTAL_WIDTH] =
+          reduced_sum_reg[total_entry*TOTAL_WIDTH+:TOTAL_WIDTH] +
+          reduced_carry_reg[total_entry*TOTAL_WIDTH+:TOTAL_WIDTH];
     end
   end
 
-  // STAGE REGISTER
   always @(posedge clk) begin
     if (rst) m_end <= {ENTRIES{1'b0}};
-    else m_end <= end_next;
+    else m_end <= reduced_last_reg;
   end
 
   always @(posedge clk) begin
-    m_key   <= s_key;
+    m_key   <= reduced_key_reg;
     m_total <= total_next;
   end
 

@@ -130,6 +130,10 @@ def make_events(rng):
     add("two_per_cycle_sparse", 0, [(row, rng.randrange(192), rng.randint(50, 3000))
                                     for row in range(64) for _ in range(rng.randint(0, 3))],
         "two_per_cycle")
+    # Sixteen cells in each row of every pair, so both store banks are written and read on every
+    # one of the 32 cycles
+    add("two_per_cycle_full", 0, [(row, rng.randrange(192), rng.randint(50, 6000))
+                                  for row in range(64) for _ in range(16)], "two_per_cycle")
     add("dense_rows", 0, random_cells(rng, 600, 64, 192, row_range=(5, 30)), "eager", 12)
     add("shower_columns", 0, random_cells(rng, 400, 64, 192, 60000, (20, 31), (90, 93)), "eager", 12)
     add("full_occupancy", 0, random_cells(rng, 32 * 100, 64, 192, H_MAX), "eager", 12)

@@ -331,6 +331,8 @@ module tb_hst;
   int cycle = 0;
   int worst_close = 0;
   int worst_end = 0;
+  int double_close_run = 0;
+  int longest_double_close_run = 0;
 
   initial forever begin
     @(posedge clk);
@@ -344,6 +346,14 @@ module tb_hst;
         item.at_end = unp_tc_end;
         item.rows = unp_tc_end ? 64 : int'(unp_open_next) - 2;
         if (unp_tc_end || unp_open_next > unp_open_row) deadlines.push_back(item);
+      end
+
+      if (unp_valid && unp_tc && unp_open_next == unp_open_row + 7'd2) begin
+        double_close_run++;
+        if (double_close_run > longest_double_close_run)
+          longest_double_close_run = double_close_run;
+      end else begin
+        double_close_run = 0;
       end
 
       if (sed_valid) begin
@@ -418,6 +428,9 @@ module tb_hst;
 
     if (expected.size() != 0) fail($sformatf("%0d events never ended", expected.size()));
     if (deadlines.size() != 0) fail($sformatf("%0d deadlines still open", deadlines.size()));
+    if (longest_double_close_run < 32)
+      fail($sformatf("longest run of cycles closing two rows is %0d, the cases need 32",
+                     longest_double_close_run));
 
     // STATISTICS
     cfg_access(1'b0, 1'b0, int'(`ABD_ADDR_CHIP_STAT_BASE) + `ABD_CSTAT_SEED_CAP, 0, data, hit);
@@ -444,6 +457,7 @@ module tb_hst;
 
     $display("tb_hst: %0d cycles, %0d events, %0d seeds checked, %0d resets", lines, events_checked,
              seeds_checked, resets);
+    $display("tb_hst: longest run of cycles closing two rows %0d", longest_double_close_run);
     $display("tb_hst: worst row close to rows_done %0d cycles, TC end to event end %0d cycles (S = %0d allows %0d)",
              worst_close, worst_end, S, S - 1);
     if (errors == 0) $display("PASS tb_hst");
