@@ -50,9 +50,7 @@ repository; where it does not exist yet the row says so.
        while two rows are read, four accesses to one single-port bank.
      - medium
      - Histogram store banked by row parity, one write and one read per bank
-       per cycle. The built design goes further: the row engine takes each row
-       from its accumulator in the cycle after it closes (three accumulators by
-       row mod 3), so no store port is needed at all.
+       per cycle, each bank built from 1R1W register-file macros (row 16).
      - ``test-hst`` (a P = 6 event visiting 64 rows in 32 words)
    * - 6
      - With a reference lane defining the rows, one slipped word on that lane
@@ -129,3 +127,17 @@ repository; where it does not exist yet the row says so.
      - The eight nearest qualifying seeds are kept, ties to the lower ID, so
        the cell always joins the nearest seed.
      - ``test-clu`` (eleven candidates in a cell's radius) and the model self-test (nearest seed against the literal eight-candidate rule)
+   * - 16
+     - Rows close two per cycle and the row engine reads two rows per cycle a
+       fixed lag behind, so with banking by row parity alone each single-port
+       macro of the histogram store sees a write and a read in one cycle for
+       most of an event.
+     - high
+     - Two banks by row parity, each of 1R1W register-file macros holding both
+       ping-pong halves. A row is written in the cycle after it closes and read
+       in the next one, so each bank takes at most one write and one read per
+       cycle. S, counted from the closing word's entry into hst, grows from 12
+       to 14, and Q and the clu FIFO depth are unchanged.
+     - ``test-hst`` (two rows close on each of 32 cycles, 16 cells per row) with
+       the store assertions of ``abd_hst_checker`` (one access per bank port per
+       cycle, every row read once and only after its write)

@@ -18,14 +18,21 @@ Features not built
 Deviations and weaknesses
 -------------------------
 
-- hst has no ping-pong 64 x 192 histogram store, although the requirements
-  describe one. The row engine smooths each row in the cycle after it closes,
-  straight from three row accumulators, so a store would only be written and
-  reading it back would break S = 12.
-- hst meets S = 12 with no margin when three rows are open at the TC end, which
-  only faulty-lane input produces. Its sort network runs five compare levels per
-  stage, the merge and smoothing stages are a carry-save tree plus one add, and
-  neither has been through synthesis.
+- hst merges bins in three stages (bin matches, carry-save totals, final add)
+  instead of sorting first, but two of its stages were not split. The scatter
+  and row accumulate stage holds a 32-way select and a 22-bit saturating add,
+  and the smoothing stage holds the 13-term phi sum, the r/z kernel and one add
+  after the store's read port. Neither has been through synthesis.
+- With S = 14 we count one spare cycle when three rows are open at the TC end
+  and at least two for every other close, from the stage counts of hst and
+  sed. ``test-hst`` had not finished at S = 14 when this was written, so these
+  margins are not measured.
+- L_MIN grows by the two cycles that S grew, so ``ABD_LATENCY_MIN`` (106) must
+  be measured again with ``make test-latency``.
+- The clu FIFO keeps its 96 words. We count at most Q + S = 54 stored words
+  at S = 14, because release readiness never decreases in FIFO order and the
+  next event's words arrive at most S - 2 cycles before the previous event's
+  last words become releasable. No test has measured the occupancy at S = 14.
 - acc's merge registers its carry-save pair after the five levels and adds it
   in the next stage, split at bit 32 with the carry out of bit 31 kept, so a
   word reaches the banks nine cycles after it leaves clu instead of eight. The
@@ -62,9 +69,9 @@ Deviations and weaknesses
 Missed targets
 --------------
 
-- Timing: hst and acc have no synthesis figure. hst's first run failed on an
-  accumulator array inferred as a memory over the flow's limit, which is now
-  fixed but was not re-run in time. acc, with its cluster store now in
+- Timing: hst and acc have no synthesis figure. The hst runs since its histogram
+  store was added were killed when the machine ran out of memory under other
+  builds or had not finished. acc, with its cluster store now in
   register-file macros, reached technology mapping at a 3 GB peak before the
   machine ran out of memory under other builds and killed it, and a second run
   had not finished when this was written. The full chip has not been through
