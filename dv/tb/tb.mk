@@ -7,19 +7,38 @@ TB_SOURCES := +incdir+rtl --timescale 1ps/1ps $(TB_DUT) \
   dv/unit/common/abd_sort_network_checker.sv \
   dv/tb/tb_ctp_pkg.sv \
   dv/tb/tb_ctp_reader.sv \
-  dv/tb/tb_lane_driver.sv \
-  dv/tb/tb_fc_driver.sv \
+  dv/tb/tb_lane_bfm.sv \
+  dv/tb/tb_fc_bfm.sv \
   dv/tb/tb_apb_master.sv \
   dv/tb/tb_out_monitor.sv \
   dv/tb/tb_rdo_sink.sv \
   dv/tb/tb_ctp_scoreboard.sv \
   dv/tb/tb_ctp.sv
 
-# The 2000-event cases run in make test
-TOP_CASES := occupancy_p6 occupancy_p12 occupancy_p24 showers_p6 back_to_back_p6 back_to_back_p12 \
-  latency_p6 latency_p12 lane_errors lane_slip clustering mode_change l1a_resync resets
+# The 2000-event cases run in make test. The top-level tests go ahead of the unit tests, longest
+# model run first, so that the shared build and the long cases start at once.
+TOP_CASES := occupancy_p12 occupancy_p24 occupancy_p6 mode_change resets showers_p6 \
+  back_to_back_p6 back_to_back_p12 latency_p6 latency_p12 lane_errors lane_slip clustering \
+  l1a_resync
+TOP_CASES += rdo_orbit_wrap rdo_burst rdo_node_events_p6 rdo_full_copy_p24 rdo_commit_lower \
+  rdo_ignore_throttle rdo_resync rdo_resets rdo_commit_inflight \
+  $(foreach p,6 12 24,$(foreach class,empty mixed full,rdo_duty_p$(p)_$(class))) \
+  trees_random trees_saturate trees_commit towers_full_p24 towers_p6
 TOP_LATENCY_CASES := latency_p6 latency_p12
-TESTS += $(addprefix test-top-,$(TOP_CASES))
+
+# Directed lane-fault tests, each a +test selection of tb_ctp on the case top_directed
+TOP_DIRECTED := skew crc header slip drop silent late_bc0
+TESTS := $(addprefix test-top-,$(TOP_CASES)) $(addprefix test-top-directed-,$(TOP_DIRECTED)) \
+  $(TESTS)
+
+# The readout is checked by the model after the run, because L1As follow throttle
+define readout_check
+	@log=$(1)/readout.log; status=0; \
+	$(PYTHON) -m abd_model.readout_check $(1) $(2) > $$log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || grep -q '^FAIL' $$log || ! grep -qx 'PASS readout' $$log; then \
+	  tail -n 30 $$log; echo "FAIL $@: readout check exit status $$status, see $$log"; exit 1; \
+	fi
+endef
 
 $(BUILD)/tb/obj/tb_ctp: $(wildcard dv/tb/*.sv dv/checkers/*.sv rtl/*.vh rtl/*/*.v rtl/*/*.vh)
 	$(call verilator_build,tb,tb_ctp,$(TB_SOURCES))
@@ -31,6 +50,23 @@ $(TB_CASES)/%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard d
 
 $(addprefix test-top-,$(TOP_CASES)): test-top-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES)/%/case.txt
 	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/$*,$*)
+	$(call readout_check,$(TB_CASES)/$*)
+	$(call test_pass)
+
+# A plan run lists the test's skews and faults, so the model sees what the testbench will apply
+$(TB_CASES)/directed_%/case.txt: $(BUILD)/tb/obj/tb_ctp dv/tests/cases/top_directed.json \
+  dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
+	@echo "MODEL directed $*"
+	@mkdir -p $(@D)
+	@$(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +test=$* +plan=$(@D)/plan.txt > $(@D)/plan.log 2>&1 || \
+	  { cat $(@D)/plan.log; exit 1; }
+	@$(PYTHON) dv/tb/top_case.py --plan $(@D)/plan.txt dv/tests/cases/top_directed.json $(@D) \
+	  > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
+
+$(addprefix test-top-directed-,$(TOP_DIRECTED)): test-top-directed-%: $(BUILD)/tb/obj/tb_ctp \
+  $(TB_CASES)/directed_%/case.txt
+	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/directed_$* +test=$*,directed_$*)
+	$(call readout_check,$(TB_CASES)/directed_$*,--plan $(TB_CASES)/directed_$*/plan.txt)
 	$(call test_pass)
 
 # The smallest passing L is found by bisection between 1 and 126, assuming that a larger L never

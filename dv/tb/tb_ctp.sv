@@ -96,17 +96,18 @@ module tb_ctp
   tb_ctp_reader u_reader ();
   tb_ctp_scoreboard u_scoreboard ();
 
-  tb_lane_driver u_lanes (
+  tb_lane_bfm u_lanes (
       .clk         (clk),
       .cycle       (cycle),
       .s_lane_data (s_lane_data),
       .s_lane_valid(s_lane_valid)
   );
 
-  tb_fc_driver u_fc (
+  tb_fc_bfm u_fc (
       .clk        (clk),
       .rst        (rst),
       .cycle      (cycle),
+      .m_throttle (m_throttle),
       .s_fc_valid (s_fc_valid),
       .s_fc_bc0   (s_fc_bc0),
       .s_fc_l1a   (s_fc_l1a),
@@ -160,35 +161,55 @@ module tb_ctp
 
   // STIMULUS PLAYERS
   int stimulus_errors = 0;
+  string test_name = "";
   int apb_resets_first[$];
   int apb_resets_length[$];
   int apb_late = 0;
 
+  // Packets are formed well ahead of their first read, which the lane player walks 28 cycles ahead
+  localparam int PACKET_LEAD = 64;
+
   task automatic play_lanes();
-    int at;
-    logic [`ABD_LANES-1:0] valid;
-    logic [`ABD_LANES*`ABD_LANE_WIDTH-1:0] data;
+    lane_packet packet;
     bit ok;
-    forever begin
-      u_reader.next_lane(at, valid, data, ok);
-      if (!ok) break;
-      u_lanes.drive_at(at, valid, data);
-    end
-    u_lanes.idle();
+    fork
+      u_lanes.play(u_reader.run_cycles);
+      forever begin
+        u_reader.next_packet(packet, ok);
+        if (!ok) break;
+        while (cycle < packet.start - PACKET_LEAD) @(negedge clk);
+        u_lanes.send_packet(packet);
+      end
+    join
   endtask
 
-  task automatic play_fc();
-    int at;
-    bit bc0;
-    bit l1a;
-    bit resync;
-    bit ok;
-    forever begin
-      u_reader.next_fc(at, bc0, l1a, resync, ok);
-      if (!ok) break;
-      u_fc.drive_at(at, bc0, l1a, resync);
-    end
-    u_fc.idle();
+  // DIRECTED LANE TESTS
+  // Each selection sets skews and faults through the lane model's tasks before traffic starts.
+  // The events are slots of the case top_directed: P = 6 and 170 slots per orbit, so slot 170
+  // starts orbit 1 with a BC0 header.
+  task automatic directed_test(input string name);
+    case (name)
+      "skew": begin
+        u_lanes.set_skew(0, 2);
+        u_lanes.set_skew(5, 28);
+        u_lanes.set_skew(9, 2);
+        u_lanes.set_skew(14, 28);
+      end
+      "crc": begin
+        u_lanes.crc_error(5, 3);
+        u_lanes.crc_error(6, 3);
+        u_lanes.crc_error(6, 12);
+      end
+      "header": u_lanes.corrupt_header(8, 9);
+      "slip": u_lanes.slip_word(10, 4, 30);
+      "drop": u_lanes.drop_word(12, 6, 20);
+      "silent": u_lanes.silence(14, 11, 25, 400);
+      "late_bc0": u_lanes.delay_words(170, 2, 0, 30);
+      default: begin
+        $display("FAIL tb_ctp: unknown directed test %0s", name);
+        stimulus_errors++;
+      end
+    endcase
   endtask
 
   task automatic play_resets();
@@ -320,9 +341,31 @@ module tb_ctp
     int last_expected;
     logic [`ABD_OUT_WIDTH-1:0] data;
     bit sof;
+    string plan_name;
+
+    // A plan run only lists the directed test's skews and faults for the model
+    if ($value$plusargs("test=%s", test_name) && $value$plusargs("plan=%s", plan_name)) begin
+      u_lanes.plan_file = $fopen(plan_name, "w");
+      if (u_lanes.plan_file == 0) $fatal(1, "cannot write %0s", plan_name);
+      directed_test(test_name);
+      $fclose(u_lanes.plan_file);
+      $display("plan of directed test %0s written to %0s", test_name, plan_name);
+      $finish;
+    end
 
     u_reader.open_case(ok);
     if (!ok) $fatal(1, "case files missing");
+    u_reader.read_lane_settings(ok);
+    if (!ok) $fatal(1, "lane settings unreadable");
+    u_fc.configure(u_reader.case_dir, ok);
+    if (!ok) $fatal(1, "fast-control settings unreadable");
+    for (int lane = 0; lane < `ABD_LANES; lane++) u_lanes.skew[lane] = u_reader.skew[lane];
+    foreach (u_reader.faults[index])
+      u_lanes.faults.push_back(u_reader.faults[index]);
+    if (test_name != "") directed_test(test_name);
+    u_lanes.start(u_reader.first_read, u_reader.run_cycles);
+    u_rdo.configure(u_reader.rdo_mode, u_reader.rdo_seed, u_reader.rdo_duty,
+                    u_reader.lock_cycle, u_reader.case_dir);
     for (int index = 0; index < u_reader.checks.size(); index++) begin
       if (u_reader.checks[index].op != "areset") continue;
       apb_resets_first.push_back(u_reader.checks[index].at);
@@ -351,7 +394,7 @@ module tb_ctp
 
     fork
       play_lanes();
-      play_fc();
+      u_fc.play(u_reader.case_dir);
       play_resets();
       play_apb_resets();
       play_apb();
@@ -386,8 +429,11 @@ module tb_ctp
              u_scoreboard.late_frames);
     $display("lanes: %0d words, fast control: %0d slots with %0d L1As, apb: %0d accesses",
              u_lanes.words, u_fc.slots, u_fc.l1as, u_apb.accesses);
-    $display("rdo: readout not built, %0d words and %0d packets seen, throttle at end %0b",
-             u_rdo.words, u_rdo.packets, m_throttle);
+    $display("fast control: %0d L1As held back by throttle, throttle high on %0d of %0d crossings",
+             u_fc.suppressed, u_fc.throttle_high, u_fc.throttle_crossings);
+    $display("rdo: %0d words and %0d packets, %0d CRC errors, checked against the model after the run",
+             u_rdo.words, u_rdo.packets, u_rdo.crc_errors);
+    u_rdo.close();
     errors = u_scoreboard.errors() + u_monitor.idle_errors + u_rdo.errors + u_apb.errors +
         apb_late + stimulus_errors;
     if (errors == 0) $display("PASS tb_ctp");

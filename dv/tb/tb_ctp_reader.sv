@@ -5,16 +5,16 @@ module tb_ctp_reader
 ;
 
   string case_dir;
-  int lane_file;
-  int fc_file;
+  int packet_file;
   int out_file;
   int apb_file;
   int event_file;
 
   int run_cycles;  // cycle 0 is the first with rst low
   int lock_cycle;  // fast-control slot of bunch 0 of orbit 0
-  int lane_cycle;
-  int fc_cycle;
+  int rdo_mode;
+  int rdo_seed;
+  int rdo_duty;  // per mille
   int resets_first[$];
   int resets_last[$];
 
@@ -39,54 +39,106 @@ module tb_ctp_reader
     end
     run_cycles = 0;
     lock_cycle = -1;
-    lane_cycle = 0;
-    fc_cycle = 0;
+    rdo_mode = 1;
+    rdo_seed = 1;
+    rdo_duty = 600;
     case_file = open_file("case.txt", 1'b1);
     if (case_file == 0) return;
     while ($fscanf(case_file, " %s %d", key, value) == 2) begin
       if (key == "cycles") run_cycles = value;
       else if (key == "lock_cycle") lock_cycle = value;
+      else if (key == "rdo_mode") rdo_mode = value;
+      else if (key == "rdo_seed") rdo_seed = value;
+      else if (key == "rdo_duty") rdo_duty = value;
       else if (key == "reset" && $fscanf(case_file, " %d", last) == 1) begin
         resets_first.push_back(value);
         resets_last.push_back(last);
       end
     end
     $fclose(case_file);
-    lane_file = open_file("lanes.hex", 1'b1);
-    fc_file = open_file("fc.hex", 1'b1);
+    packet_file = open_file("packets.txt", 1'b1);
     out_file = open_file("expected.hex", 1'b1);
     apb_file = open_file("apb.txt", 1'b0);
     load_checks();
     event_file = open_file("events.txt", 1'b0);
-    ok = lane_file != 0 && fc_file != 0 && out_file != 0 && run_cycles > 0;
+    ok = packet_file != 0 && out_file != 0 && run_cycles > 0;
   endtask
 
-  // LANE WORDS
-  // One line per cycle from cycle 0: the valid mask and the words of lanes 15 down to 0.
-  task automatic next_lane(output int cycle, output logic [`ABD_LANES-1:0] valid,
-                           output logic [`ABD_LANES*`ABD_LANE_WIDTH-1:0] data, output bit ok);
-    logic [`ABD_LANES*`ABD_LANE_WIDTH+`ABD_LANES-1:0] line;
-    forever begin
-      ok = $fscanf(lane_file, " %h", line) == 1;
-      if (!ok) return;
-      cycle = lane_cycle++;
-      {valid, data} = line;
-      if (valid != '0) return;
+  // LANE TRANSACTIONS
+  // packets.txt starts with first_read, skew and fault lines. Then every event slot has a line
+  // "packet index start P bunch", a "tc lane T" line with 2T records for each lane that has a
+  // TC section, and a "towers n" line with n pairs of tower index and partial energy.
+  int first_read;
+  int skew[`ABD_LANES];
+  lane_fault_t faults[$];
+  bit packet_pending;
+
+  task automatic read_lane_settings(output bit ok);
+    string key;
+    lane_fault_t fault;
+    ok = 1'b0;
+    packet_pending = 1'b0;
+    while (!packet_pending && $fscanf(packet_file, " %s", key) == 1) begin
+      case (key)
+        "first_read": void'($fscanf(packet_file, " %d", first_read));
+        "skew":
+        for (int lane = 0; lane < `ABD_LANES; lane++)
+          void'($fscanf(packet_file, " %d", skew[lane]));
+        "fault":
+        if ($fscanf(packet_file, " %d %d %s %d %d", fault.index, fault.lane, fault.kind, fault.word,
+                    fault.cycles) == 5)
+          faults.push_back(fault);
+        "packet": packet_pending = 1'b1;
+        default: begin
+          $display("FAIL reader: unknown key %0s in packets.txt", key);
+          return;
+        end
+      endcase
     end
+    ok = 1'b1;
   endtask
 
-  // FAST-CONTROL SLOTS
-  // One line per cycle: bit 0 s_fc_valid, bit 1 BC0, bit 2 L1A, bit 3 RESYNC.
-  task automatic next_fc(output int cycle, output bit bc0, output bit l1a, output bit resync,
-                         output bit ok);
-    logic [3:0] value;
-    forever begin
-      ok = $fscanf(fc_file, " %h", value) == 1;
-      if (!ok) return;
-      cycle = fc_cycle++;
-      {resync, l1a, bc0} = value[3:1];
-      if (value[0]) return;
+  task automatic next_packet(output lane_packet packet, output bit ok);
+    string key;
+    int lane;
+    int count;
+    int tower;
+    logic [15:0] energy;
+    logic [31:0] records[2];
+    ok = 1'b0;
+    if (!packet_pending) return;
+    packet = new;
+    if ($fscanf(packet_file, " %d %d %d %d", packet.index, packet.start, packet.p, packet.bunch)
+        != 4) begin
+      $display("FAIL reader: short packet line in packets.txt");
+      return;
     end
+    forever begin
+      if ($fscanf(packet_file, " %s", key) != 1) break;
+      if (key == "tc" && $fscanf(packet_file, " %d %d", lane, count) == 2) begin
+        if (lane < 0 || lane >= `ABD_LANES) begin
+          $display("FAIL reader: lane %0d in packet %0d of packets.txt", lane, packet.index);
+          return;
+        end
+        for (int index = 0; index < count; index++) begin
+          void'($fscanf(packet_file, " %h %h", records[0], records[1]));
+          packet.tc[lane].push_back(records[0]);
+          packet.tc[lane].push_back(records[1]);
+        end
+      end else if (key == "towers" && $fscanf(packet_file, " %d", count) == 1) begin
+        for (int index = 0; index < count; index++) begin
+          void'($fscanf(packet_file, " %d %h", tower, energy));
+          packet.tower.push_back(tower);
+          packet.tower_energy.push_back(energy);
+        end
+        break;
+      end else begin
+        $display("FAIL reader: unexpected %0s in packet %0d of packets.txt", key, packet.index);
+        return;
+      end
+    end
+    ok = 1'b1;
+    packet_pending = $fscanf(packet_file, " %s", key) == 1 && key == "packet";
   endtask
 
   // EXPECTED OUTPUT WORDS

@@ -4,7 +4,6 @@ import os
 import sys
 
 from . import chip, stimulus
-from .config import LANES
 
 CASES = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases")
 
@@ -15,28 +14,58 @@ def load_case(name):
         return json.load(handle)
 
 
+RDO_READY_MODES = {"always": 0, "random": 1, "bursty": 2}
+
+
+def write_packets(scenario, handle):
+    """The lane transactions: skews, lane faults and one packet per event slot."""
+    handle.write("first_read %d\n" % scenario.first_read)
+    handle.write("skew %s\n" % " ".join(str(value) for value in scenario.skew))
+    for fault in scenario.faults:
+        handle.write("fault %d %d %s %d %d\n" % (fault["event"], fault["lane"], fault["kind"],
+                                                 fault.get("word", 0), fault.get("cycles", 1)))
+    for txn in scenario.transactions:
+        handle.write("packet %d %d %d %d\n" % (txn.index, txn.start, txn.p, txn.bunch))
+        for lane, pairs in enumerate(txn.tc):
+            if pairs:
+                handle.write("tc %d %d %s\n" % (lane, len(pairs), " ".join(
+                    "%08x %08x" % pair for pair in pairs)))
+        handle.write("towers %d%s\n" % (len(txn.towers), "".join(
+            " %d %04x" % item for item in txn.towers)))
+
+
+def write_fast_control(scenario, handle):
+    fast = scenario.fast_control
+    l1a = fast.l1a
+    handle.write("first %d\nlock %d\nend %d\n" % (fast.first, fast.lock,
+                                                     scenario.stimulus.cycles))
+    for length in fast.orbits:
+        handle.write("orbit %d\n" % length)
+    for crossing, flag in sorted(fast.bc0.items()):
+        handle.write("bc0 %d %d\n" % (crossing, flag))
+    for item in fast.extra:
+        handle.write("extra %d %d %d %d %d\n" % item)
+    for item in fast.drop:
+        handle.write("drop %d %d\n" % item)
+    last = l1a["last"] if l1a["last"] is not None else -1
+    handle.write("l1a %d %d %d %d %d %d %d\n" % (
+        int(l1a["mode"] == "poisson"), l1a["rate_khz"], l1a["seed"], int(l1a["obey_throttle"]),
+        l1a["delay"], l1a["first"], last))
+    for crossing in sorted(l1a["crossings"]):
+        handle.write("l1a_at %d\n" % crossing)
+    for crossing in fast.resync:
+        handle.write("resync %d\n" % crossing)
+
+
 def write_files(scenario, model, folder):
     stim = scenario.stimulus
     os.makedirs(folder, exist_ok=True)
 
-    with open(os.path.join(folder, "lanes.hex"), "w") as handle:
-        for cycle in range(stim.cycles):
-            valid = 0
-            data = []
-            for lane in reversed(range(LANES)):
-                value = stim.lanes[lane].get(cycle)
-                valid = (valid << 1) | (value is not None)
-                data.append("%016x" % (value or 0))
-            handle.write("%04x%s\n" % (valid, "".join(data)))
+    with open(os.path.join(folder, "packets.txt"), "w") as handle:
+        write_packets(scenario, handle)
 
-    with open(os.path.join(folder, "fc.hex"), "w") as handle:
-        for cycle in range(stim.cycles):
-            command = stim.fc.get(cycle)
-            value = 0
-            if command is not None:
-                bc0, l1a, resync = command
-                value = 1 | (bc0 << 1) | (l1a << 2) | (resync << 3)
-            handle.write("%x\n" % value)
+    with open(os.path.join(folder, "fc.txt"), "w") as handle:
+        write_fast_control(scenario, handle)
 
     with open(os.path.join(folder, "apb.txt"), "w") as handle:
         for cycle, addr, data, accepted in model.apb_results:
@@ -51,6 +80,10 @@ def write_files(scenario, model, folder):
         handle.write("lock_cycle %d\n" % scenario.lock_cycle)
         handle.write("frames %d\n" % len(model.events))
         handle.write("words %d\n" % len(model.out))
+        ready = scenario.rdo_ready
+        handle.write("rdo_mode %d\n" % RDO_READY_MODES[ready["mode"]])
+        handle.write("rdo_seed %d\n" % ready["seed"])
+        handle.write("rdo_duty %d\n" % round(1000 * ready["duty"]))
         for first, last in stim.resets:
             handle.write("reset %d %d\n" % (first, last))
 

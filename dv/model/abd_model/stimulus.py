@@ -1,3 +1,4 @@
+import json
 import random
 from dataclasses import dataclass, field
 
@@ -167,6 +168,73 @@ def make_event(spec, cfg):
     return GENERATORS[kind](rng, cfg, **spec)
 
 
+# TRANSACTIONS
+@dataclass
+class Transaction:
+    """One event's packet on every lane, before the words are formed."""
+    index: int
+    start: int                      # T(b), the read cycle of word 0
+    p: int
+    bunch: int
+    tc: list                        # per lane, T pairs of (slot 0, slot 1) records
+    towers: list                    # (tower, partial energy) in send order
+
+
+@dataclass
+class FastControl:
+    first: int                      # cycle of the first slot
+    lock: int                       # cycle of the locking slot
+    orbits: list                    # orbit lengths in crossings from the lock, the last repeating
+    bc0: dict = field(default_factory=dict)         # crossing -> BC0 flag that replaces the default
+    extra: list = field(default_factory=list)       # (crossing, offset, bc0, l1a, resync)
+    drop: list = field(default_factory=list)        # (crossing, offset)
+    l1a: dict = field(default_factory=dict)
+    resync: list = field(default_factory=list)
+
+
+def transaction(index, event, sent, towers):
+    tc = []
+    for lane in range(LANES):
+        pairs = []
+        for k in range(sent.tc_counts[lane]):
+            pairs.append(sent.cycles[k].get(lane, (packet.padding_record(0),
+                                                   packet.padding_record(0))))
+        tc.append(pairs)
+    return Transaction(index, event.start, event.p, event.bunch, tc, list(towers))
+
+
+def form_lane(txn, lane):
+    """The 9P words that the lane carries for a transaction."""
+    tc_words = [packet.word(slot0, slot1) for slot0, slot1 in txn.tc[lane]]
+    slots = [[], []]
+    for tower, energy in txn.towers:
+        if tower % 16 == lane:
+            slots[(tower // 16) % 2].append(packet.tower_record(tower, energy))
+    length = max(len(slots[0]), len(slots[1]))
+    tower_words = [packet.word(slots[0][i] if i < len(slots[0]) else 0,
+                               slots[1][i] if i < len(slots[1]) else 0) for i in range(length)]
+    return packet.packet(txn.p, txn.bunch, tc_words, tower_words)
+
+
+def l1a_settings(case):
+    """The "l1a" key with its defaults; listed "fc" L1As form the list when the key is absent."""
+    listed = [item["crossing"] for item in case.get("fc", [])
+              if item.get("l1a") and not item.get("offset") and not item.get("drop")]
+    settings = {"mode": "list", "crossings": listed, "rate_khz": 750, "seed": 1,
+                "obey_throttle": False, "delay": 2, "first": 0, "last": None}
+    given = case.get("l1a", {})
+    if given.get("mode") == "poisson":
+        settings["obey_throttle"] = True
+    settings.update(given)
+    return settings
+
+
+def rdo_ready_settings(case):
+    settings = {"mode": "random", "seed": 1, "duty": 0.6}
+    settings.update(case.get("rdo_ready", {}))
+    return settings
+
+
 # SCENARIO
 @dataclass
 class Scenario:
@@ -174,6 +242,11 @@ class Scenario:
     lock_cycle: int
     contents: list
     skew: list
+    transactions: list = field(default_factory=list)
+    faults: list = field(default_factory=list)      # lane faults that the testbench applies
+    first_read: int = 0
+    fast_control: FastControl = None
+    rdo_ready: dict = field(default_factory=dict)
 
 
 def _apb_writes(apb, cycle, writes):
@@ -188,8 +261,13 @@ def _schedule(cycles, fc, apb):
     return chip.run(chip.Stimulus(cycles, dict(fc), [dict() for _ in range(LANES)], list(apb)))
 
 
-def build(case):
-    """Stimulus from a case description (see the README for the keys)."""
+def build(case, plan=None):
+    """Stimulus from a case description (see the README for the keys).
+
+    plan holds the skews and faults that a directed test sets in the testbench itself. The
+    model sees them, but they are not written for the testbench, which applies them again.
+    """
+    plan = plan or {}
     cfg = Config.from_dict(case.get("config", {}))
     apb = []
     cycle = 16
@@ -217,52 +295,99 @@ def build(case):
     fc = {fc_start + 9 * index: (0, 0, 0) for index in range((cycles - fc_start + 8) // 9)}
     fc[lock_cycle] = (1, 0, 0)
     schedule = _schedule(cycles, fc, apb)
+    orbit_starts = [lock_cycle]
     for _, start, _, _ in schedule.orbits:
         fc[start] = (1, 0, 0)
+        if start != lock_cycle:
+            orbit_starts.append(start)
+    lengths = [(later - earlier) // 9 for earlier, later in zip(orbit_starts, orbit_starts[1:])]
+    fast_control = FastControl(fc_start, lock_cycle, lengths + [schedule.orbit_length])
     for item in case.get("fc", []):
         at = lock_cycle + 9 * item["crossing"] + item.get("offset", 0)
+        offset = item.get("offset", 0)
         if item.get("drop"):
             fc.pop(at, None)
+            fast_control.drop.append((item["crossing"], offset))
         else:
             fc[at] = (item.get("bc0", 0), item.get("l1a", 0), item.get("resync", 0))
+            if offset:
+                fast_control.extra.append((item["crossing"], offset, item.get("bc0", 0),
+                                           item.get("l1a", 0), item.get("resync", 0)))
+            else:
+                fast_control.bc0[item["crossing"]] = item.get("bc0", 0)
+                if item.get("resync"):
+                    fast_control.resync.append(item["crossing"])
+    fast_control.l1a = l1a_settings(case)
+    fast_control.resync = sorted(set(fast_control.resync + case.get("resync", [])))
+
+    # L1As and RESYNCs of a list reach the model too; Poisson L1As depend on throttle and are
+    # read back from the testbench's own log by the readout check
+    for crossing in fast_control.resync:
+        at = lock_cycle + 9 * crossing
+        if at in fc:
+            fc[at] = (fc[at][0], fc[at][1], 1)
+    if fast_control.l1a["mode"] == "list":
+        for crossing in fast_control.l1a["crossings"]:
+            at = lock_cycle + 9 * crossing
+            if at in fc:
+                fc[at] = (fc[at][0], 1, fc[at][2])
 
     rng = random.Random(case.get("skew_seed", 7))
     skew = case.get("skew") or [rng.randint(ARRIVE_MIN, ARRIVE_MAX) for _ in range(LANES)]
+    model_skew = list(skew)
+    for lane, value in plan.get("skew", {}).items():
+        model_skew[lane] = value
+    faults = list(case.get("faults", []))
+    model_faults = faults + list(plan.get("faults", []))
 
     # Packets of every slot; slots past the listed events carry empty events
     specs = case.get("events", [])
     streams = [dict() for _ in range(LANES)]
+    delays = [dict() for _ in range(LANES)]
+    missing = [set() for _ in range(LANES)]
     contents = []
+    transactions = []
+    placed = {}
     for index, event in enumerate(schedule.events):
         if specs and case.get("repeat"):
             spec = specs[index % len(specs)]
         else:
             spec = specs[index] if index < len(specs) else {"kind": "empty"}
-        content = make_event(spec, event.cfg)
+
+        # A spec under one configuration always gives the same cells and placement, and only
+        # the header depends on the bunch, so repeated events are generated and checked once
+        key = (json.dumps(spec, sort_keys=True), id(event.cfg))
+        if key not in placed:
+            content = make_event(spec, event.cfg)
+            placed[key] = (content, packet.send_event(
+                content.cells, event.p, event.bunch, event.cfg.lane_mask, content.towers,
+                spec.get("tc_counts"), event.cfg))
+        content, sent = placed[key]
         contents.append(content)
-        sent = packet.send_event(content.cells, event.p, event.bunch, event.cfg.lane_mask,
-                                 content.towers, spec.get("tc_counts"), event.cfg)
+        txn = transaction(index, event, sent, content.towers)
+        transactions.append(txn)
         for lane in range(LANES):
-            words = list(sent.lanes[lane])
-            _apply_word_faults(case, index, lane, words, event.p)
+            words = form_lane(txn, lane)
+            _apply_word_faults(model_faults, index, lane, words)
             for j, value in enumerate(words):
                 streams[lane][event.start + j] = value
+            _stream_faults(model_faults, index, lane, event, delays[lane], missing[lane])
 
     stimulus = chip.Stimulus(cycles, fc, [dict() for _ in range(LANES)], apb)
     first_read = fc_start
     for lane in range(LANES):
-        late, missing = _stream_faults(case, schedule.events, lane)
         for read in range(first_read, cycles + ARRIVE_MAX):
-            if read in missing:
+            if read in missing[lane]:
                 continue
-            arrival = read - skew[lane] + (read in late)
+            arrival = read - model_skew[lane] + delays[lane].get(read, 0)
             if arrival < cycles:
                 stimulus.lanes[lane][arrival] = streams[lane].get(read, 0)
-    return Scenario(stimulus, lock_cycle, contents, skew)
+    return Scenario(stimulus, lock_cycle, contents, skew, transactions, faults, first_read,
+                    fast_control, rdo_ready_settings(case))
 
 
-def _apply_word_faults(case, index, lane, words, p):
-    for fault in case.get("faults", []):
+def _apply_word_faults(faults, index, lane, words):
+    for fault in faults:
         if fault["event"] != index or fault["lane"] != lane:
             continue
         kind = fault["kind"]
@@ -283,24 +408,23 @@ def _apply_word_faults(case, index, lane, words, p):
             words[-1] = packet.crc32(words[:-1])
 
 
-def _stream_faults(case, events, lane):
-    """Read cycles whose word arrives one cycle late, and read cycles whose word never comes.
+def _stream_faults(faults, index, lane, event, delays, missing):
+    """Arrival delays and lost words of one lane's packet, by read cycle.
 
-    A slip leaves s_lane_valid low for one cycle at word j and delays the rest of the packet by
-    one cycle; the CRC word is not sent, so the next packet is on time again. A link outage
-    loses its words.
+    A late fault delays the words from word j on by the given cycles and does not send the
+    last ones of the packet, so the next packet is on time again. A slip is a late fault of
+    one cycle, which leaves s_lane_valid low for one cycle at word j. A link outage loses its
+    words.
     """
-    late = set()
-    missing = set()
-    for fault in case.get("faults", []):
-        if fault["lane"] != lane or fault["event"] >= len(events):
+    for fault in faults:
+        if fault["event"] != index or fault["lane"] != lane:
             continue
-        event = events[fault["event"]]
         at = event.start + fault.get("word", 0)
-        if fault["kind"] == "slip":
-            end = event.start + 9 * event.p - 1
-            late.update(range(at, end))
-            missing.add(end)
+        end = event.start + 9 * event.p - 1
+        if fault["kind"] in ("slip", "late"):
+            delay = 1 if fault["kind"] == "slip" else fault.get("cycles", 1)
+            for read in range(at, end - delay + 1):
+                delays[read] = delay
+            missing.update(range(end - delay + 1, end + 1))
         elif fault["kind"] == "down":
             missing.update(range(at, at + fault.get("cycles", 1)))
-    return late, missing
