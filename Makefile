@@ -13,6 +13,13 @@ TEST_TIMEOUT ?= 1800
 
 export PYTHONPATH := $(CURDIR)/dv/model$(if $(PYTHONPATH),:$(PYTHONPATH))
 
+# When test is among the goals, lint and elab run beside the tests in the same JOBS slots
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+endif
+
 # DESIGN
 TOP ?= abd_ctp
 TOP_F ?= rtl/abd_ctp.f
@@ -91,22 +98,37 @@ $(TOP_F):
 	@echo "$(TOP_F) does not exist, so the design cannot be checked"
 	@exit 1
 
-lint: $(TOP_F)
+# The four lint runs are independent, so they share the job slots like the tests
+LINT_RUNS := lint-verilator lint-verilator-macros lint-slang lint-slang-macros
+.PHONY: $(LINT_RUNS)
+
+lint: $(LINT_RUNS)
+	@echo "lint: clean with and without RAM macros"
+
+lint-verilator: $(TOP_F)
 	@mkdir -p $(INFRA)
 	@echo "LINT  verilator $(TOP)"
 	@$(VERILATOR) --lint-only -Wall +1364-2005ext+v $(WAIVERS) -f $(TOP_F) --top-module $(TOP) \
 	  > $(INFRA)/lint-verilator.log 2>&1 || { cat $(INFRA)/lint-verilator.log; exit 1; }
+
+lint-verilator-macros: $(TOP_F)
+	@mkdir -p $(INFRA)
 	@echo "LINT  verilator $(TOP) with RAM macros"
 	@$(VERILATOR) --lint-only -Wall +1364-2005ext+v +define+ABD_RAM_MACROS $(WAIVERS) \
 	  -f $(TOP_F) -f $(MACROS_F) --top-module $(TOP) \
 	  > $(INFRA)/lint-verilator-macros.log 2>&1 || { cat $(INFRA)/lint-verilator-macros.log; exit 1; }
+
+lint-slang: $(TOP_F)
+	@mkdir -p $(INFRA)
 	@echo "LINT  slang $(TOP)"
 	@$(SLANG) -q -Werror -f $(TOP_F) --top $(TOP) > $(INFRA)/lint-slang.log 2>&1 || \
 	  { cat $(INFRA)/lint-slang.log; exit 1; }
+
+lint-slang-macros: $(TOP_F)
+	@mkdir -p $(INFRA)
 	@echo "LINT  slang $(TOP) with RAM macros"
 	@$(SLANG) -q -Werror -DABD_RAM_MACROS -f $(TOP_F) -f $(MACROS_F) --top $(TOP) \
 	  > $(INFRA)/lint-slang-macros.log 2>&1 || { cat $(INFRA)/lint-slang-macros.log; exit 1; }
-	@echo "lint: clean with and without RAM macros"
 
 # The hst and sed selection loops unroll past the default limit of 4000 iterations
 ELAB_SCRIPT := read_slang --unroll-limit 100000 -f $(TOP_F) --top $(TOP);
