@@ -80,6 +80,7 @@ endef
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tb/tb.mk
 -include dv/model/model.mk
+-include dv/formal/formal.mk
 -include syn/syn.mk
 
 # TARGETS
