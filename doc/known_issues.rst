@@ -58,6 +58,9 @@ Deviations and weaknesses
   statistics are checked only by the top-level readout tests. The expired
   outcome cannot occur with ``L1A_LATENCY`` up to 1000 and ``R = 12288``, and
   the overflow caused by the copy backlog alone is not reached by any test.
+- rdo misses 360 MHz at WC before placement by 1,466 ps at 1,024 endpoints. The
+  worst are the address pins of the tower ring macros, which the copy engine's
+  read address reaches through the ring's bank choice without a flop in between.
 - An event that twr skips (one starting during its store clear after a core
   reset) has no tower rows. rdo then records it with no non-zero towers, but the
   copy engine scans whatever the tower ring holds in that slot, so such a packet
