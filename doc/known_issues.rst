@@ -32,7 +32,8 @@ Deviations and weaknesses
 - The clu FIFO keeps its 96 words. We count at most Q + S = 54 stored words
   at S = 14, because release readiness never decreases in FIFO order and the
   next event's words arrive at most S - 2 cycles before the previous event's
-  last words become releasable. No test has measured the occupancy at S = 14.
+  last words become releasable. ``test-clu`` passes at S = 14 with a worst
+  occupancy of 51 words.
 - acc's merge registers its carry-save pair after the five levels and adds it
   in the next stage, split at bit 32 with the carry out of bit 31 kept, so a
   word reaches the banks nine cycles after it leaves clu instead of eight. The
