@@ -89,7 +89,7 @@ repository; where it does not exist yet the row says so.
      - high
      - Partials zero-suppressed, TC and tower records share the packet, a fifth
        partial is dropped and flagged.
-     - towers not built yet
+     - ``test-twr`` (fifth and sixth partials on one tower, four partials on every tower)
    * - 11
      - The latency budget omits the prp backlog: up to 74 clusters queued at
        the last close are about 19 cycles of intake.
