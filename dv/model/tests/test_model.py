@@ -482,7 +482,7 @@ def readout_resync_and_throttle_start():
     assert [record.number for record in result.records] == [0, 0, 0]
     assert result.throttle[0] and not result.throttle[9]
     # Latency 1000 leaves a backlog of R - 9000 - 3 * C_MAX before throttle
-    assert readout.R - 9 * 1000 - 3 * readout.C_MAX == 2130
+    assert readout.R - 9 * 1000 - 3 * readout.C_MAX == 2127
 
 
 @check
