@@ -161,6 +161,7 @@ module tb_ctp
 
   // STIMULUS PLAYERS
   int stimulus_errors = 0;
+  int stat_file = 0;
   string test_name = "";
   int apb_resets_first[$];
   int apb_resets_length[$];
@@ -320,6 +321,19 @@ module tb_ctp
           end
           if (ok) u_apb.expect_read(check.addr, status[5] ? check.data : check.mask, '1, 1'b0, ok);
           $display("apb: cut access %0s", status[5] ? "was performed" : "was not performed");
+        end
+        // Readout statistics depend on the port timing, so the model checks them after the run
+        "rs": begin
+          logic [31:0] value;
+          u_apb.read(check.addr, value, slverr, ok);
+          if (ok && slverr) begin
+            $display("apb: read of statistic 0x%04h refused on cycle %0d", check.addr, cycle);
+            u_apb.errors++;
+          end else if (ok) begin
+            if (stat_file == 0) stat_file = $fopen({u_reader.case_dir, "/stat_reads.txt"}, "w");
+            $fdisplay(stat_file, "%0d %04h %08h", cycle - u_reader.lock_cycle, check.addr, value);
+            $fflush(stat_file);
+          end
         end
         default: begin
           $display("FAIL apb: unknown operation %0s", check.op);
