@@ -23,10 +23,16 @@ Deviations and weaknesses
   and row accumulate stage holds a 32-way select and a 22-bit saturating add,
   and the smoothing stage holds the 13-term phi sum, the r/z kernel and one add
   after the store's read port. Neither has been through synthesis.
+- ``test-hst`` has not run since the histogram store was added. Its Verilator
+  build was killed when the machine ran out of memory under other builds, so
+  the store, the new merge, the store assertions of the hst checker and the case
+  that closes two rows on each of 32 cycles are unverified in simulation. The
+  merge alone matched an independent sum of every bin on 400 random cycles in
+  a throwaway Icarus bench that is not part of the project.
 - With S = 14 we count one spare cycle when three rows are open at the TC end
   and at least two for every other close, from the stage counts of hst and
-  sed. ``test-hst`` had not finished at S = 14 when this was written, so these
-  margins are not measured.
+  sed. These margins are not measured.
+- No top-level case has run since the histogram store was added.
 - L_MIN grows by the two cycles that S grew, so ``ABD_LATENCY_MIN`` (106) must
   be measured again with ``make test-latency``.
 - The clu FIFO keeps its 96 words. We count at most Q + S = 54 stored words
