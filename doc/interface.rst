@@ -1326,8 +1326,10 @@ top level.
   ``rec_take`` from the engine on the first cycle of the record's copy, which
   is the cycle after the previous copy ends or after the record is accepted. The
   engine reads the rings through ``frame_read_*`` (row address) and
-  ``tower_read_*`` (event slot times 32 plus row), with the data one cycle later,
-  and reports every port transfer as ``sent_word`` (any word but a CRC word) or
+  ``tower_read_*`` (event slot times 32 plus row), with the data two cycles
+  later, because the rings register every macro pin. The engine's derandomizer
+  writes therefore run one cycle behind its copy cycles. It reports every port
+  transfer as ``sent_word`` (any word but a CRC word) or
   ``sent_packet`` (a CRC word), from which ``O`` and the statistics are counted.
 
 An event's clusters leave acc and prp in ID order, and its event end follows its

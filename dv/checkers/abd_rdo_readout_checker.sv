@@ -153,28 +153,44 @@ module abd_rdo_copy_checker (
     input logic                                record_full,
     input logic [`ABD_RDO_COPY_TIME_WIDTH-1:0] record_copy_time,
     input logic                                s_rec_take,
+    input logic                                start_reg,
+    input logic                                start_full,
     input logic [                         1:0] phase_reg,
     input logic                                row_done,
     input logic [                         4:0] row_reg,
     input logic                                m_write_valid,
     input logic [                         2:0] m_write_count,
     input logic                                m_frame_read_valid,
-    input logic                                m_tower_read_valid
+    input logic                                m_tower_read_valid,
+    input logic                                tower_request_first,
+    input logic                                tower_request_next
 );
 
   // COPY TIME
-  // The checker keeps its own count of the record's copy time and expects the data steps to end
-  // on the record's last cycle, and the next record on the cycle after.
+  // The checker keeps its own count of the record's copy time. The data steps run one cycle
+  // behind it and must end on the cycle after the record's last copy cycle.
   int unsigned left_reg;
   logic        copy_last;
+  logic        copy_last_reg;
+  logic        idle_reg;
   logic        data_last;
   assign copy_last = s_rec_take ? record_copy_time == 1 : left_reg == 1;
-  assign data_last = s_rec_take ? !record_full : phase_reg == 2'd2 && row_done && row_reg == 5'd31;
+  assign data_last = start_reg ? !start_full : phase_reg == 2'd2 && row_done && row_reg == 5'd31;
 
   always_ff @(posedge clk) begin
     if (rst) left_reg <= 0;
     else if (s_rec_take) left_reg <= 32'(record_copy_time) - 1;
     else if (left_reg != 0) left_reg <= left_reg - 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      copy_last_reg <= 1'b0;
+      idle_reg      <= 1'b0;
+    end else begin
+      copy_last_reg <= copy_last;
+      idle_reg      <= left_reg == 0 && !s_rec_take;
+    end
   end
 
   take_when_idle_and_valid :
@@ -185,7 +201,7 @@ module abd_rdo_copy_checker (
     s_rec_take |-> record_copy_time >= (record_full ? 130 : 1));
 
   data_ends_with_copy_time :
-  assert property (@(posedge clk) disable iff (rst) copy_last == data_last);
+  assert property (@(posedge clk) disable iff (rst) copy_last_reg == data_last);
 
   short_copy_is_one_cycle :
   assert property (@(posedge clk) disable iff (rst)
@@ -193,11 +209,16 @@ module abd_rdo_copy_checker (
 
   idle_between_records :
   assert property (@(posedge clk) disable iff (rst)
-    left_reg == 0 && !s_rec_take |-> phase_reg == 2'd0 && !m_frame_read_valid && !m_tower_read_valid);
+    idle_reg && !s_rec_take |-> phase_reg == 2'd0 && !start_reg && !m_frame_read_valid &&
+        !m_tower_read_valid);
 
   header_and_tag_written :
   assert property (@(posedge clk) disable iff (rst)
-    s_rec_take |=> m_write_valid && m_write_count == 3'd2);
+    s_rec_take |-> ##2 m_write_valid && m_write_count == 3'd2);
+
+  // One tower read per cycle, so row 0 of a record never meets a next-row read of the one before
+  tower_requests_apart :
+  assert property (@(posedge clk) disable iff (rst) !(tower_request_first && tower_request_next));
 
 endmodule
 
@@ -253,13 +274,17 @@ bind abd_rdo_copy abd_rdo_copy_checker u_checker (
     .record_full       (record_full),
     .record_copy_time  (record_copy_time),
     .s_rec_take        (s_rec_take),
+    .start_reg         (start_reg),
+    .start_full        (start_full),
     .phase_reg         (phase_reg),
     .row_done          (row_done),
     .row_reg           (row_reg),
     .m_write_valid     (m_write_valid),
     .m_write_count     (m_write_count),
     .m_frame_read_valid(m_frame_read_valid),
-    .m_tower_read_valid(m_tower_read_valid)
+    .m_tower_read_valid(m_tower_read_valid),
+    .tower_request_first(tower_request_first),
+    .tower_request_next(tower_request_next)
 );
 
 bind abd_rdo_packet abd_rdo_packet_checker u_checker (

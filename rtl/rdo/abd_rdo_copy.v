@@ -41,7 +41,8 @@ module abd_rdo_copy (
 
   // COPY TIME
   // The record's own copy time paces the engine, so the next take lands exactly where the
-  // acceptance side placed it. The data steps below must end on the same cycle.
+  // acceptance side placed it. The data steps below run one cycle behind, so they must end on
+  // the take of the next record.
   reg  [               TIME_WIDTH-1:0] left_reg;  // copy cycles after the current one
   wire                                 take = s_rec_valid && left_reg == {TIME_WIDTH{1'b0}};
 
@@ -57,11 +58,63 @@ module abd_rdo_copy (
     end
   end
 
+  // RING REQUESTS
+  // Ring data arrive two cycles after the request. The frame rows and tower row 0 are requested
+  // from the take on, as if the reads took one cycle, and their data are used one cycle late.
+  reg [SENT_WIDTH-1:0] request_left_reg;  // frame rows still to request
+  reg [`ABD_RDO_FRAME_ADDR_WIDTH-1:0] request_address_reg;
+  wire frame_request_next = request_left_reg != 8'd0;
+  wire tower_request_first = take ? record_full && record_sent == 8'd0 : request_left_reg == 8'd1;
+  wire tower_request_next;
+  reg [SLOT_WIDTH-1:0] slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      request_left_reg <= 8'd0;
+    end else if (take) begin
+      request_left_reg <= record_full ? record_sent : 8'd0;
+    end else if (frame_request_next) begin
+      request_left_reg <= request_left_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      request_address_reg <= record_frame_start + 1'b1;
+    end else if (frame_request_next) begin
+      request_address_reg <= request_address_reg + 1'b1;
+    end
+  end
+
+  assign m_frame_read_valid = take ? record_full : frame_request_next;
+  assign m_frame_read_addr  = take ? record_frame_start : request_address_reg;
+
+  // RECORD HELD FOR THE DATA STEPS
+  reg                   start_reg;
+  reg  [          63:0] header_reg;
+  reg  [          63:0] tag_reg;
+  reg  [SENT_WIDTH-1:0] sent_reg;
+  wire                  start_full = header_reg[`ABD_RH_FULL];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      start_reg <= 1'b0;
+    end else begin
+      start_reg <= take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      header_reg <= record_header;
+      tag_reg    <= record_tag;
+      sent_reg   <= record_sent;
+    end
+  end
+
   // DATA STEPS
   reg [1:0] phase_reg;
   reg [SENT_WIDTH-1:0] frame_left_reg;  // frame rows still to write
-  reg [`ABD_RDO_FRAME_ADDR_WIDTH-1:0] frame_address_reg;
-  reg [SLOT_WIDTH-1:0] slot_reg;
   reg sparse_reg;
   reg [ROW_WIDTH-1:0] row_reg;
   reg [1:0] group_reg;
@@ -81,26 +134,20 @@ module abd_rdo_copy (
   wire [31:0] carry_entry_next;
   wire row_done = in_tower && group_done && group_reg == 2'd3;
 
-  // RING READS
   // Tower row 0 is read with the last frame row, and every later row on the first cycle of the
-  // row before it, because a sparse row may last only four cycles.
-  wire frame_request_next = in_frame && frame_left_reg > 8'd1;
-  wire                                 tower_request_first = take ? record_full && record_sent == 8'd0 :
-      in_frame && frame_left_reg == 8'd2;
-  wire                                 tower_request_next = in_tower && group_reg == 2'd0 &&
-      half_reg == 2'd0 && row_reg != LAST_ROW;
+  // row before it. A sparse row may last only four cycles, which still covers the two-cycle read.
+  assign tower_request_next = in_tower && group_reg == 2'd0 && half_reg == 2'd0 &&
+      row_reg != LAST_ROW;
 
-  assign m_frame_read_valid = take ? record_full : frame_request_next;
-  assign m_frame_read_addr = take ? record_frame_start : frame_address_reg;
   assign m_tower_read_valid = tower_request_first || tower_request_next;
   assign m_tower_read_addr = take ? {record_slot, {ROW_WIDTH{1'b0}}} :
-      in_frame ? {slot_reg, {ROW_WIDTH{1'b0}}} : {slot_reg, row_reg + 1'b1};
+      tower_request_first ? {slot_reg, {ROW_WIDTH{1'b0}}} : {slot_reg, row_reg + 1'b1};
 
   always @(posedge clk) begin
     if (rst) begin
       phase_reg <= PHASE_IDLE;
-    end else if (take) begin
-      phase_reg <= record_full ? PHASE_FRAME : PHASE_IDLE;
+    end else if (start_reg) begin
+      phase_reg <= start_full ? PHASE_FRAME : PHASE_IDLE;
     end else if (last_frame_row) begin
       phase_reg <= PHASE_TOWER;
     end else if (row_done && row_reg == LAST_ROW) begin
@@ -115,8 +162,8 @@ module abd_rdo_copy (
       group_reg      <= 2'd0;
       half_reg       <= 2'd0;
       carry_reg      <= 1'b0;
-    end else if (take) begin
-      frame_left_reg <= record_sent + 1'b1;
+    end else if (start_reg) begin
+      frame_left_reg <= sent_reg + 1'b1;
       row_reg        <= {ROW_WIDTH{1'b0}};
       group_reg      <= 2'd0;
       half_reg       <= 2'd0;
@@ -138,11 +185,8 @@ module abd_rdo_copy (
 
   always @(posedge clk) begin
     if (take) begin
-      frame_address_reg <= record_frame_start + 1'b1;
-      slot_reg          <= record_slot;
-      sparse_reg        <= record_header[`ABD_RH_SPARSE];
-    end else if (frame_request_next) begin
-      frame_address_reg <= frame_address_reg + 1'b1;
+      slot_reg   <= record_slot;
+      sparse_reg <= record_header[`ABD_RH_SPARSE];
     end
   end
 
@@ -152,6 +196,7 @@ module abd_rdo_copy (
   reg  [          TOWERS_PER_ROW-1:0] current_nonzero_reg;
   reg  [`ABD_RDO_TOWER_ROW_WIDTH-1:0] next_row_reg;
   reg  [          TOWERS_PER_ROW-1:0] next_nonzero_reg;
+  reg                                 next_request_reg;
   reg                                 next_capture_reg;
   wire [          TOWERS_PER_ROW-1:0] read_nonzero;
 
@@ -164,9 +209,11 @@ module abd_rdo_copy (
 
   always @(posedge clk) begin
     if (rst) begin
+      next_request_reg <= 1'b0;
       next_capture_reg <= 1'b0;
     end else begin
-      next_capture_reg <= tower_request_next;
+      next_request_reg <= tower_request_next;
+      next_capture_reg <= next_request_reg;
     end
   end
 
@@ -214,14 +261,14 @@ module abd_rdo_copy (
     if (rst) begin
       m_write_valid <= 1'b0;
     end else begin
-      m_write_valid <= take || in_frame || (in_tower && (!sparse_reg || sparse_count != 3'd0));
+      m_write_valid <= start_reg || in_frame || (in_tower && (!sparse_reg || sparse_count != 3'd0));
     end
   end
 
   always @(posedge clk) begin
-    if (take) begin
+    if (start_reg) begin
       m_write_count <= 3'd2;
-      m_write_data  <= {128'd0, record_tag, record_header};
+      m_write_data  <= {128'd0, tag_reg, header_reg};
     end else if (in_frame) begin
       m_write_count <= 3'd4;
       m_write_data  <= s_frame_read_data;

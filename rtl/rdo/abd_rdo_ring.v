@@ -23,13 +23,29 @@ module abd_rdo_ring #(
   localparam COUNT_WIDTH = POINTER_WIDTH + 1;
   localparam [COUNT_WIDTH-1:0] QUEUE_FULL = QUEUE_DEPTH;
 
-  reg              read_bank_reg;
-  wire [WIDTH-1:0] bank_read_data                         [0:1];
-  wire [      1:0] overflow;  // read by the bound checker
+  // SLICES
+  // Each bank is cut into slices of at most 16 fakeram7_256x256 macros, and every slice has its
+  // own pin registers, so no flop drives more than 16 macro pins before placement.
+  localparam SLICE_WIDTH = WIDTH < 256 ? WIDTH : 256;
+  localparam SLICE_DEPTH = BANK_DEPTH < 4096 ? BANK_DEPTH : 4096;
+  localparam SLICE_ADDR_WIDTH = $clog2(SLICE_DEPTH);
+  localparam COLUMNS = WIDTH / SLICE_WIDTH;
+  localparam PARTS = BANK_DEPTH / SLICE_DEPTH;
+  localparam PART_WIDTH = PARTS > 1 ? $clog2(PARTS) : 1;
+  localparam SELECT_BITS = 32;  // read data bits per copy of a select register
+  localparam SELECTS = WIDTH / SELECT_BITS;
+
+  reg  [SELECTS-1:0] read_bank_reg;
+  reg  [SELECTS-1:0] data_bank_reg;
+  wire [  WIDTH-1:0] bank_read_data                         [0:1];
+  wire [        1:0] overflow;  // read by the bound checker
 
   // A write whose bank is being read waits in that bank's queue. Rows arrive in address order, so
   // the two banks alternate and each queue drains on the cycles its bank is not read.
   genvar bank;
+  genvar column;
+  genvar part;
+  genvar select;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       reg [BANK_ADDR_WIDTH-1:0] queue_addr_reg[0:QUEUE_DEPTH-1];
@@ -47,6 +63,9 @@ module abd_rdo_ring #(
       wire [BANK_ADDR_WIDTH-1:0] write_addr = drain ? queue_addr_reg[head_reg] :
                                                       s_write_addr[ADDR_WIDTH-1:1];
       wire [WIDTH-1:0] write_data = drain ? queue_data_reg[head_reg] : s_write_data;
+      wire [BANK_ADDR_WIDTH-1:0] address = writing ? write_addr : s_read_addr[ADDR_WIDTH-1:1];
+      wire [PART_WIDTH-1:0] address_part;
+      wire [PARTS*WIDTH-1:0] part_read_data;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -69,25 +88,86 @@ module abd_rdo_ring #(
 
       assign overflow[bank] = push && count_reg == QUEUE_FULL && !drain;
 
-      abd_ram_1rw #(
-          .WIDTH     (WIDTH),
-          .DEPTH     (BANK_DEPTH),
-          .ADDR_WIDTH(BANK_ADDR_WIDTH)
-      ) u_ram (
-          .clk       (clk),
-          .enable    (reading || writing),
-          .write     (writing),
-          .address   (writing ? write_addr : s_read_addr[ADDR_WIDTH-1:1]),
-          .write_data(write_data),
-          .read_data (bank_read_data[bank])
-      );
+      if (PARTS > 1) begin : g_parts
+        assign address_part = address[BANK_ADDR_WIDTH-1:SLICE_ADDR_WIDTH];
+      end else begin : g_one_part
+        assign address_part = 1'b0;
+      end
+
+      // PIN REGISTERS AND MACROS
+      // The access is decided on the request cycle and reaches the macros one cycle later, so read
+      // data follow the request by two cycles.
+      for (part = 0; part < PARTS; part = part + 1) begin : g_part
+        for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+          reg                        enable_reg;
+          reg                        write_reg;
+          reg [SLICE_ADDR_WIDTH-1:0] address_reg;
+          reg [     SLICE_WIDTH-1:0] write_data_reg;
+
+          (* keep *)
+          always @(posedge clk) begin
+            if (rst) begin
+              enable_reg <= 1'b0;
+            end else begin
+              enable_reg <= (reading || writing) && address_part == part;
+            end
+          end
+
+          (* keep *)
+          always @(posedge clk) begin
+            write_reg      <= writing;
+            address_reg    <= address[SLICE_ADDR_WIDTH-1:0];
+            write_data_reg <= write_data[SLICE_WIDTH*column+:SLICE_WIDTH];
+          end
+
+          abd_ram_1rw #(
+              .WIDTH     (SLICE_WIDTH),
+              .DEPTH     (SLICE_DEPTH),
+              .ADDR_WIDTH(SLICE_ADDR_WIDTH)
+          ) u_ram (
+              .clk       (clk),
+              .enable    (enable_reg),
+              .write     (write_reg),
+              .address   (address_reg),
+              .write_data(write_data_reg),
+              .read_data (part_read_data[WIDTH*part+SLICE_WIDTH*column+:SLICE_WIDTH])
+          );
+        end
+      end
+
+      if (PARTS > 1) begin : g_part_select
+        reg [PART_WIDTH-1:0] read_part_reg;
+
+        always @(posedge clk) begin
+          if (reading) read_part_reg <= address_part;
+        end
+
+        for (select = 0; select < SELECTS; select = select + 1) begin : g_select
+          reg [PART_WIDTH-1:0] data_part_reg;
+
+          (* keep *)
+          always @(posedge clk) data_part_reg <= read_part_reg;
+
+          assign bank_read_data[bank][SELECT_BITS*select+:SELECT_BITS] =
+              part_read_data[WIDTH*data_part_reg+SELECT_BITS*select+:SELECT_BITS];
+        end
+      end else begin : g_part_only
+        assign bank_read_data[bank] = part_read_data;
+      end
+    end
+
+    // READ BANK
+    for (select = 0; select < SELECTS; select = select + 1) begin : g_select
+      (* keep *)
+      always @(posedge clk) begin
+        if (s_read_valid) read_bank_reg[select] <= s_read_addr[0];
+        data_bank_reg[select] <= read_bank_reg[select];
+      end
+
+      assign m_read_data[SELECT_BITS*select+:SELECT_BITS] = data_bank_reg[select] ?
+          bank_read_data[1][SELECT_BITS*select+:SELECT_BITS] :
+          bank_read_data[0][SELECT_BITS*select+:SELECT_BITS];
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (s_read_valid) read_bank_reg <= s_read_addr[0];
-  end
-
-  assign m_read_data = read_bank_reg ? bank_read_data[1] : bank_read_data[0];
 
 endmodule

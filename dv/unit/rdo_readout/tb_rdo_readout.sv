@@ -34,32 +34,38 @@ module tb_rdo_readout;
   abd_rdo_readout u_dut (.*);
 
   // RINGS
-  // Read data are valid only in the cycle after the request; any other cycle carries noise, so a
-  // late or early use of the ring output shows as a data error.
-  logic [ 255:0] frame_ring  [int];
-  logic [1023:0] tower_ring  [int];
+  // Read data are valid only in the second cycle after the request; any other cycle carries
+  // noise, so a late or early use of the ring output shows as a data error. Requests are not
+  // checked in reset, because before the first reset edge the engine's registers are random.
+  logic [ 255:0] frame_ring       [int];
+  logic [1023:0] tower_ring       [int];
+  logic [ 255:0] frame_read_reg;
+  logic [1023:0] tower_read_reg;
   int            errors;
   int            ring_errors;
 
   always @(posedge clk) begin
-    s_frame_read_data <= {8{$urandom()}};
-    s_tower_read_data <= {32{$urandom()}};
-    if (m_frame_read_valid) begin
+    frame_read_reg <= {8{$urandom()}};
+    tower_read_reg <= {32{$urandom()}};
+    if (m_frame_read_valid && !rst) begin
       if (frame_ring.exists(int'(m_frame_read_addr))) begin
-        s_frame_read_data <= frame_ring[int'(m_frame_read_addr)];
+        frame_read_reg <= frame_ring[int'(m_frame_read_addr)];
       end else begin
-        $display("FAIL frame ring row %0d read but not part of any record", m_frame_read_addr);
+        $display("FAIL frame ring row %0d read but not part of any record at %0t", m_frame_read_addr,
+                 $time);
         ring_errors <= ring_errors + 1;
       end
     end
-    if (m_tower_read_valid) begin
+    if (m_tower_read_valid && !rst) begin
       if (tower_ring.exists(int'(m_tower_read_addr))) begin
-        s_tower_read_data <= tower_ring[int'(m_tower_read_addr)];
+        tower_read_reg <= tower_ring[int'(m_tower_read_addr)];
       end else begin
         $display("FAIL tower ring row %0d read but not part of any record", m_tower_read_addr);
         ring_errors <= ring_errors + 1;
       end
     end
+    s_frame_read_data <= frame_read_reg;
+    s_tower_read_data <= tower_read_reg;
   end
 
   // CASE DATA
