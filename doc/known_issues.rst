@@ -83,8 +83,9 @@ Missed targets
   store was added were killed when the machine ran out of memory under other
   builds or had not finished. acc, with its cluster store now in
   register-file macros, reached technology mapping at a 3 GB peak before the
-  machine ran out of memory under other builds and killed it, and a second run
-  had not finished when this was written. The full chip has not been through
+  machine ran out of memory under other builds and killed it. A second run
+  reached abc at 3.3 GB and hit the 5,400 s synthesis time-out on the loaded
+  machine, so acc still has no timing figure. The full chip has not been through
   ``make synth``. The other units meet 360 MHz at the slow corner before
   placement (sed after its first-row clear was moved off the comparator path;
   it missed by 35 ps before).
