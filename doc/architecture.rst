@@ -25,10 +25,15 @@ Data flow
   then assigns all 32 cells of the word to their nearest seed in one cycle.
 - acc merges one word's contributions by cluster and updates the cluster store,
   then sends closed clusters to prp four per cycle in ID order.
-- prp computes the properties on four paths, and out ranks the clusters as they
-  arrive and packs the frame L cycles after the last input word.
+- prp computes the properties on four paths, bdt adds the tree score, and out
+  ranks the clusters as they arrive and packs the frame L cycles after the last
+  input word.
+- twr adds the tower partials that unp unpacks into a ping-pong tower store and
+  streams each event's sums to rdo during the next period.
 - rdo holds the APB slave, the register file and the configuration port that
-  writes every table in the units; the readout path is not built yet.
+  writes every table in the units. It also keeps every sent frame and its tower
+  sums in two rings, takes L1As into one ordered queue, copies full records into
+  the derandomizer and sends them as packets with a CRC, and drives throttle.
 
 Latency budget
 --------------
@@ -43,11 +48,11 @@ The budget after the event's last input word, in cycles, from the plan:
    * - lnk and unp pipeline
      - 6
    * - seeds of the last rows (S)
-     - 12
+     - 14
    * - clu residual drain (at most Q = 40 words) and candidate pipeline
      - 45
    * - acc sort, merge, route, update
-     - 7
+     - 8
    * - prp backlog at the last close (at most 19) and pipeline
      - 33
    * - bdt
@@ -102,12 +107,14 @@ performed.
 Histogram and seeds
 -------------------
 
-We sort each cycle's 32 cells by {row of the pair, phi} in three stages, sum
-equal bins in one stage as a masked multi-operand add, and scatter the merged
-entries into three 192-bin row accumulators indexed by row mod 3. Three are
-needed because a pair {o+1, o+2} can arrive while row o is still open. The row
-engine takes each closed row, up to two per cycle, in the cycle after it closes,
-and the accumulator restarts from zero for the row three above.
+We merge each cycle's 32 cells by {row of the pair, phi} without sorting them: one
+stage compares every pair of cells, the next forms each bin's total as a
+carry-save tree over its matching cells, and a third adds the two halves. The
+merged entries are scattered into three 192-bin row accumulators indexed by row
+mod 3. Three are
+needed because a pair {o+1, o+2} can arrive while row o is still open. A closed row, up to
+two per cycle, is written into the histogram store in the cycle after it
+closes, and the accumulator restarts from zero for the row three above.
 
 * Phi smoothing is a Wallace tree over the 13 shifted neighbours kept in
   carry-save form, and the r/z kernel adds three carry-save rows with one
@@ -116,14 +123,14 @@ and the accumulator restarts from zero for the row three above.
   eight-bin groups in the next, and in the last stage applies both caps as a
   kept prefix per row and compacts up to 32 seeds.
 
-We keep no histogram store. Rows never wait for the engine, so a 64 x 192 store
-would only be written, and reading it back would add two cycles to S. The
-requirements describe a ping-pong histogram per event; the three row
-accumulators and the engine's row registers replace it, and the known-issues list
-records the deviation. Cells reach ``m_sed`` nine cycles after ``s_unp``, so the
-seeds of row x-2 follow nine cycles after raw row x closes. The event end follows
-the TC end in ten cycles, or eleven when three rows are open at the end, which
-meets S = 12. hst and sed use no RAM. The three row accumulators are one
+The histogram store holds the 64 x 192 bins of two events (ping-pong by event).
+It is two banks by row parity, each one ``abd_ram_1r1w`` of 64 words of 3,840
+bits holding both halves, which maps to 60 ``fakeregfile_64x64`` macros. Two
+rows that close together always differ in parity, and the row engine reads a row
+in the cycle after its write, so each bank sees at most one write and one read per
+cycle, which the hst checker asserts. The row engine takes its rows only from the
+store. This adds two cycles, and S is 14, counted from the entry of a row's
+closing word into hst. sed uses no RAM. The three row accumulators are one
 packed register written every cycle, so synthesis keeps them as flops. sed clears
 its stored row below at reset and at each event end, rather than muxing the
 first message into the comparators, whose select would fan out to 8,448 inputs.
@@ -153,11 +160,14 @@ We sort the clustered cells of each released word by the low five bits of their
 cluster ID, which are enough because a word touches at most 32 consecutive IDs.
 After the squares and the products, a segmented sum in carry-save form merges the
 cells of each cluster, and a compaction and expansion network places each total
-on bank ID mod 32. A word reaches the banks eight cycles after it leaves clu.
+on bank ID mod 32. A word reaches the banks nine cycles after it leaves clu.
 
 Each bank holds its open cluster in a register keyed by event and ID and writes
-it back to an 8-word bank RAM (two events of four slots) when another cluster
-arrives. The seed window cap means a cluster takes no cells after the cluster 32
+it back to a 16 x 381 bank RAM (four events of four slots, nine
+``fakeregfile_32x46`` macros) when another cluster arrives. The carry-save pair
+of the segmented sum is registered before its add, and totals above 32 bits are
+added in two halves with the carry kept, so no stage holds an add wider than 32
+bits. The seed window cap means a cluster takes no cells after the cluster 32
 IDs above it has taken one, so the RAM read port serves the hand-off alone. Sums
 above 32 bits keep their carry out of bit 31 until they are sent.
 
@@ -192,15 +202,73 @@ once tags and end are both held: 128 comparisons with the threshold, a popcount
 two cycles later and a carry-save sum of the sent energies three cycles after
 that. Eligible clusters are the leading ranks.
 
+Trees
+-----
+
+bdt sits between prp and out and delays the whole prp bus by six cycles, so
+records and event ends keep their order. Stages 1 to 4 each evaluate one tree
+level for the four clusters of a cycle and all 32 trees: a 12-way feature
+select, a 16-bit compare and the next node index. Stage 4 also picks the leaf,
+stage 5 adds the leaves in groups of eight and stage 6 adds the four groups and
+saturates. The tables of both banks are flops, about 31,000 of them, and every
+level reads the bank of its own event's epoch, which bdt keeps in a four-entry
+table by seq filled from the first-word strobe.
+
+Towers
+------
+
+twr keeps two halves of 2,048 sums of 18 bits in 64 banks by tower index mod 64.
+A slot of the unp bus always carries towers of the same two banks, so the 32
+partials of a cycle meet in no bank, and each slot owns its banks outright. A
+read-modify-write with forwarding takes a tower's partials on consecutive
+cycles, and a count per tower drops the fifth. Instead of sweeping a half clear,
+every entry has an empty flag that the drain and a core reset set, so an event
+that starts right after a reset gets complete sums. The drain reads 64 towers a
+cycle, saturates them to 16 bits, counts the non-zero ones and sends row ``r``
+``4 + r`` cycles after the event's last word.
+
+Readout
+-------
+
+rdo taps the output port and writes each frame's header and sent records into
+the frame ring, and takes twr's rows into the tower ring at slot ``seq mod 256``.
+Both rings are single-port macros in two banks by row parity. A write that meets
+a copy read on its bank waits in a short queue, so reads never wait. While the
+tower rows arrive, rdo counts the non-zero towers of every group of 16 and
+computes the sparse decision, the payload size and the exact copy time, which go
+into a pointer table indexed by crossing modulo 1024 with a crossing tag.
+
+An L1A is looked up in the pointer table on the cycles after its slot, decided
+on cycle ``t0 + 5`` from the state at ``t0 + 3`` and pushed into a 16-entry queue
+with its header and tag words already formed. A separate copy schedule in the
+acceptance logic follows the specified timing exactly, so ``Q`` and ``B`` are
+counted from the definition rather than from the engine, and the checker asserts
+that the engine takes each record on that very cycle. Throttle is formed at
+``t0 + 7`` from three compares against limits that are recomputed every cycle from
+the active bank.
+
+The copy engine is paced by each record's copy time. It writes up to four
+consecutive words a cycle into the derandomizer, four 2048 x 64 banks by word
+address mod 4 built from register-file macros, and compacts sparse towers 16 per
+cycle with a carry of one entry between groups. The packetizer reads one word a
+cycle through a four-entry fetch buffer, so the sink's ready reaches no RAM pin,
+and computes the CRC with the same 64-bit step as the lanes.
+
 Top-level testbench
 -------------------
 
-We drive ``abd_ctp`` from the model's per-cycle files with one module per port
-group: a lane player, a fast-control driver that dates every crossing from its
-BC0, an APB master on ``pclk`` with random gaps, an output monitor and a readout
-sink with random backpressure. Only ``tb_ctp_reader`` knows the file formats.
-Every output word is compared with its exact cycle, every header is checked for
-the energy balance on its own, and the frame start is measured against the last
-input word of its slot, so the zero-variation target is checked independently of
-the model. Every unit's bound checker is compiled into the top-level testbench
+The testbench drives ``abd_ctp`` with one bus-functional model per port group. The
+lane model forms every lane packet itself from the case's transactions (records
+per lane and slot, tower partials and per-lane options): header, TC and tower
+sections, idle words, the CRC word, skew and the faults (CRC error, corrupted
+header, slipped, dropped or late words, silence). The fast-control model sends
+BC0 every orbit and L1As from a list or a seeded Poisson source that holds back
+while throttle was high a set number of crossings earlier, and logs what it
+sent. The APB master runs on ``pclk`` with random gaps, the output monitor checks
+every frame word on its cycle against the model, and the readout sink applies
+seeded backpressure, assembles packets and checks their CRC. Because the L1As
+follow throttle, the readout is checked after the run: the model takes the sent
+L1As and the port's transfer cycles and compares every packet word and the
+throttle of every crossing. Directed lane-fault tests are task calls selected by
+``+test=``. Every unit's bound checker is compiled into the top-level testbench
 as well as into its own.
