@@ -67,7 +67,7 @@ repository; where it does not exist yet the row says so.
      - Word-addressed ring sized for 512 crossings at P = 6 plus the copy
        queue; an event is held only if it stays intact until its copy ends,
        decided at acceptance.
-     - readout not built yet
+     - ``test-top-rdo_node_events_p6`` (L1A latency 512, L1As on consecutive node events, every record full) and ``test-rdo-accept`` (expired and overflow decisions)
    * - 8
      - An APB access cut by a reset of one domain has no defined outcome, and
        the first access after a reset can see a stale acknowledge.
@@ -82,7 +82,7 @@ repository; where it does not exist yet the row says so.
      - medium
      - Tower sums saturated to 16 bits in the readout and flagged; an
        8192-word derandomizer.
-     - readout not built yet
+     - ``test-top-towers_full_p24`` (saturated towers in dense sections) and ``test-top-rdo_duty_p*`` (throttle duty at 750 kHz)
    * - 10
      - The tower section cannot carry 2048 towers with four partials each at
        P = 6, and nothing says what happens beyond.
@@ -110,9 +110,10 @@ repository; where it does not exist yet the row says so.
        outlives the ring while throttle stays low, so a valid L1A gets a short
        record.
      - high
-     - The ring is sized for the L1A latency plus the longest copy queue the
-       derandomizer can reserve.
-     - readout not built yet
+     - The ring retention R is 12288 cycles, above the L1A latency plus (D + 1)
+       longest copies for every D, and the backlog term of throttle keeps
+       every held copy inside it.
+     - ``test-top-rdo_node_events_p6`` (P = 6, N = 53, L = 126, L1A latency 512)
    * - 14
      - RESYNC has no defined effect; clearing the event counter makes the next
        event share an out store entry with an event still being sent.
@@ -141,3 +142,43 @@ repository; where it does not exist yet the row says so.
      - ``test-hst`` (two rows close on each of 32 cycles, 16 cells per row) with
        the store assertions of ``abd_hst_checker`` (one access per bank port per
        cycle, every row read once and only after its write)
+   * - 17
+     - Dense readout packets of at least 519 words cannot keep up with L1As
+       480 cycles apart on average, so throttle stays high for most of a run
+       even at zero occupancy.
+     - high
+     - The tower section is sparse or dense, whichever is shorter, with a
+       header bit; the non-zero count is kept per event so the exact size is
+       known at acceptance.
+     - ``test-top-rdo_duty_p6_*``, ``_p12_*``, ``_p24_*`` (750 kHz Poisson L1As
+       from empty to full occupancy) and ``make throttle-duty``
+   * - 18
+     - At P = 6 an event's 2048 sums arrive every 54 cycles, which a 256-bit
+       ring and 32 tower banks cannot absorb.
+     - high
+     - A 1024-bit tower ring beside the 256-bit frame ring, and twr with 64
+       banks draining 64 towers per cycle.
+     - ``test-twr`` (ten back-to-back events at P = 6) and ``test-top-towers_p6``
+   * - 19
+     - A separate short-record queue overflows after a full copy at P = 24,
+       N = 128, with L1As on each following crossing while throttle is low.
+     - high
+     - One ordered queue for full and short records, counted by throttle.
+     - ``test-top-rdo_full_copy_p24``
+   * - 20
+     - Queued copies outlive the ring while throttle stays low, and a sparse
+       copy's stalls make its copy time unknown at acceptance.
+     - medium
+     - Each event's exact copy time is kept in the pointer table, the retention
+       covers the L1A latency plus (D + 1) longest copies, and throttle has a
+       copy-backlog term.
+     - ``test-top-rdo_node_events_p6`` and ``test-rdo-readout`` (copy times
+       against the specification, including the worst carry patterns)
+   * - 21
+     - A commit lowering N or P shrinks the throttle reserve while L1As still
+       select old events with larger packets, so a sender within D gets an
+       overflow record.
+     - medium
+     - The reserve and the longest copy are the absolute maxima (N = 128).
+     - ``test-top-rdo_commit_lower`` (N and P lowered with L1As at the
+       throttle limit, no overflow record)
