@@ -56,13 +56,16 @@ module abd_rdo_ring #(
 
       wire reading = s_read_valid && s_read_addr[0] == bank;
       wire incoming = s_write_valid && s_write_addr[0] == bank;
-      wire drain = count_reg != 0 && !reading;
-      wire bypass = incoming && count_reg == 0 && !reading;
+      wire queued = count_reg != 0;
+      wire drain = queued && !reading;
+      wire bypass = incoming && !queued && !reading;
       wire push = incoming && !bypass;
       wire writing = drain || bypass;
-      wire [BANK_ADDR_WIDTH-1:0] write_addr = drain ? queue_addr_reg[head_reg] :
-                                                      s_write_addr[ADDR_WIDTH-1:1];
-      wire [WIDTH-1:0] write_data = drain ? queue_data_reg[head_reg] : s_write_data;
+      wire [COUNT_WIDTH-1:0] count_next = count_reg + {{POINTER_WIDTH{1'b0}}, push} -
+          {{POINTER_WIDTH{1'b0}}, drain};
+      wire [BANK_ADDR_WIDTH-1:0] write_addr = queued ? queue_addr_reg[head_reg] :
+                                                       s_write_addr[ADDR_WIDTH-1:1];
+      wire [WIDTH-1:0] write_data;
       wire [BANK_ADDR_WIDTH-1:0] address = writing ? write_addr : s_read_addr[ADDR_WIDTH-1:1];
       wire [PART_WIDTH-1:0] address_part;
       wire [PARTS*WIDTH-1:0] part_read_data;
@@ -75,15 +78,40 @@ module abd_rdo_ring #(
         end else begin
           if (drain) head_reg <= head_reg + 1'b1;
           if (push) tail_reg <= tail_reg + 1'b1;
-          count_reg <= count_reg + {{POINTER_WIDTH{1'b0}}, push} - {{POINTER_WIDTH{1'b0}}, drain};
+          count_reg <= count_next;
         end
       end
 
+      // Every incoming row is stored at the tail, which only moves on a push. The enables then
+      // come from the writer alone, not from the engine's read request.
       always @(posedge clk) begin
-        if (push) begin
+        if (incoming) begin
           queue_addr_reg[tail_reg] <= s_write_addr[ADDR_WIDTH-1:1];
           queue_data_reg[tail_reg] <= s_write_data;
         end
+      end
+
+      // WRITE DATA
+      // The row to write is chosen by the queue state alone, because a read only cancels the
+      // write. The head and the queued flag are copied once per 32 bits to bound their fanout.
+      for (select = 0; select < SELECTS; select = select + 1) begin : g_write_select
+        reg [POINTER_WIDTH-1:0] head_copy_reg;
+        reg                     queued_copy_reg;
+
+        (* keep *)
+        always @(posedge clk) begin
+          if (rst) begin
+            head_copy_reg   <= {POINTER_WIDTH{1'b0}};
+            queued_copy_reg <= 1'b0;
+          end else begin
+            if (drain) head_copy_reg <= head_copy_reg + 1'b1;
+            queued_copy_reg <= count_next != 0;
+          end
+        end
+
+        assign write_data[SELECT_BITS*select+:SELECT_BITS] = queued_copy_reg ?
+            queue_data_reg[head_copy_reg][SELECT_BITS*select+:SELECT_BITS] :
+            s_write_data[SELECT_BITS*select+:SELECT_BITS];
       end
 
       assign overflow[bank] = push && count_reg == QUEUE_FULL && !drain;
