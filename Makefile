@@ -41,6 +41,10 @@ INFRA := $(BUILD)/infra
 # build or run, or a step of their own in between. SEED can be set per target.
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wall -O2 --x-initial unique --x-assign unique
 VERILATOR_TEST_FLAGS += -j 2 $(WAIVERS)
+# The generated C++ of the whole chip holds functions of several megabytes, which take gcc over
+# twenty minutes at the default -Os and three at -O0, so the testbenches are compiled without
+# optimization
+VERILATOR_TEST_FLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 TESTS :=
