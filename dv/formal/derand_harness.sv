@@ -247,6 +247,11 @@ module derand_harness (
                                  u_derand.read_bank_reg == u_derand.read_pointer_reg[1:0] - 2'd1);
       fetch_bounded :
       assert (32'(u_packet.fetch_count_reg) + 32'(u_packet.in_flight_reg) <= FETCH_DEPTH);
+      read_address_copies_agree :
+      assert (u_derand.g_bank[0].read_address_reg == u_derand.read_pointer_reg[ADDR_WIDTH-1:2] &&
+              u_derand.g_bank[1].read_address_reg == u_derand.read_pointer_reg[ADDR_WIDTH-1:2] &&
+              u_derand.g_bank[2].read_address_reg == u_derand.read_pointer_reg[ADDR_WIDTH-1:2] &&
+              u_derand.g_bank[3].read_address_reg == u_derand.read_pointer_reg[ADDR_WIDTH-1:2]);
 
       // order, once each
       tracked_still_queued : assert (!tracking_reg || ahead_reg < pending_reg);

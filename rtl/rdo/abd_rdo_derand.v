@@ -22,6 +22,7 @@ module abd_rdo_derand #(
   // One spare bit tells a full buffer from an empty one.
   reg  [ADDR_WIDTH:0] write_pointer_reg;
   reg  [ADDR_WIDTH:0] read_pointer_reg;
+  wire [ADDR_WIDTH:0] read_pointer_next = read_pointer_reg + 1'b1;
   reg  [         1:0] read_bank_reg;
   wire [64*BANKS-1:0] bank_read_data;
 
@@ -35,7 +36,7 @@ module abd_rdo_derand #(
         write_pointer_reg <= write_pointer_reg + {{(ADDR_WIDTH - 2) {1'b0}}, s_write_count};
       end
       if (read_enable) begin
-        read_pointer_reg <= read_pointer_reg + 1'b1;
+        read_pointer_reg <= read_pointer_next;
         read_bank_reg    <= read_pointer_reg[1:0];
       end
     end
@@ -45,6 +46,8 @@ module abd_rdo_derand #(
   assign read_data = bank_read_data[64*read_bank_reg+:64];
 
   // BANKS
+  // Every bank keeps its own copy of the read address, so no address flop drives the macros of
+  // more than one bank.
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
@@ -55,6 +58,16 @@ module abd_rdo_derand #(
       wire wrap = offset > ~write_pointer_reg[1:0];
       wire [BANK_ADDR_WIDTH-1:0] address = write_pointer_reg[ADDR_WIDTH-1:2] +
           {{(BANK_ADDR_WIDTH - 1) {1'b0}}, wrap};
+      reg [BANK_ADDR_WIDTH-1:0] read_address_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          read_address_reg <= {BANK_ADDR_WIDTH{1'b0}};
+        end else if (read_enable) begin
+          read_address_reg <= read_pointer_next[ADDR_WIDTH-1:2];
+        end
+      end
 
       abd_ram_1r1w #(
           .WIDTH     (64),
@@ -66,7 +79,7 @@ module abd_rdo_derand #(
           .write_address(address),
           .write_data   (s_write_data[64*offset+:64]),
           .read_enable  (read_enable && read_pointer_reg[1:0] == BANK_INDEX),
-          .read_address (read_pointer_reg[ADDR_WIDTH-1:2]),
+          .read_address (read_address_reg),
           .read_data    (bank_read_data[64*bank+:64])
       );
     end
