@@ -1315,7 +1315,8 @@ top level.
   with tower ``64r + k`` saturated to 16 bits in bits ``16k + 15:16k``), and with
   the last row the non-zero count (12 bits, 0 to 2048) and the saturation bit.
   The rows of event ``seq`` start after its last tower partial and end before its
-  frame header. ``twr_event_*`` carries the event's tower flag to out at least 9
+  frame header. On cycles without ``twr_valid`` or ``twr_event_valid`` the
+  fields that go with them are zero. ``twr_event_*`` carries the event's tower flag to out at least 9
   cycles before the frame header. Counted from the cycle on which the event's
   last word is on the ``unp_*`` bus, ``twr_event_*`` comes 1 cycle later and row
   ``r`` comes ``4 + r`` cycles later.

@@ -16,6 +16,7 @@ module abd_twr_checker (
     input logic [`ABD_TOWER_ROW_WIDTH-1:0]                         m_twr_row,
     input logic [`ABD_TOWER_NONZERO_WIDTH-1:0]                     m_twr_nonzero,
     input logic                                                    m_twr_event_valid,
+    input logic [`ABD_SEQ_WIDTH-1:0]                               m_twr_event_seq,
     input logic [`ABD_FLAG_WIDTH-1:0]                              m_twr_event_flags
 );
 
@@ -80,6 +81,14 @@ module abd_twr_checker (
   only_the_tower_flag :
   assert property (@(posedge clk) disable iff (rst)
       m_twr_event_valid |-> (m_twr_event_flags & ~(`ABD_FLAG_WIDTH'(1) << `ABD_FLAG_TOWER)) == '0);
+
+  quiet_between_rows :
+  assert property (@(posedge clk) disable iff (rst)
+      !m_twr_valid |-> m_twr_seq == '0 && m_twr_row == '0 && m_twr_nonzero == '0);
+
+  quiet_between_events :
+  assert property (@(posedge clk) disable iff (rst)
+      !m_twr_event_valid |-> m_twr_event_seq == '0 && m_twr_event_flags == '0);
 
   reset_leaves_no_row :
   assert property (@(posedge clk) rst |=> !m_twr_valid && !m_twr_event_valid);
