@@ -20,7 +20,7 @@ module abd_hst_merge #(
   localparam PAIRS = ENTRIES * (ENTRIES - 1) / 2;
 
   // Entry i and an earlier entry j share bit i*(i-1)/2 + j of the match triangle
-  function integer pair_index;
+  function automatic integer pair_index;
     input integer later;
     input integer earlier;
     begin
@@ -34,24 +34,27 @@ module abd_hst_merge #(
   reg [PAIRS-1:0] match_next;
   reg [ENTRIES-1:0] last_next;
 
-  integer later;
-  integer earlier;
+  integer match_later;
+  integer match_earlier;
+  integer last_later;
+  integer last_earlier;
 
   always @(*) begin
     match_next = {PAIRS{1'b0}};
-    for (later = 1; later < ENTRIES; later = later + 1) begin
-      for (earlier = 0; earlier < later; earlier = earlier + 1) begin
-        match_next[pair_index(later, earlier)] = s_valid[later] && s_valid[earlier] &&
-            s_key[later*KEY_WIDTH+:KEY_WIDTH] == s_key[earlier*KEY_WIDTH+:KEY_WIDTH];
+    for (match_later = 1; match_later < ENTRIES; match_later = match_later + 1) begin
+      for (match_earlier = 0; match_earlier < match_later; match_earlier = match_earlier + 1) begin
+        match_next[pair_index(match_later, match_earlier)] = s_valid[match_later] &&
+            s_valid[match_earlier] &&
+            s_key[match_later*KEY_WIDTH+:KEY_WIDTH] == s_key[match_earlier*KEY_WIDTH+:KEY_WIDTH];
       end
     end
   end
 
   always @(*) begin
     last_next = s_valid;
-    for (later = 1; later < ENTRIES; later = later + 1) begin
-      for (earlier = 0; earlier < later; earlier = earlier + 1) begin
-        if (match_next[pair_index(later, earlier)]) last_next[earlier] = 1'b0;
+    for (last_later = 1; last_later < ENTRIES; last_later = last_later + 1) begin
+      for (last_earlier = 0; last_earlier < last_later; last_earlier = last_earlier + 1) begin
+        if (match_next[pair_index(last_later, last_earlier)]) last_next[last_earlier] = 1'b0;
       end
     end
   end
