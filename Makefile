@@ -153,7 +153,7 @@ elab: $(TOP_F)
 	@echo "elab: no latch, loop, undriven or multiply driven net in $(TOP)"
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test
-MUTANT_UNITS ?= lnk tfc unp rdo hst sed clu acc prp out
+MUTANT_UNITS ?= lnk tfc unp rdo hst sed clu acc prp out twr bdt
 mutants:
 	@$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
 
