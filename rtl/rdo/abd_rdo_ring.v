@@ -114,7 +114,7 @@ module abd_rdo_ring #(
             s_write_data[SELECT_BITS*select+:SELECT_BITS];
       end
 
-      assign overflow[bank] = push && count_reg == QUEUE_FULL && !drain;
+      assign overflow[bank] = (push && count_reg == QUEUE_FULL && !drain) || count_reg > QUEUE_FULL;
 
       if (PARTS > 1) begin : g_parts
         assign address_part = address[BANK_ADDR_WIDTH-1:SLICE_ADDR_WIDTH];
