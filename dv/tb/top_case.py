@@ -2,6 +2,7 @@
 import argparse
 import json
 import os
+import pickle
 import sys
 
 from abd_model import chip, run, stimulus
@@ -52,6 +53,14 @@ def main(argv=None):
 
     model = chip.run(scenario.stimulus)
     run.write_files(scenario, model, args.folder)
+
+    # The readout check after the run reuses this model run instead of repeating it
+    try:
+        with open(os.path.join(args.folder, "model.pickle"), "wb") as handle:
+            pickle.dump(model, handle, protocol=pickle.HIGHEST_PROTOCOL)
+    except (pickle.PicklingError, TypeError, AttributeError) as error:
+        os.remove(os.path.join(args.folder, "model.pickle"))
+        print("model run not saved (%s), the readout check repeats it" % error)
 
     # The readout check rebuilds the case from the same description and plan
     with open(os.path.join(args.folder, "case.json"), "w") as handle:

@@ -1,6 +1,7 @@
 import argparse
 import json
 import os
+import pickle
 import sys
 import zlib
 
@@ -83,7 +84,12 @@ def expected(folder, plan=None):
                  for fields in read_lines(folder, "rdo_words.txt")]
     throttle = [(int(fields[0]), int(fields[1])) for fields in read_lines(folder, "throttle.txt")]
 
-    chip_model = model_run(case, info, plan)
+    saved = os.path.join(folder, "model.pickle")
+    if os.path.exists(saved) and plan is None:
+        with open(saved, "rb") as handle:
+            chip_model = pickle.load(handle)
+    else:
+        chip_model = model_run(case, info, plan)
     readouts = readout.model(chip_model, info["cycles"], info["resets"], slots, transfers)
     return case, info, readouts, transfers, throttle
 
