@@ -225,7 +225,8 @@ bunch ``b`` is received. Word ``9P - 1`` is the event's last input word. The
 event's output frame starts (``m_out_sof``) exactly ``L`` cycles after the cycle
 on which its last input word is read, that is on cycle ``T(b) + 9P - 1 + L``,
 whatever the data, errors, occupancy or L1A traffic. ``L`` is a configuration
-register in ``[L_MIN, 126]``; ``L_MIN`` is a design constant reported with the
+register in ``[L_MIN, 126]``; ``L_MIN`` is a design constant (115,
+``ABD_LATENCY_MIN`` in the shared header) reported with the
 measured results in the README. A frame is sent for every slot used, even when
 no lane is aligned.
 

@@ -64,8 +64,8 @@ class RegisterError(Exception):
 class Config:
     """One bank of configuration registers and tables."""
 
-    # L_MIN is a design constant; set it to range-check LATENCY like the chip
-    latency_min = 0
+    # L_MIN, the design constant below which a LATENCY write is refused
+    latency_min = 115
 
     def __init__(self):
         self.p = 6
