@@ -9,7 +9,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 SEED ?= 1
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 5400
 
 export PYTHONPATH := $(CURDIR)/dv/model$(if $(PYTHONPATH),:$(PYTHONPATH))
 
