@@ -95,6 +95,7 @@ module tb_ctp_scoreboard
       int seq;
       int slots;
       int sent_cells;
+      int received;
       if (!observed[index].sof || observed[index].cycle + int'(observed[index].data[19:12]) >=
           horizon) begin
         index++;
@@ -109,15 +110,19 @@ module tb_ctp_scoreboard
       slots = int'(observed[index].data[19:12]);
       balance = unclustered + not_sent;
       sent_cells = 0;
+      received = 0;
       for (int slot = 1; slot <= slots && index + slot < observed.size(); slot++) begin
         word_t record = observed[index+slot];
         if (record.sof || record.cycle != observed[index].cycle + slot) break;
+        received++;
         if (record.data[`ABD_REC_VALID]) begin
           balance += record.data[`ABD_REC_ENERGY];
           sent_cells += int'(record.data[`ABD_REC_COUNT]);
         end
       end
-      if (balance != total && balance_errors++ < SHOWN_MAX)
+      // A frame cut short by a core reset cannot balance; its missing words are reported by the
+      // word comparison with the model
+      if (received == slots && balance != total && balance_errors++ < SHOWN_MAX)
         $display("frame seq %0d at cycle %0d: energy balance 0x%08h, input total 0x%08h", seq,
                  observed[index].cycle, balance, total);
       if (events.exists(seq)) begin
