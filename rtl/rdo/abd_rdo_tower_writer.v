@@ -56,15 +56,15 @@ module abd_rdo_tower_writer (
 
   // GROUP COUNTS
   reg [4:0] group_count[0:GROUPS-1];
-  integer group;
+  integer count_group;
   integer tower;
 
   always @* begin
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      group_count[group] = 5'd0;
+    for (count_group = 0; count_group < GROUPS; count_group = count_group + 1) begin
+      group_count[count_group] = 5'd0;
       for (tower = 0; tower < GROUP; tower = tower + 1) begin
-        group_count[group] = group_count[group] +
-            {4'd0, |sums_reg[(group*GROUP+tower)*SUM_WIDTH+:SUM_WIDTH]};
+        group_count[count_group] = group_count[count_group] +
+            {4'd0, |sums_reg[(count_group*GROUP+tower)*SUM_WIDTH+:SUM_WIDTH]};
       end
     end
   end
@@ -82,9 +82,12 @@ module abd_rdo_tower_writer (
     else count_valid_reg <= m_ring_valid;
   end
 
+  integer store_group;
+
   always @(posedge clk) begin
     if (m_ring_valid) begin
-      for (group = 0; group < GROUPS; group = group + 1) count_reg[group] <= group_count[group];
+      for (store_group = 0; store_group < GROUPS; store_group = store_group + 1)
+      count_reg[store_group] <= group_count[store_group];
       count_first_reg     <= row_reg == {ROW_WIDTH{1'b0}};
       count_last_reg      <= row_reg == LAST_ROW;
       count_stage_reg     <= slot_reg[2:0];
@@ -97,19 +100,20 @@ module abd_rdo_tower_writer (
   // Each group writes its pairs of entries and passes an odd entry on to the next group. The last
   // group of the event also writes its odd entry. A group takes a cycle per four words, at least
   // one, so only the last group can take three (a carried entry and 16 non-zero towers).
-  reg                  carry_reg;
-  reg [SCAN_WIDTH-1:0] scan_reg;
-  reg                  carry;
-  reg [           5:0] entries;
-  reg [           4:0] words;
-  reg [           3:0] row_cycles;
+  reg                      carry_reg;
+  reg     [SCAN_WIDTH-1:0] scan_reg;
+  reg                      carry;
+  reg     [           5:0] entries;
+  reg     [           4:0] words;
+  reg     [           3:0] row_cycles;
+  integer                  scan_group;
 
   always @* begin
     carry      = count_first_reg ? 1'b0 : carry_reg;
     row_cycles = 4'd0;
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      entries = {1'b0, count_reg[group]} + {5'd0, carry};
-      if (count_last_reg && group == GROUPS - 1) begin
+    for (scan_group = 0; scan_group < GROUPS; scan_group = scan_group + 1) begin
+      entries = {1'b0, count_reg[scan_group]} + {5'd0, carry};
+      if (count_last_reg && scan_group == GROUPS - 1) begin
         words = entries[5:1] + {4'd0, entries[0]};
         carry = 1'b0;
       end else begin
