@@ -11,17 +11,17 @@ last input word. The RTL is Verilog-2005 for ASAP7 at 360 MHz (nine cycles per
 40 MHz crossing).
 
 ```
-             +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+
- 16 lanes -->| lnk |-->| unp |-->| hst |-->| sed |-->| clu |-->| acc |-->| prp |-->| out |--> 4 lanes
-             +-----+   +-----+   +-----+   +-----+   +--+--+   +-----+   +-----+   +-----+
-                ^         |                             ^                             ^
- fast control   |         +-----------------------------+   cells wait for seeds      |
- ----------> +--+--+                                                                  |
-             | tfc |---- schedule, tags, epoch, frame start --------------------------+
-             +-----+
- APB ------> +-----+
-  (pclk)     | rdo |---- register file, configuration port, readout, throttle
-             +-----+
+             +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+   +-----+
+ 16 lanes -->| lnk |-->| unp |-->| hst |-->| sed |-->| clu |-->| acc |-->| prp |-->| bdt |-->| out |--> 4 lanes
+             +-----+   +--+--+   +-----+   +-----+   +--+--+   +-----+   +-----+   +-----+   +--+--+
+                ^         |  \                          ^                                        |
+ fast control   |         |   +-------------------------+  cells wait for seeds                  | frames
+ ----------> +--+--+      |                                                                      v
+             | tfc |      |   +-----+  tower sums                                             +-----+
+             +--+--+      +-->| twr |-------------------------------------------------------->|     |--> readout
+                |             +-----+                                                         | rdo |
+                +---- schedule, tags, epoch, frame start, L1As ------------------------------>|     |--> throttle
+ APB (pclk) --------------------------------------------------------------------------------->+-----+
 ```
 
 ## Features
@@ -32,18 +32,23 @@ last input word. The RTL is Verilog-2005 for ASAP7 at 360 MHz (nine cycles per
   a schedule that places every frame exactly L cycles after its last input word.
 - A row vote among the usable lanes that one faulty lane cannot steer, per-layer
   calibration, per-type weights, regions and row prescale.
-- Streaming clustering at 32 cells per cycle: sort and merge into row
-  accumulators, phi and r/z smoothing, seeds with both caps, cell release by seed
+- Streaming clustering at 32 cells per cycle: equal bins merged into row
+  accumulators, a ping-pong 64 x 192 histogram store, phi and r/z smoothing, seeds with both caps, cell release by seed
   availability with the Q = 40 cap, nearest-seed assignment in a 32-seed window.
 - Cluster sums merged by cluster and banked, properties on four pipelined paths
   (bit-exact reciprocal, means, fractions and widths), energy-ordered selection
   of the top N into fixed slots on four output lanes.
+- Boosted-tree score from up to 32 trees of depth 4 on 12 selectable features,
+  four clusters per cycle at a fixed latency, with double-banked tables.
 - Tower sums of up to four partials for each of 2,048 towers in ping-pong banks,
   drained to the readout at 64 towers per cycle.
+- L1A readout: frame and tower rings found through a crossing-indexed pointer
+  table, one ordered queue of full and short records, a copy engine with sparse
+  or dense tower sections, an 8192-word derandomizer, 64-bit packets with a
+  CRC-32 on a valid/ready port, and a throttle that emulates the derandomizer,
+  the queue and the copy backlog exactly.
 - APB register file with shadow and active banks, commit at an orbit boundary
   with the transition gap, and the two-domain reset protocol.
-- Not built yet: the boosted-tree score (bdt, the score
-  field is zero) and the L1A readout with throttle. The readout port stays idle.
 
 The specification is `doc/interface.rst`; design notes are in
 `doc/architecture.rst` and the review findings in `doc/design_review.rst`.
@@ -57,13 +62,16 @@ target that produced it.
 
 | figure | target | result |
 |---|---|---|
-| frame start after the last input word | `make test` (test-top-occupancy_p6, _p12, _p24) | exactly L cycles for every one of 2000 events at P = 6, 12 and 24, empty to full occupancy (L = 126, 120, 126) |
-| smallest L with every word matching | `make test-latency` | L_MIN = 106 (92 at P = 6, 106 at P = 12, on the design review 11 cases); limit 126 |
-| means and fractions against double precision | `make test-prp` | worst error 1 LSB over 20,662 clusters (limit 1) |
+| frame start after the last input word | `make test` (test-top-occupancy_p6, _p12, _p24) | exactly L cycles for every one of 2000 events at P = 6 (L = 126) and P = 12 (L = 120), empty to full occupancy; OCC_LINE |
+| smallest L with every word matching | `make test-latency` | L_MIN = 115 (114 fails at P = 12 on a design review 11 case, P = 6 passes down to the former constant 106); limit 126 |
+| means and fractions against double precision | `make test-prp` | worst error 1 LSB (limit 1) |
 | widths against double precision | `make test-prp` | worst error 1 LSB (limit 2) |
-| worst clu FIFO occupancy | `make test` (top-level cases) | 49 of 96 words |
-| deliberate test bugs | `make mutants` | 30 drawn, 28 killed by their unit tests, 2 survivors waived as equivalent with reasons (see `dv/mutants/mutants.tsv`) |
-| setup slack at the slow corner, 360 MHz, before placement | `make synth UNIT=<unit>` | clu +653 ps, prp +1108 ps, unp +460 ps, lnk +1163 ps, tfc +1150 ps, sed +306 ps; hst and acc not measured; the full chip was not synthesized |
+| worst clu FIFO occupancy | `make test-clu` | 51 of 96 words |
+| readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in the passing cases listed in `doc/known_issues.rst` |
+| fraction of crossings with throttle high, 750 kHz Poisson L1As, D = 2 | `make throttle-duty` | 1 of 3,066 crossings (the first after the lock) in each of the nine classes (P = 6, 12, 24; empty, mixed, full); each case sends 30 to 50 L1As, of which 0 to 10 are full records, so the figure says little about a loaded readout |
+| deliberate test bugs | `make mutants` | 43 rows; 39 killed by their unit tests and 4 waived as equivalent with reasons (two more than the requirements allow), see `dv/mutants/mutants.tsv` |
+| setup slack at the slow corner, 360 MHz, before placement | `make synth UNIT=<unit>` | clu +653 ps, prp +1108 ps, unp +460 ps, lnk +1163 ps, tfc +1150 ps, sed +306 ps, rdo +1050 ps, twr +1437 ps; hst, acc and bdt not measured; the full chip was not synthesized |
+| lint, test and elab wall time | `.ci/run` | not measured as one run; the `make test` of this landing took about 85 minutes with four jobs on a machine shared with synthesis, the whole-chip testbench build about 10 minutes, `make elab` 4.5 minutes, and the 2000-event case at P = 24 alone runs for 30 minutes or more at -O0 (aim: 10 minutes) |
 
 Synthesis was run unit by unit only; `syn/README.rst` gives the cell counts and
 the worst paths.
@@ -76,5 +84,8 @@ The test command, also run by CI (`.ci/run`):
 make lint test elab
 ```
 
-`make help` lists the targets. The tools are Verilator, slang, Yosys (with
+`make help` lists the targets. Outside CI, `make test-latency` measures L_MIN,
+`make throttle-duty` prints the throttle table, `make formal` runs the
+SymbiYosys proof of the derandomizer and `make synth [UNIT=<unit>]` synthesizes
+and times the chip or one unit. The tools are Verilator, slang, Yosys (with
 `read_slang`) and Python 3 with NumPy.
