@@ -21,7 +21,8 @@ Failing tests
 -------------
 
 These tests fail and stay in the suite. They are listed in
-``dv/tests/known_failing.txt``, so ``make test`` reports them apart and does not fail on them.
+``dv/tests/known_failing.txt``, so ``make test`` reports them apart and does not
+fail on them.
 
 - ``test-top-resets``, ``test-top-rdo_orbit_wrap``, ``test-top-trees_random``
   and ``test-top-trees_saturate``: now and then an APB access gets no PREADY
@@ -33,8 +34,8 @@ These tests fail and stay in the suite. They are listed in
   matches the model. Since ``test-top-resets`` last passed, the APB slave is
   unchanged, the register file changed only in its LATENCY range and the
   readout statistics, and the testbench's lane, fast-control and APB timing has
-  changed. The cause has not been found. It is a hang
-  at the APB port, which a release must not have.
+  changed. The cause has not been found. It is a hang at the APB port, which a
+  release must not have.
 - ``test-top-rdo_resets``: a frame word is still on the output lanes in the first
   cycle in which ``rst`` is high, because the outputs are flops with a synchronous
   reset, while the specification has the output lanes idle from that cycle on.
