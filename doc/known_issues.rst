@@ -115,8 +115,7 @@ Missed targets
   6.2 GB in its first passes while the test runs were going and was
   stopped to keep their memory. hst and acc still have no figure: their runs
   were stopped for the same reason (an earlier hst run failed, and acc's ran out
-  of time or memory on the shared machine). bdt's run had spent over an hour in
-  abc technology mapping when these results were written. twr meets timing.
+  of time or memory on the shared machine). twr and bdt meet timing.
   The units with figures meet 360 MHz at the slow corner before placement,
   including rdo after its ring and derandomizer pins were registered (it missed
   by 1,466 ps before).

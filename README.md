@@ -70,7 +70,7 @@ target that produced it.
 | readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in the passing cases listed in `doc/known_issues.rst` |
 | fraction of crossings with throttle high, 750 kHz Poisson L1As, D = 2 | `make throttle-duty` | 1 of 3,066 crossings (the first after the lock) in each of the nine classes (P = 6, 12, 24; empty, mixed, full); each case sends 30 to 50 L1As, of which 0 to 10 are full records, so the figure says little about a loaded readout |
 | deliberate test bugs | `make mutants` | 43 rows; 39 killed by their unit tests and 4 waived as equivalent with reasons (two more than the requirements allow), see `dv/mutants/mutants.tsv` |
-| setup slack at the slow corner, 360 MHz, before placement | `make synth UNIT=<unit>` | clu +653 ps, prp +1108 ps, unp +460 ps, lnk +1163 ps, tfc +1150 ps, sed +306 ps, rdo +1050 ps, twr +1437 ps; hst, acc and bdt not measured; the full chip was not synthesized |
+| setup slack at the slow corner, 360 MHz, before placement | `make synth UNIT=<unit>` | clu +653 ps, prp +1108 ps, unp +460 ps, lnk +1163 ps, tfc +1150 ps, sed +306 ps, rdo +1050 ps, twr +1437 ps, bdt +879 ps; hst and acc not measured; the full chip was not synthesized |
 | lint, test and elab wall time | `.ci/run` | not measured as one run; the `make test` of this landing took about 85 minutes with four jobs on a machine shared with synthesis, the whole-chip testbench build about 10 minutes, `make elab` 4.5 minutes, and the 2000-event case at P = 24 alone runs for 30 minutes or more at -O0 (aim: 10 minutes) |
 
 Synthesis was run unit by unit only; `syn/README.rst` gives the cell counts and
