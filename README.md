@@ -62,7 +62,7 @@ target that produced it.
 
 | figure | target | result |
 |---|---|---|
-| frame start after the last input word | `make test` (test-top-occupancy_p6, _p12, _p24) | exactly L cycles for every one of 2000 events at P = 6 (L = 126) and P = 12 (L = 120), empty to full occupancy; OCC_LINE |
+| frame start after the last input word | `make test` (test-top-occupancy_p6, _p12, _p24) | exactly L cycles for every one of 2000 events at P = 6, 12 and 24 (L = 126, 120, 126), empty to full occupancy; the case at P = 24 ran 3,110 s at -O0 |
 | smallest L with every word matching | `make test-latency` | L_MIN = 115 (114 fails at P = 12 on a design review 11 case, P = 6 passes down to the former constant 106); limit 126 |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB (limit 1) |
 | widths against double precision | `make test-prp` | worst error 1 LSB (limit 2) |
