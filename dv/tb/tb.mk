@@ -27,7 +27,8 @@ TOP_CASES += rdo_orbit_wrap rdo_burst rdo_node_events_p6 rdo_full_copy_p24 rdo_c
 TOP_LATENCY_CASES := latency_p6 latency_p12
 
 # Directed lane-fault tests, each a +test selection of tb_ctp on the case top_directed
-TOP_DIRECTED := skew crc header slip drop silent late_bc0
+TOP_DIRECTED := skew crc header slip drop silent late_bc0 lost_mid misaligned_last1 \
+  misaligned_last2 misaligned_last3
 TESTS := $(addprefix test-top-,$(TOP_CASES)) $(addprefix test-top-directed-,$(TOP_DIRECTED)) \
   $(TESTS)
 

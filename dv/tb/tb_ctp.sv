@@ -188,6 +188,15 @@ module tb_ctp
   // Each selection sets skews and faults through the lane model's tasks before traffic starts.
   // The events are slots of the case top_directed: P = 6 and 170 slots per orbit, so slot 170
   // starts orbit 1 with a BC0 header.
+  localparam int DIRECTED_CRC_WORD = `ABD_CYCLES_PER_BX * 6 - 1;
+
+  // A lane lost in orbit 0 hunts until the BC0 header of slot 170
+  task automatic expect_realign(input int index, input int lane);
+    u_lanes.expect_lane(index, lane, "hunting", 0);
+    u_lanes.expect_lane(169, lane, "hunting", 0);
+    u_lanes.expect_lane(170, lane, "usable", 0);
+  endtask
+
   task automatic directed_test(input string name);
     case (name)
       "skew": begin
@@ -206,6 +215,39 @@ module tb_ctp
       "drop": u_lanes.drop_word(12, 6, 20);
       "silent": u_lanes.silence(14, 11, 25, 400);
       "late_bc0": u_lanes.delay_words(170, 2, 0, 30);
+
+      // Slot 22 is sparse, two rows per cycle, so a lane one word ahead disagrees every cycle
+      "lost_mid": begin
+        u_lanes.drop_word(22, 2, 20);
+        u_lanes.expect_lane(22, 2, "vote", 23);
+        expect_realign(23, 2);
+      end
+
+      // The vote runs only in the TC section, which ends by word 9P - 2, so the CRC word can
+      // only be lost by an empty read. Lane 10 at the smallest skew misses its CRC word.
+      "misaligned_last1": begin
+        u_lanes.use_event(40, "full", 705);
+        u_lanes.set_skew(10, 2);
+        u_lanes.silence(40, 10, DIRECTED_CRC_WORD, 1);
+        u_lanes.expect_lane(40, 10, "empty", DIRECTED_CRC_WORD);
+        expect_realign(41, 10);
+      end
+
+      // Full TC sections up to word 9P - 2; the fourth row-63 word is the judged one. The bad
+      // CRC of last2 is read after the declaration and must not count.
+      "misaligned_last2": begin
+        u_lanes.use_event(40, "full", 705);
+        u_lanes.rows_outside(40, 7, DIRECTED_CRC_WORD - 4);
+        u_lanes.crc_error(40, 7);
+        u_lanes.expect_lane(40, 7, "vote", DIRECTED_CRC_WORD - 1);
+        expect_realign(41, 7);
+      end
+      "misaligned_last3": begin
+        u_lanes.use_event(40, "full", 705);
+        u_lanes.rows_outside(40, 12, DIRECTED_CRC_WORD - 5);
+        u_lanes.expect_lane(40, 12, "vote", DIRECTED_CRC_WORD - 2);
+        expect_realign(41, 12);
+      end
       default: begin
         $display("FAIL tb_ctp: unknown directed test %0s", name);
         stimulus_errors++;

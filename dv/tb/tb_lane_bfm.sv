@@ -93,6 +93,17 @@ module tb_lane_bfm
     add_fault(index, lane, "garbage", word, 1);
   endtask
 
+  // PLAN-ONLY ENTRIES
+  // The model places the event and checks the lane state; the packets come back in the case
+  task automatic use_event(input int index, input string kind, input int seed);
+    if (plan_file != 0) $fdisplay(plan_file, "event %0d %0s %0d", index, kind, seed);
+  endtask
+
+  // State is vote, empty, header, hunting or usable, on the given word of the slot
+  task automatic expect_lane(input int index, input int lane, input string state, input int word);
+    if (plan_file != 0) $fdisplay(plan_file, "expect %0d %0d %0s %0d", index, lane, state, word);
+  endtask
+
   task automatic start(input int first, input int last);
     walked = first;
     end_cycle = last;

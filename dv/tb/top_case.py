@@ -5,7 +5,7 @@ import os
 import pickle
 import sys
 
-from abd_model import chip, run, stimulus
+from abd_model import chip, frontend, run, stimulus
 
 
 def cycle_of(item, lock_cycle):
@@ -15,8 +15,8 @@ def cycle_of(item, lock_cycle):
 
 
 def read_plan(path):
-    """Skews and lane faults that a directed test sets in the testbench, as it listed them."""
-    plan = {"skew": {}, "faults": []}
+    """Skews, lane faults, event kinds and lane states that a directed test lists."""
+    plan = {"skew": {}, "faults": [], "events": {}, "expect": []}
     with open(path) as handle:
         for line in handle:
             fields = line.split()
@@ -28,7 +28,63 @@ def read_plan(path):
                 plan["faults"].append({"event": int(fields[1]), "lane": int(fields[2]),
                                        "kind": fields[3], "word": int(fields[4]),
                                        "cycles": int(fields[5])})
+            elif fields[0] == "event":
+                plan["events"][int(fields[1])] = {"kind": fields[2], "seed": int(fields[3])}
+            elif fields[0] == "expect":
+                plan["expect"].append((int(fields[1]), int(fields[2]), fields[3],
+                                       int(fields[4])))
     return plan
+
+
+def place_events(case, chosen):
+    """Puts a directed test's own events into their slots of the case.
+
+    A repeated list is unrolled over every slot the run can hold (P is at least 6), so the other
+    slots keep the events that they carry in the other directed tests.
+    """
+    if not chosen:
+        return
+    specs = case.get("events", [])
+    if case.get("repeat") and specs:
+        slots = case.get("crossings", 200) // 6 + 16
+        specs = [specs[index % len(specs)] for index in range(slots)]
+    specs = specs + [{"kind": "empty"}] * (max(chosen) + 1 - len(specs))
+    for index, spec in chosen.items():
+        specs[index] = spec
+    case["events"] = specs
+
+
+def check_lanes(model, expectations):
+    """Confirms from the model that each listed lane state holds, and prints it.
+
+    A lane is declared misaligned (vote) on the word of its fourth disagreement and leaves after
+    it; an empty read (empty) takes it out on the word read.
+    """
+    failures = 0
+    for index, lane, state, word in expectations:
+        if index >= len(model.events) or model.events[index].result is None:
+            print("FAIL plan: event %d is not in the model run" % index)
+            failures += 1
+            continue
+        result = model.events[index].result
+        status = result.lanes[lane]
+        usable = bool(result.usable0 >> lane & 1)
+        declared = status.disagreements >= frontend.DISAGREE_LIMIT
+        if status.lost_at is None:
+            seen = "usable" if usable else "hunting"
+            at = 0
+        elif declared:
+            seen, at = "vote", status.lost_at - 1
+        elif status.header_error:
+            seen, at = "header", 0
+        else:
+            seen, at = "empty", status.lost_at
+        print("event %d lane %d: %s on word %d (lost_at %s, %d disagreements, usable at word 0 %d)"
+              % (index, lane, seen, at, status.lost_at, status.disagreements, usable))
+        if (seen, at) != (state, word):
+            print("FAIL plan: event %d lane %d expected %s on word %d" % (index, lane, state, word))
+            failures += 1
+    return failures
 
 
 def main(argv=None):
@@ -43,6 +99,8 @@ def main(argv=None):
     if os.environ.get("TOP_LATENCY"):
         case.setdefault("config", {})["latency"] = int(os.environ["TOP_LATENCY"])
     plan = read_plan(args.plan) if args.plan else None
+    if plan:
+        place_events(case, plan["events"])
     scenario = stimulus.build(case, plan)
     lock = scenario.lock_cycle
 
@@ -52,6 +110,8 @@ def main(argv=None):
         scenario.stimulus.resets.append((first, first + item["cycles"] - 1))
 
     model = chip.run(scenario.stimulus)
+    if plan and check_lanes(model, plan["expect"]):
+        return 1
     run.write_files(scenario, model, args.folder)
 
     # The readout check after the run reuses this model run instead of repeating it
