@@ -25,13 +25,22 @@ Each domain has its own synchronous reset: ``rst`` (active high, core) and
 ``presetn`` (active low, APB). Each reset is brought into the other domain
 through a two-flop synchronizer.
 
-* While the core is in reset, lanes and fast control are ignored, the output
-  lanes and the readout port are idle (all valids low), throttle is high, and an
-  APB access completes in its first access cycle with PSLVERR.
+* Lanes and fast control are ignored on every cycle with ``rst`` high, and an APB
+  access made while the core is in reset completes in its first access cycle
+  with PSLVERR.
+* The core outputs are flops with a synchronous reset, so they follow ``rst``
+  one cycle late. When ``rst`` is high on cycles ``r0`` to ``r1`` (sampled high
+  at the rising edges that end them), the output lanes and the readout port are
+  idle (all valids low) and ``m_throttle`` is high from cycle ``r0 + 1`` through
+  cycle ``r1 + 1``, the first cycle with ``rst`` low. On cycle ``r0`` the outputs
+  still carry the frame word, readout word and throttle that they would carry
+  without the reset, and a readout word with ``m_rdo_ready`` high on that cycle
+  is transferred. Valids are not gated with ``rst``, to avoid a path from
+  ``rst`` to every output.
 * A core reset returns every configuration register and table to its reset value
   in both banks, clears every counter and statistic, unlocks the schedule and
-  drops the alignment of every lane. Events in flight are lost and their frames
-  are not sent.
+  drops the alignment of every lane. Events in flight are lost, and a frame
+  being sent stops after its word of cycle ``r0``.
 * An APB reset alone does not disturb the core. The core keeps running on its
   active configuration, and the shadow set keeps its contents. After an APB
   reset, PREADY stays low for a new access until the core's acknowledge has been
@@ -125,7 +134,7 @@ in bits ``[64*i+63:64*i]``.
    * - ``m_throttle``
      - out
      - 1
-     - throttle, registered, changes only on phase 0
+     - throttle, registered, changes only on phase 0 outside a core reset
    * - ``pclk``
      - in
      - 1
@@ -1053,7 +1062,7 @@ after a commit that lowers N or P. A sender that holds its L1As within ``D``
 crossings of throttle rising never sees an overflow or a refusal. ``D`` from 7
 upwards keeps throttle high, because ``8 * M_MAX`` exceeds the derandomizer. An
 L1A received on a crossing with throttle high is counted in ``L1A_THROTTLED``
-whatever its outcome. ``m_throttle`` is high during a core reset and until
+whatever its outcome. After a core reset, ``m_throttle`` stays high until
 crossing 1 after the schedule locks.
 
 Packet format
@@ -1138,7 +1147,8 @@ Resets, commits and RESYNC
   the derandomizer are untouched.
 * A core reset discards every event in the rings, every queued record and the
   derandomizer contents, clears ``O``, ``Q``, ``F``, the lost-L1A flag and the
-  statistics, and drops ``m_rdo_valid`` at once, so a packet being sent is cut.
+  statistics. The port goes idle as stated under clocks and resets, so a packet
+  being sent is cut after its word of cycle ``r0``.
 * An APB reset alone does not disturb the readout.
 * A commit changes ``L1A_LATENCY`` and ``THROTTLE_DEPTH`` from the crossing on
   which the banks swap. Records already accepted keep their sizes and copy times,
