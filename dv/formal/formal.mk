@@ -2,6 +2,7 @@
 # make formal  SymbiYosys proofs, each task a pass only on a finished proof or reached covers
 FORMAL_TIMEOUT ?= 1200
 FORMAL_JOBS := derand:prove derand:cover
+FORMAL_JOBS += handshake:prove handshake:cover
 
 .PHONY: formal
 
