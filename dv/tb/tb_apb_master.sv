@@ -20,19 +20,37 @@ module tb_apb_master #(
   int errors;
   bit cut;  // the last access was ended by presetn
 
+  // BUS DRIVE
+  // The tasks set these with blocking assignments just after a rising edge, and the bus follows on
+  // the falling edge, so the slave samples them on the next rising edge. The end of an access and
+  // the setup of the next one often fall in the same time step, and Verilator 5.052 applied two
+  // nonblocking assignments to the bus in that step out of order, which lost the setup phase.
+  logic        select;
+  logic        enable;
+  logic        write_bit;
+  logic [15:0] address;
+  logic [31:0] write_data;
+
   initial begin
-    s_apb_psel = 1'b0;
-    s_apb_penable = 1'b0;
-    s_apb_pwrite = 1'b0;
-    s_apb_paddr = '0;
-    s_apb_pwdata = '0;
+    select = 1'b0;
+    enable = 1'b0;
+    write_bit = 1'b0;
+    address = '0;
+    write_data = '0;
     gap_max = 3;
     accesses = 0;
     errors = 0;
     cut = 1'b0;
   end
 
-  // Signals change just after the rising edge, so the slave samples them a full period later
+  always @(negedge pclk) begin
+    s_apb_psel <= select;
+    s_apb_penable <= enable;
+    s_apb_pwrite <= write_bit;
+    s_apb_paddr <= address;
+    s_apb_pwdata <= write_data;
+  end
+
   task automatic gap();
     repeat ($urandom_range(gap_max)) @(posedge pclk);
   endtask
@@ -48,15 +66,15 @@ module tb_apb_master #(
     if (!presetn) @(posedge presetn);
 
     // SETUP
-    s_apb_psel <= 1'b1;
-    s_apb_penable <= 1'b0;
-    s_apb_pwrite <= write;
-    s_apb_paddr <= addr;
-    s_apb_pwdata <= write ? wdata : 32'($urandom);
+    select = 1'b1;
+    enable = 1'b0;
+    write_bit = write;
+    address = addr;
+    write_data = write ? wdata : 32'($urandom);
     @(posedge pclk);
 
     // ACCESS
-    s_apb_penable <= 1'b1;
+    enable = 1'b1;
     waited = 0;
     forever begin
       @(posedge pclk);
@@ -77,8 +95,8 @@ module tb_apb_master #(
         break;
       end
     end
-    s_apb_psel <= 1'b0;
-    s_apb_penable <= 1'b0;
+    select = 1'b0;
+    enable = 1'b0;
     accesses++;
     gap();
   endtask
