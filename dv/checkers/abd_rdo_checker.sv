@@ -80,6 +80,22 @@ module abd_rdo_checker (
   error_in_core_reset :
   assert property (@(posedge pclk) disable iff (!presetn)
       s_apb_pready && $past(core_reset) |-> s_apb_pslverr);
+  enable_with_select :
+  assert property (@(posedge pclk) disable iff (!presetn) s_apb_penable |-> s_apb_psel);
+
+  // PREADY BOUND
+  // Access cycles without PREADY, the same count as the handshake proof, which holds for an APB
+  // cycle of three or more core cycles
+  localparam int READY_BOUND = 16;
+  logic [4:0] ready_wait;
+
+  always @(posedge pclk) begin
+    if (!presetn || !(s_apb_psel && s_apb_penable) || s_apb_pready) ready_wait <= '0;
+    else if (ready_wait != '1) ready_wait <= ready_wait + 1'b1;
+  end
+
+  ready_within_bound :
+  assert property (@(posedge pclk) disable iff (!presetn) int'(ready_wait) < READY_BOUND);
 
   // Four-phase request: raised only on an idle acknowledge, dropped only on the acknowledge or a
   // core reset, with the access fields held while it is high
