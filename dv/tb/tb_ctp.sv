@@ -39,6 +39,18 @@ module tb_ctp
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The outputs are flops with a synchronous reset, so they are idle on the cycle after each
+  // rising edge that samples rst high, and not on the first cycle with rst high
+  logic rst_sampled;
+
+  initial begin
+    rst_sampled = 1'b1;
+    forever begin
+      @(posedge clk);
+      rst_sampled = rst;
+    end
+  end
+
   // DESIGN
   wire  [`ABD_LANES*`ABD_LANE_WIDTH-1:0] s_lane_data;
   wire  [                `ABD_LANES-1:0] s_lane_valid;
@@ -129,7 +141,7 @@ module tb_ctp
 
   tb_out_monitor u_monitor (
       .clk        (clk),
-      .rst        (rst),
+      .rst_sampled(rst_sampled),
       .cycle      (cycle),
       .m_out_data (m_out_data),
       .m_out_valid(m_out_valid),
@@ -138,7 +150,7 @@ module tb_ctp
 
   tb_rdo_sink u_rdo (
       .clk        (clk),
-      .rst        (rst),
+      .rst_sampled(rst_sampled),
       .cycle      (cycle),
       .m_rdo_data (m_rdo_data),
       .m_rdo_valid(m_rdo_valid),
@@ -149,7 +161,7 @@ module tb_ctp
   // FRAME START MEASUREMENT
   // The last input word of a slot is read 9P - 1 cycles after its crossing's fast-control slot.
   always @(negedge clk) begin
-    if (!rst && m_out_valid && m_out_sof) begin
+    if (!rst_sampled && m_out_valid && m_out_sof) begin
       int start;
       start = u_fc.crossing_cycle(longint'(m_out_data[127:96]), int'(m_out_data[47:36]));
       u_scoreboard.frame_cycle.push_back(cycle);

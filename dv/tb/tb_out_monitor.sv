@@ -4,7 +4,7 @@ module tb_out_monitor
   import tb_ctp_pkg::*;
 (
     input logic                      clk,
-    input logic                      rst,
+    input logic                      rst_sampled,  // rst at the last rising edge
     input int                        cycle,
     input logic [`ABD_OUT_WIDTH-1:0] m_out_data,
     input logic                      m_out_valid,
@@ -31,7 +31,7 @@ module tb_out_monitor
       if (m_out_valid) begin
         captured.push_back('{cycle, m_out_sof, m_out_data});
         if (dump_file != 0) $fdisplay(dump_file, "%08h %0d %064h", cycle, m_out_sof, m_out_data);
-      end else if (!rst && m_out_data != '0 && idle_errors++ < 4) begin
+      end else if (!rst_sampled && m_out_data != '0 && idle_errors++ < 4) begin
         $display("out: cycle %0d carries data 0x%064h without m_out_valid", cycle, m_out_data);
       end
     end

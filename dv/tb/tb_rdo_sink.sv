@@ -4,7 +4,7 @@ module tb_rdo_sink
   import tb_ctp_pkg::*;
 (
     input  logic        clk,
-    input  logic        rst,
+    input  logic        rst_sampled,  // rst at the last rising edge
     input  int          cycle,
     input  logic [63:0] m_rdo_data,
     input  logic        m_rdo_valid,
@@ -101,20 +101,21 @@ module tb_rdo_sink
       @(negedge clk);
       m_rdo_ready = next_ready();
 
-      // A core reset ends any packet in progress
-      if (rst) begin
+      // A core reset ends any packet in progress. The word shown on the first cycle with rst
+      // high was registered before the reset, so it transfers like any other.
+      if (rst_sampled) begin
+        if (m_rdo_valid && errors++ < SHOWN_MAX)
+          $display("rdo: cycle %0d valid after a rising edge with rst high", cycle);
         crc = '1;
         packet_words = 0;
-      end
-
-      if (!rst && m_rdo_valid) begin
+      end else if (m_rdo_valid) begin
         if (held_valid && held_word != {m_rdo_last, m_rdo_data} && errors++ < SHOWN_MAX)
           $display("rdo: cycle %0d word changed before its transfer", cycle);
         if (m_rdo_ready) take(m_rdo_data, m_rdo_last);
-      end else if (!rst && held_valid && errors++ < SHOWN_MAX) begin
+      end else if (held_valid && errors++ < SHOWN_MAX) begin
         $display("rdo: cycle %0d valid dropped before its transfer", cycle);
       end
-      held_valid = !rst && m_rdo_valid && !m_rdo_ready;
+      held_valid = !rst_sampled && m_rdo_valid && !m_rdo_ready;
       held_word = {m_rdo_last, m_rdo_data};
     end
   end

@@ -327,8 +327,9 @@ class Chip:
         for cycle in range(stimulus.cycles):
             if cycle in in_reset:
                 if cycle - 1 not in in_reset:
-                    # Frame words already sent stand; the rest of every frame is lost
-                    self.out = [item for item in self.out if item[0] < cycle]
+                    # The output flops clear on the edge that first samples rst, so the word of
+                    # this cycle is still sent and the rest of every frame is lost
+                    self.out = [item for item in self.out if item[0] <= cycle]
                     self.reset()
                 for addr, data in apb.get(cycle, []):
                     self.apb_results.append((cycle, addr & 0xFFFC, data, False))

@@ -183,6 +183,11 @@ class Segment:
     lock: int = None        # t0 of crossing 0, None when the schedule never locks
     orbits: list = field(default_factory=list)      # (t0 of bunch 0, orbit, active Config)
     events: dict = field(default_factory=dict)      # slot t0 -> Held
+    shown: int = None       # last cycle of the segment's throttle and port words
+
+    def __post_init__(self):
+        if self.shown is None:
+            self.shown = self.last
 
 
 class Port:
@@ -387,8 +392,10 @@ class Readout:
             return
         throttle = True
         slot = segment.lock
-        while slot <= segment.last:
+        while slot <= segment.shown:
             self.throttle[slot] = throttle
+            if slot > segment.last:
+                break
             resync, l1a = slots.get(slot, (0, 0))
             if resync:
                 self.event_number = 0
@@ -403,9 +410,12 @@ def segments(chip_model, cycles, resets):
     """Split a chip model run at its core resets."""
     result = []
     first = 0
+    # The outputs are flops with a synchronous reset, so the first cycle with rst high still
+    # shows the segment's throttle and readout word
     for reset_first, reset_last in sorted(resets) + [(cycles, cycles)]:
         if reset_first > first:
-            result.append(Segment(first, reset_first - 1))
+            result.append(Segment(first, reset_first - 1,
+                                  shown=min(reset_first, cycles - 1)))
         first = reset_last + 1
 
     for segment in result:

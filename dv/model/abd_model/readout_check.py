@@ -95,11 +95,13 @@ def expected(folder, plan=None):
 
 
 def expected_throttle(readouts, resets, cycle):
+    # Throttle is a flop with a synchronous reset, so it rises on the cycle after rst is first
+    # high and is still high on the cycle after rst falls
     for first, last in resets:
-        if first <= cycle <= last:
+        if first < cycle <= last + 1:
             return 1
     for item in readouts:
-        if item.segment.first <= cycle <= item.segment.last and cycle in item.throttle:
+        if item.segment.first <= cycle <= item.segment.shown and cycle in item.throttle:
             return int(item.throttle[cycle])
     return 1
 
@@ -122,7 +124,7 @@ def compare_packets(readouts, transfers, cycles, fails):
     for item in readouts:
         segment = item.segment
         words = [(index, cycle, word, last) for index, (cycle, word, last) in enumerate(transfers)
-                 if segment.first <= cycle <= segment.last]
+                 if segment.first <= cycle <= segment.shown]
         used.update(index for index, _, _, _ in words)
         cut = segment.last < cycles - 1
         observed = split_packets(words)

@@ -569,10 +569,39 @@ def readout_check_on_a_trace():
 @check
 def chip_core_reset():
     scenario = stimulus.build(run.load_case("smoke"))
-    scenario.stimulus.resets.append((600, 620))
+    plain = chip.run(scenario.stimulus)
+    header = plain.out[0][0]
+    assert plain.out[1][0] == header + 1
+
+    # Reset from the second word of the first frame: that word is still sent, nothing after it
+    scenario.stimulus.resets.append((header + 1, header + 21))
     model = chip.run(scenario.stimulus)
-    assert not [item for item in model.out if 600 <= item[0]]
+    assert model.out == [item for item in plain.out if item[0] <= header + 1]
     assert model.stats.events == 0
+
+
+@check
+def readout_reset_edges():
+    cfg = Config()
+    chip_model = type("ChipRun", (), {"banks": [(0, 0, cfg)], "events": []})()
+    first, rest = readout.segments(chip_model, 2000, [(900, 939)])
+    assert (first.first, first.last, first.shown) == (0, 899, 900)
+    assert (rest.first, rest.last, rest.shown) == (940, 1999, 1999)
+
+    # The L1A sampled on the first reset cycle is ignored, but the throttle and the readout word
+    # of that cycle are the segment's own
+    result = readout.Readout(first, readout.Port([]))
+    result.run(l1as([99, 100]))
+    assert len(result.records) == 1 and 900 in result.throttle and not result.throttle[900]
+    resets = [(900, 939)]
+    assert readout_check.expected_throttle([result], resets, 900) == 0
+    assert readout_check.expected_throttle([result], resets, 909) == 1
+    assert readout_check.expected_throttle([result], resets, 940) == 1
+
+    words = result.records[0].words
+    fails = []
+    readout_check.compare_packets([result], [(900, words[0], 0), (901, words[1], 0)], 2000, fails)
+    assert len(fails) == 1 and "at cycle 901 while in reset" in fails[0]
 
 
 def main():
