@@ -212,6 +212,25 @@ module abd_acc_checker (
   no_end_without_its_event :
   assert property (@(posedge clk) disable iff (rst) events_in_reg >= 0 && events_in_reg <= 2);
 
+  // COVER POINTS
+  logic cells_share_bank;
+
+  always_comb begin
+    cells_share_bank = 1'b0;
+    for (int entry = 0; entry < 31; entry++) begin
+      if (sorted_valid[entry] && sorted_valid[entry+1] &&
+          sorted_key[entry*5+:5] == sorted_key[(entry+1)*5+:5])
+        cells_share_bank = 1'b1;
+    end
+  end
+
+  cover_cells_merged :
+  cover property (@(posedge clk) disable iff (rst) cells_share_bank);
+
+  cover_max_clusters :
+  cover property (@(posedge clk) disable iff (rst)
+      m_acc_event_end && m_acc_cluster_count == 8'(`ABD_SEEDS_MAX));
+
 endmodule
 
 module abd_acc_bank_checker (
@@ -242,6 +261,10 @@ module abd_acc_bank_checker (
   no_restart_of_a_written_cluster :
   assert property (@(posedge clk) disable iff (rst)
       install |-> !stored_reg[{s_tag, s_slot}] || (send_valid && read_address == {s_tag, s_slot}));
+
+  // COVER POINTS
+  cover_forwarded_update :
+  cover property (@(posedge clk) disable iff (rst) hit);
 
 endmodule
 

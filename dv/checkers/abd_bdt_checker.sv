@@ -132,6 +132,40 @@ module abd_bdt_checker #(
   read_data_only_for_reads :
   assert property (@(posedge clk) disable iff (rst) !read_reg |-> cfg_rdata == '0);
 
+  // COVER POINTS
+  logic score_max;
+  logic score_min;
+  logic zero_energy;
+
+  always_comb begin
+    score_max   = 1'b0;
+    score_min   = 1'b0;
+    zero_energy = 1'b0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (m_bdt_lane_valid[lane] && m_bdt_record[lane*`ABD_OUT_WIDTH+64+:16] == 16'h7FFF)
+        score_max = 1'b1;
+      if (m_bdt_lane_valid[lane] && m_bdt_record[lane*`ABD_OUT_WIDTH+64+:16] == 16'h8000)
+        score_min = 1'b1;
+      if (s_prp_lane_valid[lane] && s_prp_record[lane*`ABD_OUT_WIDTH+:32] == 32'd0)
+        zero_energy = 1'b1;
+    end
+  end
+
+  cover_score_max :
+  cover property (@(posedge clk) disable iff (rst) m_bdt_valid && score_max);
+
+  cover_score_min :
+  cover property (@(posedge clk) disable iff (rst) m_bdt_valid && score_min);
+
+  cover_zero_energy_cluster :
+  cover property (@(posedge clk) disable iff (rst) s_prp_valid && zero_energy);
+
+  cover_all_trees :
+  cover property (@(posedge clk) disable iff (rst) s_prp_valid && input_count == 6'd32);
+
+  cover_table_write_in_traffic :
+  cover property (@(posedge clk) disable iff (rst) cfg_valid && cfg_write && s_prp_valid);
+
 endmodule
 
 bind abd_bdt abd_bdt_checker #(

@@ -33,7 +33,8 @@ module abd_clu_checker (
     input logic                                               m_clu_valid,
     input logic [15:0]                                        m_clu_seq,
     input logic                                               m_clu_event_end,
-    input logic [15:0]                                        m_clu_event_seq
+    input logic [15:0]                                        m_clu_event_seq,
+    input logic                                               m_clu_q_cap
 );
 
   localparam int DEPTH = `ABD_CLU_FIFO_DEPTH;
@@ -269,6 +270,18 @@ module abd_clu_checker (
     $display("clu FIFO: worst occupancy %0d of %0d words", max_occupancy, DEPTH);
   end
 
+  // COVER POINTS
+  cover_q_cap :
+  cover property (@(posedge clk) disable iff (rst) m_clu_event_end && m_clu_q_cap);
+
+  cover_fifo_deep :
+  cover property (@(posedge clk) disable iff (rst)
+      (write_address - read_address + DEPTH) % DEPTH >= `ABD_Q_CAP);
+
+  cover_two_events_stored :
+  cover property (@(posedge clk) disable iff (rst)
+      send_valid && store_valid && send_seq != s_unp_seq);
+
 endmodule
 
 bind abd_clu abd_clu_checker u_checker (
@@ -306,5 +319,6 @@ bind abd_clu abd_clu_checker u_checker (
     .m_clu_valid(m_clu_valid),
     .m_clu_seq(m_clu_seq),
     .m_clu_event_end(m_clu_event_end),
-    .m_clu_event_seq(m_clu_event_seq)
+    .m_clu_event_seq(m_clu_event_seq),
+    .m_clu_q_cap(m_clu_q_cap)
 );

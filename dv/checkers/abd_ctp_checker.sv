@@ -124,6 +124,13 @@ module abd_ctp_checker (
   a_apb_reset_idle :
   assert property (@(posedge pclk) !presetn |=> !s_apb_pready);
 
+  // COVER POINTS
+  cover_reset_during_frame :
+  cover property (@(posedge clk) m_out_valid && !m_out_sof ##1 rst);
+
+  cover_reset_during_packet :
+  cover property (@(posedge clk) m_rdo_valid && !m_rdo_last ##1 rst);
+
 endmodule
 
 bind abd_ctp abd_ctp_checker u_abd_ctp_checker (.*);

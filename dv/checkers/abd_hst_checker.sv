@@ -254,6 +254,10 @@ module abd_hst_checker (
     end
   end
 
+  // COVER POINTS
+  cover_event_handover :
+  cover property (@(posedge clk) disable iff (rst) event_start && engine_active_reg);
+
 endmodule
 
 bind abd_hst abd_hst_checker u_abd_hst_checker (

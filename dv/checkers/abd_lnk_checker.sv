@@ -80,6 +80,16 @@ module abd_lnk_checker (
       m_lnk_lane_usable
   )) == 0);
 
+  // COVER POINTS
+  cover_header_error :
+  cover property (@(posedge clk) disable iff (rst) m_lnk_lane_header_error != 0);
+
+  cover_crc_error :
+  cover property (@(posedge clk) disable iff (rst) m_lnk_lane_crc_error != 0);
+
+  cover_align_loss :
+  cover property (@(posedge clk) disable iff (rst) m_lnk_lane_align_error != 0);
+
 endmodule
 
 module abd_lnk_lane_checker (
@@ -96,7 +106,9 @@ module abd_lnk_lane_checker (
     input logic       read_ok,
     input logic       vote,
     input logic       realigned,
-    input logic       rewind
+    input logic       rewind,
+    input logic       empty_read,
+    input logic       overflow
 );
 
   localparam logic [1:0] STATE_WAIT = 2'd1;
@@ -153,6 +165,13 @@ module abd_lnk_lane_checker (
   vote_rewind_seen :
   cover property (rewind);
 
+  // COVER POINTS
+  cover_empty_read :
+  cover property (@(posedge clk) disable iff (rst) empty_read);
+
+  cover_fifo_overflow :
+  cover property (@(posedge clk) disable iff (rst) overflow);
+
 endmodule
 
 bind abd_lnk abd_lnk_checker u_checker (
@@ -190,5 +209,7 @@ bind abd_lnk_lane abd_lnk_lane_checker u_checker (
     .read_ok(read_ok),
     .vote(vote),
     .realigned(realigned),
-    .rewind(rewind)
+    .rewind(rewind),
+    .empty_read(empty_read),
+    .overflow(overflow)
 );

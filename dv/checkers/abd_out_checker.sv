@@ -219,6 +219,20 @@ module abd_out_checker (
   idle_lanes_are_zero :
   assert property (@(posedge clk) disable iff (rst) !m_out_valid |-> m_out_data == '0);
 
+  // COVER POINTS
+  cover_truncated :
+  cover property (@(posedge clk) disable iff (rst) m_out_sof && m_out_data[`ABD_FLAG_OUT_TRUNC]);
+
+  cover_all_slots :
+  cover property (@(posedge clk) disable iff (rst) m_out_sof && m_out_data[19:12] == 8'd128);
+
+  cover_below_threshold :
+  cover property (@(posedge clk) disable iff (rst)
+      m_out_sof && m_out_data[64+31:64+24] > m_out_data[64+23:64+16]);
+
+  cover_clusters_before_tags :
+  cover property (@(posedge clk) disable iff (rst) s_prp_valid && taken[s_prp_seq[1:0]]);
+
 endmodule
 
 bind abd_out abd_out_checker u_checker (

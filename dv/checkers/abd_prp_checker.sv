@@ -154,6 +154,10 @@ module abd_prp_checker #(
   assert property (@(posedge clk) disable iff (rst)
     m_prp_valid && out_ended_reg |-> m_prp_seq != out_ended_seq_reg);
 
+  // COVER POINTS
+  cover_end_beside_group :
+  cover property (@(posedge clk) disable iff (rst) s_acc_valid && s_acc_event_end);
+
 endmodule
 
 bind abd_prp abd_prp_checker #(

@@ -206,6 +206,59 @@ module abd_rdo_checker (
   copy_to_shadow :
   assert property (@(posedge clk) disable iff (rst) cfg_copy |-> cfg_bank == !active_epoch);
 
+  // COVER POINTS
+  // L1A outcomes
+  cover_queue_full :
+  cover property (@(posedge clk) disable iff (rst) int'(queued) == QUEUE_DEPTH);
+
+  cover_refused :
+  cover property (@(posedge clk) disable iff (rst) refused);
+
+  cover_lost_flag :
+  cover property (@(posedge clk) disable iff (rst) push && record[`ABD_RH_LOST]);
+
+  cover_short_overflow :
+  cover property (@(posedge clk) disable iff (rst) push && record[`ABD_RH_OVERFLOW]);
+
+  cover_not_held :
+  cover property (@(posedge clk) disable iff (rst) push && record[`ABD_RH_NOT_HELD]);
+
+  cover_full_dense :
+  cover property (@(posedge clk) disable iff (rst)
+      push && record[`ABD_RH_FULL] && !record[`ABD_RH_SPARSE]);
+
+  cover_full_sparse :
+  cover property (@(posedge clk) disable iff (rst)
+      push && record[`ABD_RH_FULL] && record[`ABD_RH_SPARSE]);
+
+  // Throttle and buffer state
+  cover_throttle_rise :
+  cover property (@(posedge clk) disable iff (rst) $rose(m_throttle) && !$past(rst));
+
+  cover_l1a_throttled :
+  cover property (@(posedge clk) disable iff (rst) s_l1a_valid && m_throttle);
+
+  cover_derand_nearly_full :
+  cover property (@(posedge clk) disable iff (rst) DERAND_WORDS - int'(occupancy) < PACKET_MAX);
+
+  cover_copy_backlog :
+  cover property (@(posedge clk) disable iff (rst) int'(backlog) > `ABD_RDO_COPY_MAX);
+
+  // APB accesses and resets
+  cover_apb_in_core_reset :
+  cover property (@(posedge pclk) disable iff (!presetn)
+      s_apb_psel && !s_apb_penable && core_reset);
+
+  cover_apb_cut :
+  cover property (@(posedge pclk) s_apb_psel && s_apb_penable && !s_apb_pready ##1 !presetn);
+
+  cover_access_after_apb_reset :
+  cover property (@(posedge pclk) !presetn ##1 presetn && s_apb_psel && !s_apb_penable);
+
+  cover_access_after_core_reset :
+  cover property (@(posedge pclk) disable iff (!presetn)
+      core_reset ##1 !core_reset && s_apb_psel && !s_apb_penable);
+
 endmodule
 
 bind abd_rdo abd_rdo_checker u_checker (

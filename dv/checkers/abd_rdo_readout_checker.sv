@@ -144,6 +144,13 @@ module abd_rdo_readout_checker #(
       stored, 3
   ) != '0 |-> m_rdo_valid);
 
+  // COVER POINTS
+  cover_port_backpressure :
+  cover property (@(posedge clk) disable iff (rst) m_rdo_valid && !m_rdo_ready);
+
+  cover_packets_back_to_back :
+  cover property (@(posedge clk) disable iff (rst) transfer && m_rdo_last ##1 transfer);
+
 endmodule
 
 module abd_rdo_copy_checker (
@@ -219,6 +226,10 @@ module abd_rdo_copy_checker (
   // One tower read per cycle, so row 0 of a record never meets a next-row read of the one before
   tower_requests_apart :
   assert property (@(posedge clk) disable iff (rst) !(tower_request_first && tower_request_next));
+
+  // COVER POINTS
+  cover_record_waits :
+  cover property (@(posedge clk) disable iff (rst) s_rec_valid && left_reg != 0);
 
 endmodule
 

@@ -16,7 +16,9 @@ module abd_sed_checker (
     input logic [7:0]                                     m_sed_first_id,
     input logic [6:0]                                     m_sed_rows_done,
     input logic                                           m_sed_event_end,
-    input logic [7:0]                                     m_sed_seed_count
+    input logic [7:0]                                     m_sed_seed_count,
+    input logic                                           m_sed_seed_cap,
+    input logic                                           m_sed_window_cap
 );
 
   localparam int LATENCY = 3;
@@ -120,6 +122,13 @@ module abd_sed_checker (
   // Seed positions are checked against the model by the testbench
   wire unused = &{1'b0, s_hst_seq, m_sed_seed_pos};
 
+  // COVER POINTS
+  cover_seed_cap :
+  cover property (@(posedge clk) disable iff (rst) m_sed_event_end && m_sed_seed_cap);
+
+  cover_window_cap :
+  cover property (@(posedge clk) disable iff (rst) m_sed_event_end && m_sed_window_cap);
+
 endmodule
 
 bind abd_sed abd_sed_checker u_abd_sed_checker (
@@ -140,5 +149,7 @@ bind abd_sed abd_sed_checker u_abd_sed_checker (
     .m_sed_first_id(m_sed_first_id),
     .m_sed_rows_done(m_sed_rows_done),
     .m_sed_event_end(m_sed_event_end),
-    .m_sed_seed_count(m_sed_seed_count)
+    .m_sed_seed_count(m_sed_seed_count),
+    .m_sed_seed_cap(m_sed_seed_cap),
+    .m_sed_window_cap(m_sed_window_cap)
 );

@@ -21,7 +21,16 @@ module abd_tfc_checker (
     input logic [                      1:0] frame_tail,
     input logic [                      1:0] frame_head,
     input logic [                      9:0] frame_head_due,
-    input logic [                      9:0] frame_time
+    input logic [                      9:0] frame_time,
+    input logic                             orbit_boundary,
+    input logic                             last_bunch,
+    input logic                             l1a_accept,
+    input logic                             resync,
+    input logic                             commit_now,
+    input logic                             commit_flip,
+    input logic [                      5:0] gap,
+    input logic                             bc0_error,
+    input logic                             spacing_error
 );
 
   default clocking @(posedge clk);
@@ -96,6 +105,31 @@ module abd_tfc_checker (
   frame_queue_in_order :
   assert property (frame_entry_valid != 0 |-> frame_entry_valid[frame_head]);
 
+  // COVER POINTS
+  cover_orbit_wrap :
+  cover property (@(posedge clk) disable iff (rst) orbit_boundary);
+
+  cover_l1a_last_bunch :
+  cover property (@(posedge clk) disable iff (rst) l1a_accept && last_bunch);
+
+  cover_l1a_with_resync :
+  cover property (@(posedge clk) disable iff (rst) l1a_accept && resync);
+
+  cover_commit_unlocked :
+  cover property (@(posedge clk) disable iff (rst) commit_now);
+
+  cover_transition_gap :
+  cover property (@(posedge clk) disable iff (rst) commit_flip && gap != 0);
+
+  cover_commit_busy_traffic :
+  cover property (@(posedge clk) disable iff (rst) commit_busy && m_sch_valid);
+
+  cover_bc0_error :
+  cover property (@(posedge clk) disable iff (rst) bc0_error);
+
+  cover_spacing_error :
+  cover property (@(posedge clk) disable iff (rst) spacing_error);
+
 endmodule
 
 bind abd_tfc abd_tfc_checker u_checker (
@@ -119,5 +153,14 @@ bind abd_tfc abd_tfc_checker u_checker (
     .frame_tail(u_frame.tail_reg),
     .frame_head(u_frame.head_reg),
     .frame_head_due(u_frame.entry_due_reg[u_frame.head_reg]),
-    .frame_time(u_frame.time_reg)
+    .frame_time(u_frame.time_reg),
+    .orbit_boundary(orbit_boundary),
+    .last_bunch(last_bunch_reg),
+    .l1a_accept(l1a_accept),
+    .resync(resync),
+    .commit_now(commit_now),
+    .commit_flip(commit_flip),
+    .gap(gap),
+    .bc0_error(bc0_error),
+    .spacing_error(spacing_error)
 );

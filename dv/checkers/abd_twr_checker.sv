@@ -15,6 +15,7 @@ module abd_twr_checker (
     input logic [`ABD_SEQ_WIDTH-1:0]                               m_twr_seq,
     input logic [`ABD_TOWER_ROW_WIDTH-1:0]                         m_twr_row,
     input logic [`ABD_TOWER_NONZERO_WIDTH-1:0]                     m_twr_nonzero,
+    input logic                                                    m_twr_saturated,
     input logic                                                    m_twr_event_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]                               m_twr_event_seq,
     input logic [`ABD_FLAG_WIDTH-1:0]                              m_twr_event_flags
@@ -92,6 +93,18 @@ module abd_twr_checker (
 
   reset_leaves_no_row :
   assert property (@(posedge clk) rst |=> !m_twr_valid && !m_twr_event_valid);
+
+  // COVER POINTS
+  cover_fifth_partial :
+  cover property (@(posedge clk) disable iff (rst)
+      m_twr_event_valid && m_twr_event_flags[`ABD_FLAG_TOWER]);
+
+  cover_every_tower :
+  cover property (@(posedge clk) disable iff (rst)
+      m_twr_valid && m_twr_row == '1 && m_twr_nonzero == `ABD_TOWERS);
+
+  cover_saturated :
+  cover property (@(posedge clk) disable iff (rst) m_twr_valid && m_twr_row == '1 && m_twr_saturated);
 
 endmodule
 

@@ -16,6 +16,7 @@ module abd_unp_checker (
     input logic [32*`ABD_CELL_WIDTH-1:0] m_unp_cell,
     input logic [31:0] m_unp_tower_valid,
     input logic m_unp_event_valid,
+    input logic event_dropped,
     input logic cfg_valid,
     input logic cfg_hit,
     input logic [31:0] cfg_rdata
@@ -78,6 +79,25 @@ module abd_unp_checker (
   cfg_quiet :
   assert property (@(posedge clk) disable iff (rst) !cfg_hit |-> cfg_rdata == 32'd0);
 
+  // COVER POINTS
+  cover_vote_misaligned :
+  cover property (@(posedge clk) disable iff (rst) m_unp_lane_misaligned != 0);
+
+  cover_two_rows_close :
+  cover property (@(posedge clk) disable iff (rst)
+      m_unp_tc && !m_unp_tc_end && m_unp_open_next == m_unp_open_row + 7'd2);
+
+  cover_pair_raised :
+  cover property (@(posedge clk) disable iff (rst)
+      m_unp_tc && {1'b0, m_unp_pair} == m_unp_open_row + 7'd1);
+
+  cover_full_cycle :
+  cover property (@(posedge clk) disable iff (rst) m_unp_tc && m_unp_cell_valid == '1);
+
+  cover_record_dropped :
+  cover property (@(posedge clk) disable iff (rst)
+      m_unp_event_valid && event_dropped);
+
 endmodule
 
 bind abd_unp abd_unp_checker u_checker (
@@ -96,6 +116,7 @@ bind abd_unp abd_unp_checker u_checker (
     .m_unp_cell(m_unp_cell),
     .m_unp_tower_valid(m_unp_tower_valid),
     .m_unp_event_valid(m_unp_event_valid),
+    .event_dropped(m_unp_event_flags[`ABD_FLAG_DROP]),
     .cfg_valid(cfg_valid),
     .cfg_hit(cfg_hit),
     .cfg_rdata(cfg_rdata)
