@@ -13,6 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+PROOF_TIMEOUT = 1800
 
 # Fault operators, tried in this order on a drawn line; the first that applies is used
 OPERATORS = [
@@ -144,10 +145,8 @@ def draw(args):
     print(f"{len(rows)} rows in {os.path.relpath(TABLE, ROOT)}")
 
 
-def run_one(row, build):
-    folder = os.path.join(build, f"mutant{row['id']}")
-    shutil.rmtree(folder, ignore_errors=True)
-    shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns("build", ".git"))
+def apply_fault(row, folder):
+    """Apply a row's fault to the copy in folder; False when its line is gone."""
     path = os.path.join(folder, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -157,16 +156,58 @@ def run_one(row, build):
     if len(matches) == 1:
         index = matches[0]
     elif index not in matches:
-        return row, "line gone"
+        return False
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    return True
+
+
+def proof_of(row):
+    """The eqy file named by a waiver of the form 'proved by <file>: <reason>'."""
+    match = re.match(r"proved by (\S+\.eqy):", row.get("waiver") or "")
+    return match.group(1) if match else None
+
+
+def prove_one(row, build):
+    """Run a row's equivalence proof with the product RTL in gold/ and the faulty copy in gate/."""
+    proof = proof_of(row)
+    folder = os.path.join(build, f"proof{row['id']}")
+    shutil.rmtree(folder, ignore_errors=True)
+    for side in ("gold", "gate"):
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, side, "rtl"))
+    if not apply_fault(row, os.path.join(folder, "gate")):
+        return "line gone"
+    name = os.path.basename(proof)
+    shutil.copy(os.path.join(ROOT, proof), os.path.join(folder, name))
+    # Yosys's abc can hang with a long TMPDIR
+    environment = dict(os.environ, TMPDIR="/tmp")
+    try:
+        result = subprocess.run(["eqy", "-f", name], cwd=folder, env=environment,
+                                capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return f"proof timed out after {PROOF_TIMEOUT} s"
+    log = result.stdout + result.stderr
+    with open(os.path.join(folder, "proof.log"), "w") as handle:
+        handle.write(log)
+    if result.returncode == 0 and "DONE (PASS" in log:
+        return "proved"
+    return f"proof failed, see {os.path.relpath(folder, ROOT)}/proof.log"
+
+
+def run_one(row, build):
+    folder = os.path.join(build, f"mutant{row['id']}")
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(ROOT, folder, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply_fault(row, folder):
+        return row, "line gone"
     result = subprocess.run(["make", "--no-print-directory", row["test"], "JOBS=1"], cwd=folder,
                             capture_output=True, text=True)
     log = result.stdout + result.stderr
     shutil.rmtree(folder, ignore_errors=True)
     if result.returncode == 0:
-        return row, "survived"
+        # A survivor with a proof counts only when the proof finishes and passes
+        return row, prove_one(row, build) if proof_of(row) else "survived"
     if "FAIL " in log and "build of" in log:
         return row, "does not build"
     # A wall-clock time-out of the simulation is no kill; only the testbench's own checks are
@@ -186,19 +227,42 @@ def run(args):
         results = list(pool.map(lambda row: run_one(row, build), rows))
     killed = 0
     survived = 0
+    proved = 0
     waived = 0
     for row, outcome in results:
-        if outcome == "survived" and row.get("waiver"):
+        if outcome == "proved":
+            outcome = f"survived, proved equivalent by {proof_of(row)}"
+            proved += 1
+        elif outcome.startswith("proof"):
+            outcome = f"survived, {outcome}"
+            survived += 1
+        elif outcome == "survived" and row.get("waiver"):
             outcome = f"survived, waived: {row['waiver']}"
             waived += 1
-        print(f"mutant {row['id']:>3} {row['unit']:<4} {row['file']}:{row['line']} {outcome}")
+        else:
+            survived += outcome == "survived"
         killed += outcome == "killed"
-        survived += outcome == "survived"
-    not_run = len(results) - killed - survived - waived
-    print(f"mutants: {killed} killed, {survived} survived, {waived} waived as equivalent, "
-          f"{not_run} not run (build error, time-out or line gone)")
-    print(f"{killed + waived} passed, {survived + not_run} failed")
+        print(f"mutant {row['id']:>3} {row['unit']:<4} {row['file']}:{row['line']} {outcome}")
+    not_run = len(results) - killed - survived - proved - waived
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {survived} survived, {waived} "
+          f"waived as equivalent, {not_run} not run (build error, time-out or line gone)")
+    print(f"{killed + proved + waived} passed, {survived + not_run} failed")
     return 0 if survived == 0 and not_run == 0 else 1
+
+
+def prove(args):
+    rows = [row for row in read_table() if row["id"] in args.ids]
+    if not rows or any(not proof_of(row) for row in rows):
+        print(f"no proof listed for every row of {' '.join(args.ids)}")
+        return 1
+    build = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(build, exist_ok=True)
+    failed = 0
+    for row in rows:
+        outcome = prove_one(row, build)
+        print(f"mutant {row['id']:>3} {row['unit']:<4} {proof_of(row)}: {outcome}")
+        failed += outcome != "proved"
+    return 1 if failed else 0
 
 
 def main():
@@ -212,8 +276,10 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("units", nargs="+")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":
