@@ -41,10 +41,13 @@ INFRA := $(BUILD)/infra
 # build or run, or a step of their own in between. SEED can be set per target.
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wall -O2 --x-initial unique --x-assign unique
 VERILATOR_TEST_FLAGS += -j 2 $(WAIVERS)
-# The generated C++ of the whole chip holds functions of several megabytes, which take gcc over
-# twenty minutes at the default -Os and three at -O0, so the testbenches are compiled without
-# optimization
-VERILATOR_TEST_FLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Functions and files are split small and compiled one by one, so gcc runs in parallel in little
+# memory. Left whole, the chip's clocked logic comes out as functions of up to 18 MB.
+VERILATOR_TEST_FLAGS += --output-split 20000 --output-split-cfuncs 5000 --output-groups 0
+# Unit testbenches run for seconds, so they are compiled without optimization. A build can set its
+# own level as a target variable (the whole-chip testbench does).
+TEST_OPT = -O0
+VERILATOR_OPT_FLAGS = -MAKEFLAGS "OPT_FAST=$(TEST_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TEST_OPT)"
 SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 TESTS :=
@@ -53,8 +56,8 @@ TESTS :=
 define verilator_build
 	@mkdir -p $(BUILD)/$(1)
 	@echo "BUILD $(1)"
-	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(2) --Mdir $(BUILD)/$(1)/obj -o $(2) \
-	  $(3) > $(BUILD)/$(1)/build.log 2>&1 || \
+	@$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(VERILATOR_OPT_FLAGS) --top-module $(2) \
+	  --Mdir $(BUILD)/$(1)/obj -o $(2) $(3) > $(BUILD)/$(1)/build.log 2>&1 || \
 	  { tail -n 30 $(BUILD)/$(1)/build.log; echo "FAIL $@: build of $(1), see $(BUILD)/$(1)/build.log"; exit 1; }
 endef
 

@@ -41,8 +41,14 @@ define readout_check
 	fi
 endef
 
+# Every top-level case waits for this one build, so it takes all the job slots for gcc. It is
+# compiled at -O1 because the 2000-event cases run for many minutes.
+TB_BUILD_JOBS ?= $(JOBS)
+TB_OPT ?= -O1
+$(BUILD)/tb/obj/tb_ctp: TEST_OPT = $(TB_OPT)
+
 $(BUILD)/tb/obj/tb_ctp: $(wildcard dv/tb/*.sv dv/checkers/*.sv rtl/*.vh rtl/*/*.v rtl/*/*.vh)
-	$(call verilator_build,tb,tb_ctp,$(TB_SOURCES))
+	$(call verilator_build,tb,tb_ctp,--build-jobs $(TB_BUILD_JOBS) $(TB_SOURCES))
 
 $(TB_CASES)/%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
 	@echo "MODEL $*"
