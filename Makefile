@@ -50,6 +50,17 @@ TEST_OPT = -O0
 VERILATOR_OPT_FLAGS = -MAKEFLAGS "OPT_FAST=$(TEST_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TEST_OPT)"
 SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Line and branch coverage and the checkers' cover points are collected in every test build. Each
+# simulation writes its own data file and lists it in COVERAGE_RUNS for make coverage.
+COVERAGE ?= 1
+COVERAGE_DIR = $(BUILD)/coverage
+COVERAGE_RUNS = $(COVERAGE_DIR)/runs.txt
+# The counters break up the combinational trees of acc, which Verilator then reports as loops
+# (UNOPTFLAT) in a coverage build only. make lint still checks for them without coverage.
+ifeq ($(COVERAGE),1)
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT
+endif
+
 TESTS :=
 
 # $(call verilator_build,NAME,TOP,SOURCES) builds $(BUILD)/NAME/obj/TOP
@@ -65,8 +76,11 @@ endef
 define sim_run
 	@echo "RUN   $(1) $(3)"
 	@log=$(BUILD)/$(1)/$(or $(4),run).log; \
+	data=$(BUILD)/$(1)/$(or $(4),run).coverage.dat; \
+	rm -f $$data; mkdir -p $(COVERAGE_DIR); echo "$@ $$data" >> $(COVERAGE_RUNS); \
 	status=0; \
-	timeout $(TEST_TIMEOUT) $(BUILD)/$(1)/obj/$(2) $(SIM_FLAGS) $(3) > $$log 2>&1 || status=$$?; \
+	timeout $(TEST_TIMEOUT) $(BUILD)/$(1)/obj/$(2) $(SIM_FLAGS) +verilator+coverage+file+$$data $(3) \
+	  > $$log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ] || ! grep -qx 'PASS $(2)' $$log || grep -qE '^(%Error|%Fatal|FAIL)' $$log; then \
 	  tail -n 30 $$log; echo "FAIL $@: exit status $$status, see $$log"; exit 1; \
 	fi
@@ -91,12 +105,13 @@ endef
 -include syn/syn.mk
 
 # TARGETS
-.PHONY: help lint elab test mutants clean $(TESTS)
+.PHONY: help lint elab test coverage mutants clean $(TESTS)
 
 help:
 	@echo "make lint   Verilator -Wall and slang on $(TOP_F), with and without RAM macros"
 	@echo "make test   every unit and top-level test, then a pass and fail count"
 	@echo "make elab   Yosys elaboration, failing on latches, loops, undriven or multiply driven nets"
+	@echo "make coverage  line, branch and cover point figures of the last make test, goal $(COVERAGE_GOAL)%"
 	@echo "make mutants  run the listed deliberate test bugs of MUTANT_UNITS against their tests"
 	@echo "make clean  remove $(BUILD)/"
 	@echo "Tests: $(TESTS)"
@@ -157,8 +172,9 @@ elab: $(TOP_F)
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test
 MUTANT_UNITS ?= lnk tfc unp rdo hst sed clu acc prp out twr bdt
+# A mutant needs only its test's verdict, so its builds leave coverage out
 mutants:
-	@$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
+	@COVERAGE=0 $(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
 
 # Every test runs even when another fails, so the count is complete. A test named in
 # dv/tests/known_failing.txt still runs; its failure is reported on its own line and, because
@@ -166,7 +182,7 @@ mutants:
 KNOWN_FAILING := $(shell sed -e 's/\#.*//' dv/tests/known_failing.txt 2>/dev/null)
 
 test:
-	@rm -rf $(BUILD)/results
+	@rm -rf $(BUILD)/results $(COVERAGE_RUNS)
 	@mkdir -p $(BUILD)/results
 	@$(if $(TESTS),,echo "no test is registered"; exit 1)
 	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) $(TESTS) || true
@@ -185,6 +201,81 @@ test:
 	echo "$$known known failures ran and failed"; \
 	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test-summary.txt; \
 	[ $$failed -eq 0 ]
+
+# COVERAGE
+# The data files of the last make test are merged, cut to the files under rtl/ less the listed
+# exclusions, and summarized by lcov. Lines and branches must reach COVERAGE_GOAL percent and every
+# cover point of the checkers must be hit. A figure that misses fails the target unless its name
+# (coverage-lines, coverage-branches or coverage-cover-points) is in dv/tests/known_failing.txt.
+VERILATOR_COVERAGE ?= verilator_coverage
+LCOV ?= lcov
+COVERAGE_GOAL ?= 90
+COVERAGE_EXCLUSIONS := dv/tests/coverage_exclusions.txt
+COVERAGE_NO_SIMULATION := test-model
+LCOV_FLAGS := --rc branch_coverage=1 --quiet
+
+coverage:
+	@test -s $(COVERAGE_RUNS) || { echo "FAIL coverage: no run is listed in $(COVERAGE_RUNS)"; exit 1; }
+	@missing=0; \
+	for name in $(filter-out $(COVERAGE_NO_SIMULATION),$(TESTS)); do \
+	  grep -q "^$$name " $(COVERAGE_RUNS) || { echo "FAIL coverage: $$name ran no simulation"; missing=1; }; \
+	done; \
+	while read -r name data; do \
+	  [ -s "$$data" ] || { echo "FAIL coverage: $$name left no $$data"; missing=1; }; \
+	done < $(COVERAGE_RUNS); \
+	[ $$missing -eq 0 ]
+
+# MERGE
+	@cd $(COVERAGE_DIR) && rm -f merged.dat all.info rtl.info kept.info summary.txt
+	@echo "COVER merge of $$(sort -u $(COVERAGE_RUNS) | wc -l) runs"
+	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$(cut -d' ' -f2 $(COVERAGE_RUNS) | sort -u) \
+	  > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: merge"; exit 1; }
+	@unparsed=$$(grep -cvE "^(# SystemC::Coverage-3|C '[^']*' [0-9]+)$$" $(COVERAGE_DIR)/merged.dat || true); \
+	[ "$$unparsed" -eq 0 ] || { echo "FAIL coverage: $$unparsed unparsed lines in $(COVERAGE_DIR)/merged.dat"; exit 1; }
+	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/all.info $(COVERAGE_DIR)/merged.dat \
+	  >> $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: lcov export"; exit 1; }
+
+# RTL LESS EXCLUSIONS
+	@set -f; exclusions=$$(sed -e 's/#.*//' $(COVERAGE_EXCLUSIONS) | awk 'NF == 1 { print "FAIL coverage: no reason for " $$1 > "/dev/stderr"; bad = 1 } \
+	  NF > 1 { print $$1 } END { exit bad }') || exit 1; \
+	$(LCOV) $(LCOV_FLAGS) --extract $(COVERAGE_DIR)/all.info 'rtl/*' -o $(COVERAGE_DIR)/rtl.info \
+	  > $(COVERAGE_DIR)/lcov.log 2>&1 && \
+	if [ -n "$$exclusions" ]; then \
+	  $(LCOV) $(LCOV_FLAGS) --remove $(COVERAGE_DIR)/rtl.info $$exclusions -o $(COVERAGE_DIR)/kept.info \
+	    >> $(COVERAGE_DIR)/lcov.log 2>&1; \
+	else cp $(COVERAGE_DIR)/rtl.info $(COVERAGE_DIR)/kept.info; fi && \
+	$(LCOV) --rc branch_coverage=1 --summary $(COVERAGE_DIR)/kept.info > $(COVERAGE_DIR)/summary.txt 2>&1 || \
+	  { cat $(COVERAGE_DIR)/lcov.log $(COVERAGE_DIR)/summary.txt; echo "FAIL coverage: lcov"; exit 1; }
+
+# FIGURES
+	@status=0; \
+	check() { \
+	  name=$$1; hit=$$2; total=$$3; goal=$$4; \
+	  [ "$$total" -gt 0 ] || { echo "FAIL coverage: $$name has no points"; exit 1; }; \
+	  listed=0; for other in $(KNOWN_FAILING); do [ "$$other" = "$$name" ] && listed=1; done; \
+	  if [ $$((hit * 100)) -ge $$((goal * total)) ]; then \
+	    if [ $$listed -eq 1 ]; then echo "known failure now passes: $$name"; fi; \
+	  elif [ $$listed -eq 1 ]; then \
+	    echo "known failure, listed in doc/known_issues.rst: $$name"; \
+	  else \
+	    echo "FAIL coverage: $$name below $$goal%"; status=1; \
+	  fi; \
+	}; \
+	for kind in lines branches; do \
+	  figure=$$(sed -nE "s/^ *$$kind\.+: [0-9.]+% \(([0-9]+) of ([0-9]+) $$kind\)$$/\1 \2/p" $(COVERAGE_DIR)/summary.txt); \
+	  [ -n "$$figure" ] || { cat $(COVERAGE_DIR)/summary.txt; echo "FAIL coverage: no $$kind figure"; exit 1; }; \
+	  set -- $$figure; \
+	  awk -v kind=$$kind -v hit=$$1 -v total=$$2 'BEGIN { printf "%-12s %6.2f%% (%d of %d)\n", kind, 100 * hit / total, hit, total }'; \
+	  check coverage-$$kind $$1 $$2 $(COVERAGE_GOAL); \
+	done; \
+	awk -F"'" '/^C / && index($$2, "\001t\002user\001") { \
+	    total++; n = split($$2, parts, "\001"); delete field; \
+	    for (i = 1; i <= n; i++) { split(parts[i], pair, "\002"); field[pair[1]] = pair[2] } \
+	    if ($$3 + 0 == 0) { missed++; print "  not hit: " field["f"] ":" field["l"] " " field["o"] } } \
+	  END { printf "cover points %d of %d hit\n", total - missed, total; print total - missed, total > "$(COVERAGE_DIR)/cover_points.txt" }' \
+	  $(COVERAGE_DIR)/merged.dat; \
+	check coverage-cover-points $$(cat $(COVERAGE_DIR)/cover_points.txt) 100; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -65,8 +65,10 @@ $(TB_CASES)/directed_%/case.txt: $(BUILD)/tb/obj/tb_ctp dv/tests/cases/top_direc
   dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
 	@echo "MODEL directed $*"
 	@mkdir -p $(@D)
-	@$(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +test=$* +plan=$(@D)/plan.txt > $(@D)/plan.log 2>&1 || \
-	  { cat $(@D)/plan.log; exit 1; }
+	@mkdir -p $(COVERAGE_DIR)
+	@echo "test-top-directed-$* $(@D)/plan.coverage.dat" >> $(COVERAGE_RUNS)
+	@$(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +verilator+coverage+file+$(@D)/plan.coverage.dat +test=$* \
+	  +plan=$(@D)/plan.txt > $(@D)/plan.log 2>&1 || { cat $(@D)/plan.log; exit 1; }
 	@$(PYTHON) dv/tb/top_case.py --plan $(@D)/plan.txt dv/tests/cases/top_directed.json $(@D) \
 	  > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
 
@@ -85,7 +87,8 @@ test-latency: $(BUILD)/tb/obj/tb_ctp
 	  folder=$(TB_CASES)/latency/$$1-$$2; \
 	  TOP_LATENCY=$$2 $(PYTHON) dv/tb/top_case.py dv/tests/cases/top_$$1.json $$folder \
 	    > $$folder.log 2>&1 || return 1; \
-	  $(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +case=$$folder > $$folder/run.log 2>&1 || true; \
+	  $(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +verilator+coverage+file+$$folder/coverage.dat +case=$$folder \
+	    > $$folder/run.log 2>&1 || true; \
 	  grep -qx 'PASS tb_ctp' $$folder/run.log && ! grep -qE '^(%Error|%Fatal|FAIL)' $$folder/run.log; \
 	}; \
 	smallest=0; \
