@@ -28,7 +28,7 @@ TOP_LATENCY_CASES := latency_p6 latency_p12
 
 # Directed lane-fault tests, each a +test selection of tb_ctp on the case top_directed
 TOP_DIRECTED := skew crc header slip drop silent late_bc0 lost_mid misaligned_last1 \
-  misaligned_last2 misaligned_last3
+  misaligned_last2 misaligned_last3 misaligned_before_bc0 misaligned_before_bc0_last4
 TESTS := $(addprefix test-top-,$(TOP_CASES)) $(addprefix test-top-directed-,$(TOP_DIRECTED)) \
   $(TESTS)
 

@@ -260,6 +260,26 @@ module tb_ctp
         u_lanes.expect_lane(40, 12, "vote", DIRECTED_CRC_WORD - 2);
         expect_realign(41, 12);
       end
+
+      // Lane 4 loses the CRC word of slot 169, so it reads the BC0 header of slot 170 one cycle
+      // early. At leads of 3 and 4 that header arrives on the judged read, so the hunt keeps it
+      // and the lane aligns at slot 170.
+      "misaligned_before_bc0": begin
+        u_lanes.use_event(169, "full", 705);
+        u_lanes.set_skew(4, 3);
+        u_lanes.rows_outside(169, 4, DIRECTED_CRC_WORD - 5);
+        u_lanes.delay_words(169, 4, DIRECTED_CRC_WORD, 1);
+        u_lanes.expect_lane(169, 4, "vote", DIRECTED_CRC_WORD - 2);
+        u_lanes.expect_lane(170, 4, "usable", 0);
+      end
+      "misaligned_before_bc0_last4": begin
+        u_lanes.use_event(169, "full", 705);
+        u_lanes.set_skew(4, 4);
+        u_lanes.rows_outside(169, 4, DIRECTED_CRC_WORD - 6);
+        u_lanes.delay_words(169, 4, DIRECTED_CRC_WORD, 1);
+        u_lanes.expect_lane(169, 4, "vote", DIRECTED_CRC_WORD - 3);
+        u_lanes.expect_lane(170, 4, "usable", 0);
+      end
       default: begin
         $display("FAIL tb_ctp: unknown directed test %0s", name);
         stimulus_errors++;
