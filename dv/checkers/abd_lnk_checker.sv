@@ -108,7 +108,9 @@ module abd_lnk_lane_checker (
     input logic       realigned,
     input logic       rewind,
     input logic       empty_read,
-    input logic       overflow
+    input logic       overflow,
+    input logic       hold,
+    input logic       pop_read
 );
 
   localparam logic [1:0] STATE_WAIT = 2'd1;
@@ -162,6 +164,19 @@ module abd_lnk_lane_checker (
   vote_realigned_seen :
   cover property (vote && realigned);
 
+  // A lane held back a word realigns in place and skips exactly one FIFO read
+  vote_hold_is_realign :
+  assert property (hold |-> vote && realigned && !rewind);
+
+  vote_hold_reads_nothing :
+  assert property (hold |-> !pop_read);
+
+  vote_hold_keeps_alignment :
+  assert property (hold && !header_fail |=> state_reg == STATE_ALIGNED);
+
+  vote_hold_seen :
+  cover property (hold);
+
   vote_rewind_seen :
   cover property (rewind);
 
@@ -211,5 +226,7 @@ bind abd_lnk_lane abd_lnk_lane_checker u_checker (
     .realigned(realigned),
     .rewind(rewind),
     .empty_read(empty_read),
-    .overflow(overflow)
+    .overflow(overflow),
+    .hold(hold),
+    .pop_read(pop_read)
 );

@@ -150,10 +150,58 @@ module abd_lnk_lane (
     end
   end
 
-  wire vote = aligned && misaligned;
-  wire realigned = |realign_at;
+  // A lane one word ahead took that header on the read before the bunch-0 word 0, 0 to 2 cycles
+  // ago. The lane and its pipeline then hold for one cycle, which moves the header onto word 0
+  // and every later word onto its own read.
+  localparam BEHIND_AGES = 3;
+
+  wire [POINTER_WIDTH-1:0] hunt_next = hunt_header + 1'b1;
+  reg  [  BEHIND_AGES-1:0] behind_at;
+
+  always @* begin
+    for (age = 0; age < BEHIND_AGES; age = age + 1) begin
+      behind_at[age] = realign_bc0[age] && hunt_found &&
+          realign_read[age*POINTER_WIDTH+:POINTER_WIDTH] == hunt_next &&
+          hunt_header - hunt_start <
+          realign_write[(age+1)*POINTER_WIDTH+:POINTER_WIDTH] - hunt_start;
+    end
+  end
+
+  // DEFERRED HEADER ERROR
+  // A word 0 read two cycles before the pulse has failed its check on the word after the header.
+  // The loss is therefore put off by one cycle when the read before word 0 took a BC0 header,
+  // which an aligned lane never does unless it slipped.
+  wire [POINTER_WIDTH-1:0] write_last = write_history_reg[0+:POINTER_WIDTH];
+  reg popped_bc0_reg;  // last aligned read took a BC0 header
+  reg check_suspect_reg;  // bunch-0 word 0 read right after such a read
+  reg deferred_reg;
+  reg behind_pass_reg;
+
+  wire recover = aligned && misaligned && behind_at[2];
+  wire deferred_fail = deferred_reg && aligned && !recover;
+  wire deferred_keep = deferred_fail && write_pointer_reg != write_last &&
+      bc0_entry_reg[write_last[ADDR_WIDTH-1:0]];
+
+  wire vote = aligned && misaligned && !deferred_fail;
+  wire realigned = |realign_at || |behind_at;
   wire vote_drop = vote && !realigned;
-  wire rewind = vote_drop && hunt_found;
+  wire rewind = vote_drop && hunt_found || deferred_keep;
+  wire [POINTER_WIDTH-1:0] rewind_pointer = deferred_keep ? write_last : hunt_header;
+  wire hold = vote && |behind_at;
+  wire hold_usable = vote && behind_at[1];  // the header is in the usable stage
+  wire hold_out = vote && behind_at[2];  // the header is in the out stage
+  wire pop_bc0_header = aligned && !empty && !hold &&
+      bc0_entry_reg[read_pointer_reg[ADDR_WIDTH-1:0]];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      popped_bc0_reg    <= 1'b0;
+      check_suspect_reg <= 1'b0;
+    end else begin
+      popped_bc0_reg    <= pop_bc0_header;
+      check_suspect_reg <= bc0_read && popped_bc0_reg && !hold;
+    end
+  end
 
   // Stages holding words of the old event are cleared; a realigned lane keeps the new event's
   // words, which were read from the realigning read on.
@@ -180,7 +228,8 @@ module abd_lnk_lane (
   wire pop_aligned = aligned && !empty;
   wire pop_align = state_reg == STATE_WAIT && read_valid && read_bc0_slot && !empty;
   wire pop = pop_aligned || pop_align;
-  wire empty_read = aligned && empty;
+  wire pop_read = pop && !hold;
+  wire empty_read = aligned && empty && !hold;
   wire hunt_on_hand = header_fail || vote_drop && !hunt_found;
   wire flush = overflow || empty_read || hunt_on_hand;
 
@@ -205,9 +254,9 @@ module abd_lnk_lane (
       read_pointer_reg  <= {(ADDR_WIDTH + 1) {1'b0}};
     end else begin
       write_pointer_reg <= write_pointer_reg + {{ADDR_WIDTH{1'b0}}, write_enable};
-      if (rewind) read_pointer_reg <= hunt_header;
+      if (rewind) read_pointer_reg <= rewind_pointer;
       else if (flush) read_pointer_reg <= write_pointer_reg;
-      else read_pointer_reg <= read_pointer_reg + {{ADDR_WIDTH{1'b0}}, pop};
+      else read_pointer_reg <= read_pointer_reg + {{ADDR_WIDTH{1'b0}}, pop_read};
 
       if (rewind) begin
         state_reg <= STATE_WAIT;
@@ -235,38 +284,71 @@ module abd_lnk_lane (
       .write_enable(write_enable),
       .write_address(write_pointer_reg[ADDR_WIDTH-1:0]),
       .write_data(word),
-      .read_enable(pop),
+      .read_enable(pop_read),
       .read_address(read_pointer_reg[ADDR_WIDTH-1:0]),
       .read_data(read_data)
   );
 
   // HEADER CHECK
-  reg check_read_ok_reg;
-  reg check_aligned_reg;
+  reg                       check_read_ok_reg;
+  reg                       check_aligned_reg;
+
+  reg                       usable_read_ok_reg;
+  reg                       usable_pass_reg;
+  reg                       usable_header_error_reg;
+  reg                       usable_mismatch_reg;
+  reg [                7:0] usable_tc_reg;
+  reg [                8:0] usable_tower_end_reg;
+  reg [`ABD_LANE_WIDTH-1:0] usable_data_reg;
+  reg                       usable_event_reg;
+  reg                       usable_aligned_reg;
 
   always @(posedge clk) begin
     if (rst) check_read_ok_reg <= 1'b0;
-    else check_read_ok_reg <= read_ok;
+    else if (!hold) check_read_ok_reg <= read_ok;
   end
 
   always @(posedge clk) begin
-    check_aligned_reg <= read_aligned;
+    if (!hold) check_aligned_reg <= read_aligned;
   end
 
   wire [8:0] packet_words = {1'b0, read_data[`ABD_HDR_TC_COUNT_RANGE]}
       + {1'b0, read_data[`ABD_HDR_TOWER_COUNT_RANGE]};
-  wire header_pass = read_data[`ABD_HDR_MARKER_RANGE] ==
-  `ABD_HDR_MARKER
-  && read_data[`ABD_HDR_BC0_BIT] == (check_bunch == {`ABD_BUNCH_WIDTH{1'b0}}) &&
-      read_data[`ABD_HDR_TAG_RANGE] == check_bunch && packet_words <= {1'b0, check_limit};
-  wire header_error = check_read_ok_reg && check_first && !header_pass && !kill_check;
+  wire check_bc0 = check_bunch == {`ABD_BUNCH_WIDTH{1'b0}};
+  wire header_pass = read_data[`ABD_HDR_MARKER_RANGE] == `ABD_HDR_MARKER &&
+      read_data[`ABD_HDR_BC0_BIT] == check_bc0 && read_data[`ABD_HDR_TAG_RANGE] == check_bunch &&
+      packet_words <= {1'b0, check_limit};
+
+  // Header held back into word 0, checked one stage late
+  wire behind_pass = usable_data_reg[`ABD_HDR_MARKER_RANGE] == `ABD_HDR_MARKER &&
+      usable_data_reg[`ABD_HDR_BC0_BIT] == check_bc0 &&
+      usable_data_reg[`ABD_HDR_TAG_RANGE] == check_bunch &&
+      usable_tower_end_reg <= {1'b0, check_limit};
+
+  wire header_error = check_first && (check_read_ok_reg && !header_pass && !kill_check ||
+      hold_usable && usable_read_ok_reg && !behind_pass);
 
   // Header errors of inactive lanes are not events, so they cost no alignment
-  assign header_fail = header_error && aligned && check_active;
+  wire header_fail_now = header_error && aligned && check_active;
+  wire defer = header_fail_now && check_suspect_reg && !hold;
+  wire late_fail = hold_out && usable_active && !behind_pass_reg;
+  assign header_fail = header_fail_now && !defer || deferred_fail && !deferred_keep || late_fail;
+
+  always @(posedge clk) begin
+    if (rst) deferred_reg <= 1'b0;
+    else deferred_reg <= defer;
+  end
+
+  always @(posedge clk) begin
+    behind_pass_reg <= behind_pass;
+  end
 
   // CRC
+  // A second CRC runs one word behind, over the usable stage data, for a lane held back a word
   reg  [31:0] crc_reg;
+  reg  [31:0] crc_behind_reg;
   wire [31:0] crc_next;
+  wire [31:0] crc_behind_next;
 
   abd_lnk_crc u_crc (
       .state(check_first ? 32'hFFFF_FFFF : crc_reg),
@@ -274,40 +356,45 @@ module abd_lnk_lane (
       .state_next(crc_next)
   );
 
+  abd_lnk_crc u_crc_behind (
+      .state(check_first ? 32'hFFFF_FFFF : crc_behind_reg),
+      .data(usable_data_reg),
+      .state_next(crc_behind_next)
+  );
+
   always @(posedge clk) begin
-    if (check_valid) crc_reg <= crc_next;
+    if (check_valid) begin
+      crc_reg        <= hold ? crc_behind_next : crc_next;
+      crc_behind_reg <= crc_behind_next;
+    end
   end
 
-  wire                       crc_mismatch = ~crc_reg != read_data[31:0];
+  wire crc_mismatch = ~crc_reg != read_data[31:0];
 
   // USABLE STAGE
   // A vote pulse clears the lane in every stage at once, so no later word of the lane is used.
-  reg                        usable_read_ok_reg;
-  reg                        usable_pass_reg;
-  reg                        usable_header_error_reg;
-  reg                        usable_mismatch_reg;
-  reg  [                7:0] usable_tc_reg;
-  reg  [                8:0] usable_tower_end_reg;
-  reg  [`ABD_LANE_WIDTH-1:0] usable_data_reg;
-  reg                        usable_event_reg;
-  reg                        usable_aligned_reg;
-
+  // A lane held back with its header here keeps the header and takes the late check.
   always @(posedge clk) begin
     if (rst) begin
       usable_read_ok_reg <= 1'b0;
-    end else begin
+    end else if (!hold_usable && !hold_out) begin
       usable_read_ok_reg <= check_read_ok_reg && !kill_check;
     end
   end
 
   always @(posedge clk) begin
-    usable_pass_reg         <= header_pass;
-    usable_header_error_reg <= header_error;
-    usable_mismatch_reg     <= check_last && crc_mismatch;
-    usable_tc_reg           <= read_data[`ABD_HDR_TC_COUNT_RANGE];
-    usable_tower_end_reg    <= packet_words;
-    usable_data_reg         <= read_data;
-    usable_aligned_reg      <= check_aligned_reg && !kill_check;
+    usable_header_error_reg <= header_error && !hold_out;
+    if (hold_usable || hold_out) begin
+      usable_pass_reg     <= behind_pass;
+      usable_mismatch_reg <= 1'b0;
+    end else begin
+      usable_pass_reg      <= header_pass;
+      usable_mismatch_reg  <= check_last && crc_mismatch;
+      usable_tc_reg        <= read_data[`ABD_HDR_TC_COUNT_RANGE];
+      usable_tower_end_reg <= packet_words;
+      usable_data_reg      <= read_data;
+      usable_aligned_reg   <= check_aligned_reg && !kill_check;
+    end
   end
 
   wire usable_word = usable_read_ok_reg && !kill_usable
@@ -315,6 +402,7 @@ module abd_lnk_lane (
 
   always @(posedge clk) begin
     if (rst) usable_event_reg <= 1'b0;
+    else if (hold_out) usable_event_reg <= behind_pass_reg && usable_active;
     else if (usable_valid) usable_event_reg <= usable_word;
   end
 
@@ -329,23 +417,35 @@ module abd_lnk_lane (
 
   always @(posedge clk) begin
     if (rst) out_usable_reg <= 1'b0;
+    else if (hold_out) out_usable_reg <= behind_pass_reg && usable_active;
     else out_usable_reg <= usable_valid && usable_word;
   end
 
   // A lane hunting at word 0 is not aligned there, so a vote loss that clears word 0 clears it
   always @(posedge clk) begin
     if (rst) event_aligned_reg <= 1'b0;
-    else if (usable_valid && usable_first) event_aligned_reg <= usable_aligned_reg && !kill_usable;
+    else if (usable_valid && usable_first)
+      event_aligned_reg <= usable_aligned_reg && (!kill_usable || hold_out);
     else if (out_valid && out_first && kill_out) event_aligned_reg <= 1'b0;
   end
 
+  // A lane held back with its header here takes word 0 from the header it still holds
+  wire [8:0] out_packet_words = {1'b0, out_data_reg[`ABD_HDR_TC_COUNT_RANGE]}
+      + {1'b0, out_data_reg[`ABD_HDR_TOWER_COUNT_RANGE]};
+
   always @(posedge clk) begin
-    out_header_error_reg <= usable_header_error_reg && !kill_usable;
-    out_mismatch_reg     <= usable_mismatch_reg;
-    out_data_reg         <= usable_data_reg;
-    if (usable_valid && usable_first) begin
-      event_tc_reg        <= usable_tc_reg;
-      event_tower_end_reg <= usable_tower_end_reg;
+    out_mismatch_reg <= usable_mismatch_reg;
+    if (hold_out) begin
+      out_header_error_reg <= !behind_pass_reg;
+      event_tc_reg         <= out_data_reg[`ABD_HDR_TC_COUNT_RANGE];
+      event_tower_end_reg  <= out_packet_words;
+    end else begin
+      out_header_error_reg <= usable_header_error_reg && !kill_usable;
+      out_data_reg         <= usable_data_reg;
+      if (usable_valid && usable_first) begin
+        event_tc_reg        <= usable_tc_reg;
+        event_tower_end_reg <= usable_tower_end_reg;
+      end
     end
   end
 
@@ -376,7 +476,8 @@ module abd_lnk_lane (
   wire count_word = word_pending_reg && !vote;
   wire count_crc = crc_pending_reg && !vote;
   wire count_packet = out_valid && out_first && usable_now;
-  wire count_loss = aligned && (read_active && (overflow || empty_read || misaligned) || header_fail);
+  wire count_loss = aligned && (read_active && (overflow || empty_read || misaligned) || header_fail
+      || deferred_fail);
 
   always @(posedge clk) begin
     if (rst) begin

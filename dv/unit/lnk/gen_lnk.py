@@ -344,6 +344,9 @@ def build(seed):
     skews1[10] = 15
     skews2 = [30 - skew for skew in skews1]
     skews2[4] = 9
+    skews2[7] = 3
+    skews2[9] = 5
+    skews2[11] = 3
     reset_at = s.crossing(3, 14) + 20
     switch = reset_at + 2
 
@@ -355,7 +358,13 @@ def build(seed):
     lost[0] = [slot3 + 25 - 2]                                           # slip at skew 2
     s.send(skews1, 0, switch, lost)
     # Lane 1 has skew 2 after the reset, so losing word 0 of a slot makes its read empty
-    s.send(skews2, switch, s.crossing(8, 0), {1: [s.crossing(5, 6) - 2]})
+    # Lanes 7, 9, 11 and 13 lose the CRC word of the last slot of orbit 6, so each reads the BC0
+    # header of orbit 7 one cycle early. Lane 13 gets no vote and fails its header at orbit 7.
+    slip_crc = s.crossing(6, 32) + 71
+    lost2 = {1: [s.crossing(5, 6) - 2]}
+    for lane in (7, 9, 11, 13):
+        lost2[lane] = [slip_crc - skews2[lane]]
+    s.send(skews2, switch, s.crossing(8, 0), lost2)
 
     # Vote pulses judge the word strobed five cycles before them
     def vote(orbit, bunch, word, lane):
@@ -371,6 +380,11 @@ def build(seed):
     vote(6, 8, 68, 3)           # skew 2, word 9P - 4
     vote(6, 0, 70, 5)           # skew 2, word 9P - 2, next slot not at bunch 0
     vote(6, 16, 70, 6)          # skew 28, word 9P - 2
+    # The slipped lanes are lost after the bunch-0 word 0 was read, but the hunt from the judged
+    # read would have held the header there, so they align at orbit 7
+    vote(6, 32, 68, 7)          # skew 3, word 9P - 4
+    vote(6, 32, 67, 9)          # skew 5, word 9P - 5
+    vote(6, 32, 69, 11)         # skew 3, word 9P - 3
 
     s.resets.update(range(0, 4))
     s.resets.update(range(reset_at, reset_at + 4))
