@@ -261,9 +261,9 @@ module tb_ctp
         expect_realign(41, 12);
       end
 
-      // Lane 4 loses the CRC word of slot 169, so it reads the BC0 header of slot 170 one cycle
-      // early. At leads of 3 and 4 that header arrives on the judged read, so the hunt keeps it
-      // and the lane aligns at slot 170.
+      // Lane 4 is voted out on a late TC word of slot 169, the last slot of orbit 0, and loses
+      // the CRC word of that slot. It must align at the BC0 header of slot 170. The 4-bunch tail
+      // gap puts the vote pulse well ahead of the BC0 read, so the lane is already hunting there.
       "misaligned_before_bc0": begin
         u_lanes.use_event(169, "full", 705);
         u_lanes.set_skew(4, 3);
