@@ -380,8 +380,8 @@ def build(seed):
     vote(6, 8, 68, 3)           # skew 2, word 9P - 4
     vote(6, 0, 70, 5)           # skew 2, word 9P - 2, next slot not at bunch 0
     vote(6, 16, 70, 6)          # skew 28, word 9P - 2
-    # The slipped lanes are lost after the bunch-0 word 0 was read, but the hunt from the judged
-    # read would have held the header there, so they align at orbit 7
+    # The slipped lanes hear their vote on or after the bunch-0 word 0 read of orbit 7. A hunt
+    # from the judged read would have held the header there, so they align at orbit 7.
     vote(6, 32, 68, 7)          # skew 3, word 9P - 4
     vote(6, 32, 67, 9)          # skew 5, word 9P - 5
     vote(6, 32, 69, 11)         # skew 3, word 9P - 3
