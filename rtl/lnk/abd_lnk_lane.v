@@ -158,12 +158,14 @@ module abd_lnk_lane (
   wire [POINTER_WIDTH-1:0] hunt_next = hunt_header + 1'b1;
   reg  [  BEHIND_AGES-1:0] behind_at;
 
+  integer behind_age;
+
   always @* begin
-    for (age = 0; age < BEHIND_AGES; age = age + 1) begin
-      behind_at[age] = realign_bc0[age] && hunt_found &&
-          realign_read[age*POINTER_WIDTH+:POINTER_WIDTH] == hunt_next &&
+    for (behind_age = 0; behind_age < BEHIND_AGES; behind_age = behind_age + 1) begin
+      behind_at[behind_age] = realign_bc0[behind_age] && hunt_found &&
+          realign_read[behind_age*POINTER_WIDTH+:POINTER_WIDTH] == hunt_next &&
           hunt_header - hunt_start <
-          realign_write[(age+1)*POINTER_WIDTH+:POINTER_WIDTH] - hunt_start;
+          realign_write[(behind_age+1)*POINTER_WIDTH+:POINTER_WIDTH] - hunt_start;
     end
   end
 
