@@ -55,10 +55,11 @@ SIM_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 COVERAGE ?= 1
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUNS = $(COVERAGE_DIR)/runs.txt
-# The counters break up the combinational trees of acc, which Verilator then reports as loops
-# (UNOPTFLAT) in a coverage build only. make lint still checks for them without coverage.
+# RTL files left out of coverage are the coverage_off lines of a Verilator control file, each group
+# under the comment that gives its reason
+COVERAGE_EXCLUSIONS := dv/tests/coverage_exclusions.vlt
 ifeq ($(COVERAGE),1)
-VERILATOR_TEST_FLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user $(COVERAGE_EXCLUSIONS)
 endif
 
 TESTS :=
@@ -203,14 +204,13 @@ test:
 	[ $$failed -eq 0 ]
 
 # COVERAGE
-# The data files of the last make test are merged, cut to the files under rtl/ less the listed
-# exclusions, and summarized by lcov. Lines and branches must reach COVERAGE_GOAL percent and every
+# The data files of the last make test are merged, cut to the files under rtl/ and summarized by
+# lcov. Lines and branches must reach COVERAGE_GOAL percent and every
 # cover point of the checkers must be hit. A figure that misses fails the target unless its name
 # (coverage-lines, coverage-branches or coverage-cover-points) is in dv/tests/known_failing.txt.
 VERILATOR_COVERAGE ?= verilator_coverage
 LCOV ?= lcov
 COVERAGE_GOAL ?= 90
-COVERAGE_EXCLUSIONS := dv/tests/coverage_exclusions.txt
 COVERAGE_NO_SIMULATION := test-model
 LCOV_FLAGS := --rc branch_coverage=1 --quiet
 
@@ -226,7 +226,7 @@ coverage:
 	[ $$missing -eq 0 ]
 
 # MERGE
-	@cd $(COVERAGE_DIR) && rm -f merged.dat all.info rtl.info kept.info summary.txt
+	@cd $(COVERAGE_DIR) && rm -f merged.dat all.info rtl.info summary.txt
 	@echo "COVER merge of $$(sort -u $(COVERAGE_RUNS) | wc -l) runs"
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$(cut -d' ' -f2 $(COVERAGE_RUNS) | sort -u) \
 	  > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: merge"; exit 1; }
@@ -235,16 +235,12 @@ coverage:
 	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/all.info $(COVERAGE_DIR)/merged.dat \
 	  >> $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: lcov export"; exit 1; }
 
-# RTL LESS EXCLUSIONS
-	@set -f; exclusions=$$(sed -e 's/#.*//' $(COVERAGE_EXCLUSIONS) | awk 'NF == 1 { print "FAIL coverage: no reason for " $$1 > "/dev/stderr"; bad = 1 } \
-	  NF > 1 { print $$1 } END { exit bad }') || exit 1; \
-	$(LCOV) $(LCOV_FLAGS) --extract $(COVERAGE_DIR)/all.info 'rtl/*' -o $(COVERAGE_DIR)/rtl.info \
+# RTL FILES
+	@awk '/^coverage_off/ && previous !~ /^(\/\/|coverage_off)/ { print "FAIL coverage: no reason above " $$0; bad = 1 } \
+	  NF { previous = $$0 } END { exit bad }' $(COVERAGE_EXCLUSIONS)
+	@$(LCOV) $(LCOV_FLAGS) --extract $(COVERAGE_DIR)/all.info 'rtl/*' -o $(COVERAGE_DIR)/rtl.info \
 	  > $(COVERAGE_DIR)/lcov.log 2>&1 && \
-	if [ -n "$$exclusions" ]; then \
-	  $(LCOV) $(LCOV_FLAGS) --remove $(COVERAGE_DIR)/rtl.info $$exclusions -o $(COVERAGE_DIR)/kept.info \
-	    >> $(COVERAGE_DIR)/lcov.log 2>&1; \
-	else cp $(COVERAGE_DIR)/rtl.info $(COVERAGE_DIR)/kept.info; fi && \
-	$(LCOV) --rc branch_coverage=1 --summary $(COVERAGE_DIR)/kept.info > $(COVERAGE_DIR)/summary.txt 2>&1 || \
+	$(LCOV) --rc branch_coverage=1 --summary $(COVERAGE_DIR)/rtl.info > $(COVERAGE_DIR)/summary.txt 2>&1 || \
 	  { cat $(COVERAGE_DIR)/lcov.log $(COVERAGE_DIR)/summary.txt; echo "FAIL coverage: lcov"; exit 1; }
 
 # FIGURES
