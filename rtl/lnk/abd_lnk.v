@@ -201,15 +201,25 @@ module abd_lnk (
   endgenerate
 
   // LARGEST TC COUNT
-  // Taken on the out stage, where a vote loss can still clear a lane's word 0
-  reg     [7:0] tc_all;
-  reg     [7:0] tc_max_reg;
-  integer       tc_lane;
+  // Taken on the out stage, where a vote loss can still clear a lane's word 0. The counts meet in
+  // a balanced tree of pairs, because the vote pulse arrives late in the cycle and a chain of
+  // sixteen compares after it does not fit.
+  reg     [        7:0] tc_all;
+  reg     [        7:0] tc_max_reg;
+  reg     [LANES*8-1:0] tc_tree;
+  integer               tc_width;
+  integer               tc_node;
 
   always @* begin
-    tc_all = 8'd0;
-    for (tc_lane = 0; tc_lane < LANES; tc_lane = tc_lane + 1)
-    if (tc_count[tc_lane*8+:8] > tc_all) tc_all = tc_count[tc_lane*8+:8];
+    tc_tree = tc_count;
+    for (tc_width = LANES / 2; tc_width > 0; tc_width = tc_width >> 1) begin
+      for (tc_node = 0; tc_node < tc_width; tc_node = tc_node + 1) begin
+        if (tc_tree[(2*tc_node+1)*8+:8] > tc_tree[2*tc_node*8+:8])
+          tc_tree[tc_node*8+:8] = tc_tree[(2*tc_node+1)*8+:8];
+        else tc_tree[tc_node*8+:8] = tc_tree[2*tc_node*8+:8];
+      end
+    end
+    tc_all = tc_tree[7:0];
   end
 
   always @(posedge clk) begin
