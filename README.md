@@ -71,21 +71,43 @@ target that produced it.
 | fraction of crossings with throttle high, 750 kHz Poisson L1As, D = 2 | `make throttle-duty` | 1 of 3,066 crossings (the first after the lock) in each of the nine classes (P = 6, 12, 24; empty, mixed, full); each case sends 30 to 50 L1As, of which 0 to 10 are full records, so the figure says little about a loaded readout |
 | deliberate test bugs | `make mutants` | 43 rows; 39 killed by their unit tests and 4 waived as equivalent with reasons (two more than the requirements allow), see `dv/mutants/mutants.tsv` |
 | setup slack at the slow corner, 360 MHz, before placement | `make synth UNIT=<unit>` | clu +653 ps, prp +1108 ps, unp +460 ps, lnk +1163 ps, tfc +1150 ps, sed +306 ps, rdo +1050 ps, twr +1437 ps, bdt +879 ps; hst and acc not measured; the full chip was not synthesized |
-| lint, test and elab wall time | `.ci/run` | not measured as one run; the `make test` of this landing took about 85 minutes with four jobs on a machine shared with synthesis, the whole-chip testbench build about 10 minutes, `make elab` 4.5 minutes, and the 2000-event case at P = 24 alone runs for 30 minutes or more at -O0 (aim: 10 minutes) |
+| CI wall time | `.ci/run` | not timed as one run; the parts measured are below |
+
+CI (`.ci/run`) runs `make lint`, `test`, `elab`, `coverage`, `formal` and
+`mutants` with up to eight jobs. Lint, elab, formal and the mutants run beside
+`make test`, whose long whole-chip cases leave most cores idle near the end,
+and coverage runs after it. The whole run has not been timed since this change.
+We measured its parts on this machine while other builds kept 9 to 20 jobs
+runnable on its 8 cores, so the CPU time is the steadier figure. The former
+figures are from a testbench compiled at -O0 in two large files.
+
+| step | former build | now (-O1, small files, coverage on) |
+|---|---|---|
+| whole-chip testbench build, 2 gcc jobs | killed for lack of memory after 40 minutes (one gcc at 3.0 GB); about 10 minutes on a quieter machine | 9.5 minutes (15.5 CPU-minutes, 3.0 GB for the whole build) |
+| test-top-occupancy_p6 simulation | 1,645 s (772 s CPU) | 138 s (136 s CPU), 61 s CPU with coverage off |
+| test-top-occupancy_p24 simulation | 3,110 s in an earlier `make test` | 504 s (502 s CPU) |
+| `make formal` | not in CI | 48 s |
+
+Coverage counters in acc's combinational trees at first made the whole-chip
+cases four times slower, because Verilator could no longer order the trees
+(test-top-occupancy_p6 used 276 s of CPU). These trees are left out of coverage
+in `dv/tests/coverage_exclusions.vlt`, and the remaining counters about double
+the CPU time. Coverage therefore stays on in the `make test` builds, so no
+second build or run is needed.
 
 Synthesis was run unit by unit only; `syn/README.rst` gives the cell counts and
 the worst paths.
 
 ## Running
 
-The test command, also run by CI (`.ci/run`):
+The targets run by CI (`.ci/run`):
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
-`make help` lists the targets. Outside CI, `make test-latency` measures L_MIN,
-`make throttle-duty` prints the throttle table, `make formal` runs the
-SymbiYosys proof of the derandomizer and `make synth [UNIT=<unit>]` synthesizes
-and times the chip or one unit. The tools are Verilator, slang, Yosys (with
-`read_slang`) and Python 3 with NumPy.
+`make coverage` reports on the data of the last `make test`. `make help` lists
+the targets. Outside CI, `make test-latency` measures L_MIN, `make throttle-duty`
+prints the throttle table and `make synth [UNIT=<unit>]` synthesizes and times
+the chip or one unit. The tools are Verilator, slang, Yosys (with `read_slang`),
+SymbiYosys, lcov and Python 3 with NumPy.
