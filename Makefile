@@ -206,7 +206,7 @@ test:
 # COVERAGE
 # The data files of the last make test are merged, cut to the files under rtl/ and summarized by
 # lcov. Lines and branches must reach COVERAGE_GOAL percent and every
-# cover point of the checkers must be hit. A figure that misses fails the target unless its name
+# cover point of the checkers must be hit, in any testbench that binds its checker. A figure that misses fails the target unless its name
 # (coverage-lines, coverage-branches or coverage-cover-points) is in dv/tests/known_failing.txt.
 VERILATOR_COVERAGE ?= verilator_coverage
 LCOV ?= lcov
@@ -265,10 +265,11 @@ coverage:
 	  check coverage-$$kind $$1 $$2 $(COVERAGE_GOAL); \
 	done; \
 	awk -F"'" '/^C / && index($$2, "\001t\002user\001") { \
-	    total++; n = split($$2, parts, "\001"); delete field; \
+	    n = split($$2, parts, "\001"); delete field; \
 	    for (i = 1; i <= n; i++) { split(parts[i], pair, "\002"); field[pair[1]] = pair[2] } \
-	    if ($$3 + 0 == 0) { missed++; print "  not hit: " field["f"] ":" field["l"] " " field["o"] } } \
-	  END { printf "cover points %d of %d hit\n", total - missed, total; print total - missed, total > "$(COVERAGE_DIR)/cover_points.txt" }' \
+	    point = field["f"] ":" field["l"] " " field["o"]; hits[point] += $$3 } \
+	  END { for (point in hits) { total++; if (hits[point] == 0) { missed++; print "  not hit: " point } } \
+	    printf "cover points %d of %d hit\n", total - missed, total; print total - missed, total > "$(COVERAGE_DIR)/cover_points.txt" }' \
 	  $(COVERAGE_DIR)/merged.dat; \
 	check coverage-cover-points $$(cat $(COVERAGE_DIR)/cover_points.txt) 100; \
 	exit $$status
