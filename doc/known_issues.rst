@@ -7,41 +7,29 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Features not built
 ------------------
 
-- The coverage target (90% of lines and branches with the test plan's cover
-  points) does not exist, and the formal proofs are not in CI. Every unit now
-  runs at the top level, so both belong in CI.
-- ``make formal`` proves only the derandomizer with the packetizer (every word
-  sent once and in order, one CRC word per packet) at a reduced size. That
-  throttle rises before the derandomizer overflows is asserted in the rdo
-  checker in simulation, but no SymbiYosys proof of it exists.
-- No top-level case sends a lane that loses alignment on one of the last three
-  words of a packet. The fix in lnk is covered by ``test-lnk`` only.
+- ``make formal`` proves the derandomizer with the packetizer (every word sent
+  once and in order, one CRC word per packet) at a reduced size, and the APB
+  handshake (every access gets PREADY within 16 APB cycles across both clocks
+  and both resets). That throttle rises before the derandomizer overflows is
+  asserted in the rdo checker in simulation, but no SymbiYosys proof of it
+  exists.
 
-Failing tests
--------------
+Failing tests and missed coverage
+---------------------------------
 
-These tests fail and stay in the suite. They are listed in
-``dv/tests/known_failing.txt``, so ``make test`` reports them apart and does not
-fail on them.
+These fail and stay in the suite. They are listed in
+``dv/tests/known_failing.txt``, so ``make test`` and ``make coverage`` report
+them apart and do not fail on them. No top-level or unit test is listed.
 
-- ``test-top-resets``, ``test-top-rdo_orbit_wrap``, ``test-top-trees_random``
-  and ``test-top-trees_saturate``: now and then an APB access gets no PREADY
-  within 4,000 APB cycles, about once in 500 accesses of the long table-writing
-  streams of the tree cases (a node write, a ``TREE_COUNT`` write), and in
-  ``top_rdo_orbit_wrap`` on a read of ``ORBIT_COUNT`` one crossing after a read
-  of ``EVENT_COUNT``, with no reset near either. The later accesses of the case
-  then run late, which fails further checks. Every frame word of the tree cases
-  matches the model. Since ``test-top-resets`` last passed, the APB slave is
-  unchanged, the register file changed only in its LATENCY range and the
-  readout statistics, and the testbench's lane, fast-control and APB timing has
-  changed. The cause has not been found. It is a hang at the APB port, which a
-  release must not have.
-- ``test-top-rdo_resets``: a frame word is still on the output lanes in the first
-  cycle in which ``rst`` is high, because the outputs are flops with a synchronous
-  reset, while the specification has the output lanes idle from that cycle on.
-  The readout port behaves the same way. Either the specification names the cycle
-  after ``rst`` is first sampled, with the model following, or the valids are
-  gated; neither is done.
+- ``coverage-branches``: ``make coverage`` over the 67 tests of ``make test``
+  reaches 77.00% of the RTL's branches (10,736 of 13,943) against the goal of
+  90%. Lines reach 95.92% (3,692 of 3,849), above the goal. The three
+  combinational-tree files of acc and the RAM macro models are left out, with
+  the reasons in ``dv/tests/coverage_exclusions.vlt``.
+- ``coverage-cover-points``: 63 of the 64 cover points are hit. The bdt
+  checker's ``cover_zero_energy_cluster`` is never hit, because ``test-prp``,
+  which sends clusters of zero energy, does not bind the bdt checker, and no
+  top-level case makes one.
 
 Deviations and weaknesses
 -------------------------
@@ -64,10 +52,18 @@ Deviations and weaknesses
   which holds two events; an assertion fires if either is broken, and there is
   no fallback path.
 - lnk hears the vote's misalignment pulse five cycles after it read the judged
-  word and then puts the lane where a hunt begun right after that read would be.
-  One case still differs from the model: a lane that has slipped a word and is
-  declared misaligned on one of its last TC words just before a bunch-0 slot,
-  with its BC0 header arriving after the judged read, realigns one orbit later.
+  word. A lane one word ahead that has already read its BC0 header when the
+  pulse comes holds its read for one cycle and realigns on that header, as the
+  specification says. A lane two or more words ahead still realigns one orbit
+  later than the model. When the held header is itself bad, the lane counts one
+  alignment loss where the model counts two, and a deferred header error moves
+  the lane state and its loss count one cycle later than the model, which only a
+  ``LANE_STAT`` read on that cycle would see. Neither is exercised by a test.
+- The held realign is covered by ``test-lnk`` only. The top-level tests
+  ``test-top-directed-misaligned_before_bc0`` and ``_last4`` pass with and
+  without it, because ``top_directed`` has a tail gap of four crossings before
+  the BC0 slot, so the pulse always comes before the BC0 read. A case with
+  ``ORBIT_LENGTH`` a multiple of P is needed to reach it at the top level.
 - bdt reads each event's epoch from a four-entry table by seq, which is enough
   for slots at least 54 cycles apart with L up to 126 but has no margin check.
   Feature 11 (last layer minus first layer) is a 6-bit difference taken modulo
@@ -95,35 +91,59 @@ Deviations and weaknesses
 - out keeps cluster energies for two events (seq[0]). Its checker asserts that
   an event's first cluster never arrives before the event two earlier has had
   its energies summed, and no test has fired it, but no bound proves it.
-- Four mutants are waived as equivalent (rows 6, 11, 41 and 48 of
-  ``dv/mutants/mutants.tsv``), two more than the requirements allow. Each is a
-  default arm or a reset value that the design never reads, and none is proved
-  equivalent by eqy or mcy.
-- The mutant table holds 43 rows, 28 in control logic and 15 in data logic by
+- Two mutants are waived as equivalent without a proof (rows 41 and 48 of
+  ``dv/mutants/mutants.tsv``), the most the requirements allow. Row 41 is a
+  default arm of bdt's feature select that the register file never lets a
+  table reach, and row 48 is a reset value of the tower writer's carry that
+  every event's first row overwrites. A proof of either needs two units
+  together and was not written. Rows 6 and 11 are proved equivalent by eqy
+  inside ``make mutants``.
+- The mutant table holds 42 rows, 28 in control logic and 14 in data logic by
   the table's name rule, not half and half, because the first draws used a rule
   that missed register names with underscores and rows are never removed for
-  that. The 13 rows beyond the first 30 are the shares of twr, bdt and the
+  that. Row 18 left the table when its line moved into the carry-save tree that
+  hst and out now share (``rtl/common/abd_csa_tree.v``), and no row was drawn in
+  its place. The 12 rows beyond the first 30 are the shares of twr, bdt and the
   readout of rdo, the replacements of two rows whose line was gone or did not
   build, and one hst row drawn when an out-of-memory build failure was first
   taken for a mutant that does not build (the old row was kept and is killed).
+- The APB master of the testbench drives the bus from the falling edge of
+  ``pclk``. When it ended one access and set up the next in the same time step
+  with nonblocking assignments, Verilator 5.052 applied them out of order and
+  the setup phase was lost, which showed as an access without PREADY about once
+  in 500 accesses. The exact trigger inside Verilator was not pinned down.
+- The 16-cycle PREADY bound of the handshake proof and of the rdo checker
+  assumes an APB cycle of three to six core cycles and a core reset of at least
+  eight cycles. The specification only says that ``pclk`` must not be faster
+  than ``clk``.
+- Some settings never change in a top-level case: ``THROTTLE_DEPTH`` stays 2,
+  ``LANE_MASK`` keeps every lane, ``OUT_THRESHOLD`` stays 0, and the longest
+  ``L1A_LATENCY`` is 512 (the limit is 1000). No case has throttle low on the
+  first cycle of a core reset together with a readout word on that cycle.
+  ``doc/test_plan.rst`` lists these and the other gaps.
 
 Missed targets
 --------------
 
-- Timing: the full chip was not synthesized, so its cell count, worst slack and
-  ten worst paths are not known. One ``make synth`` run of the whole chip reached
-  6.2 GB in its first passes while the test runs were going and was
-  stopped to keep their memory. hst and acc still have no figure: their runs
-  were stopped for the same reason (an earlier hst run failed, and acc's ran out
-  of time or memory on the shared machine). twr and bdt meet timing.
-  The units with figures meet 360 MHz at the slow corner before placement,
-  including rdo after its ring and derandomizer pins were registered (it missed
-  by 1,466 ps before).
-- CI time: lint, test and elab were not timed as one ``.ci/run``. The
-  ``make test`` of this landing took about 85 minutes with four jobs on a machine
-  shared with synthesis, against an aim of ten minutes for lint, test and elab.
-  The whole-chip testbench build takes about 10 minutes at -O0 (over 20 at the
-  default -Os), ``make elab`` 4.5 minutes, and the 2000-event cases run slowly
-  at -O0 (the one at P = 24, 440,000 cycles, for 30 minutes or more). CI now runs
-  up to eight jobs and a simulation may take 90 minutes before it counts as
-  timed out.
+- Timing: after two attempts the full chip has no synthesis figure, so its cell
+  count, worst slack and ten worst paths are not known, and hst and acc have
+  none either.
+  The best reached: a hierarchical ``make synth SYNTH_HIERARCHICAL=1`` of the
+  chip was still in its coarse passes after 32 minutes at 2.4 GB and was
+  stopped; ``make synth UNIT=hst`` reached abc with abd_hst as one module of
+  1.8 million gates (the phi smoothing of 2 x 192 bins with 13 terms each, and
+  the scatter into 384 bins) and hit the 5,400 s time-out there; ``make synth
+  UNIT=acc SYNTH_HIERARCHICAL=1`` had mapped the 32 banks and the merge when it
+  hit the same time-out. Every run shared the machine with testbench builds,
+  and two earlier runs were killed when it ran out of memory. The units with
+  figures meet 360 MHz at the slow corner before placement, lnk now at
+  +607.7 ps after its TC maximum became a balanced tree (it was at -1,908.6 ps
+  after the vote-loss handling). ``syn/README.rst`` has the runs.
+- CI time: after two attempts, lint, test and elab do not fit in ten minutes.
+  One ``.ci/run`` from a clean clone with an empty HOME took 2,076 s
+  (34.6 minutes) on this machine with eight jobs, against the aim of half an
+  hour for the six targets. ``make test`` took 1,380 s, with lint (251 s), elab
+  (295 s), formal (347 s) and the mutants (1,173 s) running beside it, and
+  coverage took 8 s after it. The longest step of ``make test`` is
+  ``test-top-occupancy_p24``: its model run and its simulation of 440,000 cycles
+  with coverage on.

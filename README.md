@@ -62,31 +62,34 @@ target that produced it.
 
 | figure | target | result |
 |---|---|---|
-| frame start after the last input word | `make test` (test-top-occupancy_p6, _p12, _p24) | exactly L cycles for every one of 2000 events at P = 6, 12 and 24 (L = 126, 120, 126), empty to full occupancy; the case at P = 24 ran 3,110 s at -O0 |
+| frame start after the last input word | `make test` (test-top-occupancy_p6, _p12, _p24) | exactly L cycles for every one of 2000 events at P = 6, 12 and 24 (L = 126, 120, 126), empty to full occupancy |
 | smallest L with every word matching | `make test-latency` | L_MIN = 115 (114 fails at P = 12 on a design review 11 case, P = 6 passes down to the former constant 106); limit 126 |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB (limit 1) |
 | widths against double precision | `make test-prp` | worst error 1 LSB (limit 2) |
 | worst clu FIFO occupancy | `make test-clu` | 51 of 96 words |
-| readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in the passing cases listed in `doc/known_issues.rst` |
+| readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 18 readout cases |
 | fraction of crossings with throttle high, 750 kHz Poisson L1As, D = 2 | `make throttle-duty` | 1 of 3,066 crossings (the first after the lock) in each of the nine classes (P = 6, 12, 24; empty, mixed, full); each case sends 30 to 50 L1As, of which 0 to 10 are full records, so the figure says little about a loaded readout |
-| deliberate test bugs | `make mutants` | 43 rows; 39 killed by their unit tests and 4 waived as equivalent with reasons (two more than the requirements allow), see `dv/mutants/mutants.tsv` |
-| setup slack at the slow corner, 360 MHz, before placement | `make synth UNIT=<unit>` | clu +653 ps, prp +1108 ps, unp +460 ps, lnk +1163 ps, tfc +1150 ps, sed +306 ps, rdo +1050 ps, twr +1437 ps, bdt +879 ps; hst and acc not measured; the full chip was not synthesized |
-| CI wall time | `.ci/run` | not timed as one run; the parts measured are below |
+| deliberate test bugs | `make mutants` | 42 rows; 38 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` |
+| setup slack at the slow corner, 360 MHz, before placement | `make synth UNIT=<unit>` | clu +653 ps, prp +1108 ps, unp +460 ps, lnk +608 ps, tfc +1150 ps, sed +306 ps, rdo +1050 ps, twr +1437 ps, bdt +879 ps; hst and acc have no figure (their runs hit the 5,400 s time-out in abc); the full chip was not synthesized |
+| line, branch and cover point coverage | `make coverage` | lines 95.92%, branches 77.00% (goal 90%), 63 of 64 cover points |
+| CI wall time | `.ci/run` | 2,076 s from a clean clone with eight jobs (`make test` 1,380 s, with lint, elab, formal and the mutants beside it); aim 30 minutes |
 
 CI (`.ci/run`) runs `make lint`, `test`, `elab`, `coverage`, `formal` and
 `mutants` with up to eight jobs. Lint, elab, formal and the mutants run beside
 `make test`, whose long whole-chip cases leave most cores idle near the end,
-and coverage runs after it. The whole run has not been timed since this change.
-We measured its parts on this machine while other builds kept 9 to 20 jobs
-runnable on its 8 cores, so the CPU time is the steadier figure. The former
-figures are from a testbench compiled at -O0 in two large files.
+and coverage runs after it. One run from a clean clone with an empty HOME took
+2,076 s on this machine: lint 251 s, elab 295 s, formal
+347 s, the mutants 1,173 s, `make test` 1,380 s and coverage 8 s. The table
+below compares single steps measured earlier, while other builds kept 9 to 20
+jobs runnable on the 8 cores, so the CPU time is the steadier figure there. The
+former figures are from a testbench compiled at -O0 in two large files.
 
 | step | former build | now (-O1, small files, coverage on) |
 |---|---|---|
 | whole-chip testbench build, 2 gcc jobs | killed for lack of memory after 40 minutes (one gcc at 3.0 GB); about 10 minutes on a quieter machine | 9.5 minutes (15.5 CPU-minutes, 3.0 GB for the whole build) |
 | test-top-occupancy_p6 simulation | 1,645 s (772 s CPU) | 138 s (136 s CPU), 61 s CPU with coverage off |
 | test-top-occupancy_p24 simulation | 3,110 s in an earlier `make test` | 504 s (502 s CPU) |
-| `make formal` | not in CI | 48 s |
+| `make formal` | not in CI | 48 s (derandomizer only) |
 
 Coverage counters in acc's combinational trees at first made the whole-chip
 cases four times slower, because Verilator could no longer order the trees
