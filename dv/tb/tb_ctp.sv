@@ -209,6 +209,17 @@ module tb_ctp
     u_lanes.expect_lane(170, lane, "usable", 0);
   endtask
 
+  // Lane 4 leads by skew words with its row-63 records from word 9P - 3 - skew on, so the vote
+  // falls on word 9P - skew
+  task automatic slipped_before_bc0(input int skew);
+    u_lanes.use_event(169, "full", 705);
+    u_lanes.set_skew(4, skew);
+    u_lanes.rows_outside(169, 4, DIRECTED_CRC_WORD - 2 - skew);
+    u_lanes.delay_words(169, 4, DIRECTED_CRC_WORD, 1);
+    u_lanes.expect_lane(169, 4, "vote", DIRECTED_CRC_WORD + 1 - skew);
+    u_lanes.expect_lane(170, 4, "usable", 0);
+  endtask
+
   task automatic directed_test(input string name);
     case (name)
       "skew": begin
@@ -264,22 +275,8 @@ module tb_ctp
       // Lane 4 is voted out on a late TC word of slot 169, the last slot of orbit 0, and loses
       // the CRC word of that slot. It must align at the BC0 header of slot 170. The 4-bunch tail
       // gap puts the vote pulse well ahead of the BC0 read, so the lane is already hunting there.
-      "misaligned_before_bc0": begin
-        u_lanes.use_event(169, "full", 705);
-        u_lanes.set_skew(4, 3);
-        u_lanes.rows_outside(169, 4, DIRECTED_CRC_WORD - 5);
-        u_lanes.delay_words(169, 4, DIRECTED_CRC_WORD, 1);
-        u_lanes.expect_lane(169, 4, "vote", DIRECTED_CRC_WORD - 2);
-        u_lanes.expect_lane(170, 4, "usable", 0);
-      end
-      "misaligned_before_bc0_last4": begin
-        u_lanes.use_event(169, "full", 705);
-        u_lanes.set_skew(4, 4);
-        u_lanes.rows_outside(169, 4, DIRECTED_CRC_WORD - 6);
-        u_lanes.delay_words(169, 4, DIRECTED_CRC_WORD, 1);
-        u_lanes.expect_lane(169, 4, "vote", DIRECTED_CRC_WORD - 3);
-        u_lanes.expect_lane(170, 4, "usable", 0);
-      end
+      "misaligned_before_bc0": slipped_before_bc0(3);
+      "misaligned_before_bc0_last4": slipped_before_bc0(4);
       default: begin
         $display("FAIL tb_ctp: unknown directed test %0s", name);
         stimulus_errors++;
