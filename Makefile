@@ -205,9 +205,10 @@ test:
 
 # COVERAGE
 # The data files of the last make test are merged, cut to the files under rtl/ and summarized by
-# lcov. Lines and branches must reach COVERAGE_GOAL percent and every
-# cover point of the checkers must be hit, in any testbench that binds its checker. A figure that misses fails the target unless its name
-# (coverage-lines, coverage-branches or coverage-cover-points) is in dv/tests/known_failing.txt.
+# lcov. Lines and branches must reach COVERAGE_GOAL percent, and every cover point of the checkers
+# must be hit in some testbench that binds its checker. A figure that misses fails the target
+# unless its name (coverage-lines, coverage-branches or coverage-cover-points) is in
+# dv/tests/known_failing.txt.
 VERILATOR_COVERAGE ?= verilator_coverage
 LCOV ?= lcov
 COVERAGE_GOAL ?= 90
