@@ -15,8 +15,8 @@ TB_SOURCES := +incdir+rtl --timescale 1ps/1ps $(TB_DUT) \
   dv/tb/tb_ctp_scoreboard.sv \
   dv/tb/tb_ctp.sv
 
-# The 2000-event cases run in make test. The top-level tests go ahead of the unit tests, longest
-# model run first, so that the shared build and the long cases start at once.
+# The top-level tests go ahead of the unit tests, longest model run first, so that the shared build
+# and the long cases start at once.
 TOP_CASES := occupancy_p12 occupancy_p24 occupancy_p6 mode_change resets showers_p6 \
   back_to_back_p6 back_to_back_p12 latency_p6 latency_p12 lane_errors lane_slip clustering \
   l1a_resync
@@ -25,6 +25,11 @@ TOP_CASES += rdo_orbit_wrap rdo_burst rdo_node_events_p6 rdo_full_copy_p24 rdo_c
   $(foreach p,6 12 24,$(foreach class,empty mixed full,rdo_duty_p$(p)_$(class))) \
   trees_random trees_saturate trees_commit towers_full_p24 towers_p6
 TOP_LATENCY_CASES := latency_p6 latency_p12
+
+# The occupancy cases hold 2,000 events each and run whole as soaks outside CI (make soak). make test
+# runs them over their first 3,100 crossings, which is three orbits of 1,024 crossings at every P.
+SOAK_CASES := occupancy_p6 occupancy_p12 occupancy_p24
+SHORT_CROSSINGS := 3100
 
 # Directed lane-fault tests, each a +test selection of tb_ctp on the case top_directed
 TOP_DIRECTED := skew crc header slip drop silent late_bc0 lost_mid misaligned_last1 \
@@ -53,11 +58,26 @@ $(BUILD)/tb/obj/tb_ctp: $(wildcard dv/tb/*.sv dv/checkers/*.sv rtl/*.vh rtl/*/*.
 $(TB_CASES)/%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
 	@echo "MODEL $*"
 	@mkdir -p $(TB_CASES)
-	@$(PYTHON) dv/tb/top_case.py $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
+	@TOP_CROSSINGS=$(if $(filter $*,$(SOAK_CASES)),$(SHORT_CROSSINGS)) \
+	  $(PYTHON) dv/tb/top_case.py $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
 
 $(addprefix test-top-,$(TOP_CASES)): test-top-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES)/%/case.txt
 	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/$*,$*)
 	$(call readout_check,$(TB_CASES)/$*)
+	$(call test_pass)
+
+# SOAKS
+.PHONY: soak $(addprefix soak-,$(SOAK_CASES))
+soak: $(addprefix soak-,$(SOAK_CASES))
+
+$(TB_CASES)/soak_%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
+	@echo "MODEL soak $*"
+	@mkdir -p $(TB_CASES)
+	@$(PYTHON) dv/tb/top_case.py $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
+
+$(addprefix soak-,$(SOAK_CASES)): soak-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES)/soak_%/case.txt
+	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/soak_$*,soak_$*)
+	$(call readout_check,$(TB_CASES)/soak_$*)
 	$(call test_pass)
 
 # A plan run lists the test's skews and faults, so the model sees what the testbench will apply

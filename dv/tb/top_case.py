@@ -98,6 +98,8 @@ def main(argv=None):
         case = json.load(handle)
     if os.environ.get("TOP_LATENCY"):
         case.setdefault("config", {})["latency"] = int(os.environ["TOP_LATENCY"])
+    if os.environ.get("TOP_CROSSINGS"):
+        case["crossings"] = min(case.get("crossings", 200), int(os.environ["TOP_CROSSINGS"]))
     plan = read_plan(args.plan) if args.plan else None
     if plan:
         place_events(case, plan["events"])
