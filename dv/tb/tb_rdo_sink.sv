@@ -18,7 +18,8 @@ module tb_rdo_sink
   typedef enum int {
     READY_ALWAYS = 0,
     READY_RANDOM = 1,
-    READY_BURSTY = 2
+    READY_BURSTY = 2,
+    READY_STALLS = 3
   } ready_mode_t;
 
   ready_mode_t mode;
@@ -26,6 +27,9 @@ module tb_rdo_sink
   longint unsigned random_state;
   int burst_left;
   bit burst_ready;
+  int stall_max;  // longest stall in stalls mode, in cycles
+  int stall_every;  // mean cycles between stall starts
+  int stall_left;
 
   int origin;  // logged cycles count from here
   int log_file;
@@ -45,6 +49,9 @@ module tb_rdo_sink
     random_state = 64'h2545F4914F6CDD1D;
     burst_left = 0;
     burst_ready = 1'b0;
+    stall_max = 0;
+    stall_every = 0;
+    stall_left = 0;
     origin = 0;
     log_file = 0;
     words = 0;
@@ -63,7 +70,26 @@ module tb_rdo_sink
     duty_permille = duty;
     random_state = 64'h2545F4914F6CDD1D ^ longint'(seed);
     origin = log_origin;
+    read_stalls(case_dir);
     log_file = $fopen({case_dir, "/rdo_words.txt"}, "w");
+  endtask
+
+  // The stall settings are rdo_stall_max and rdo_stall_every lines of case.txt
+  task automatic read_stalls(input string case_dir);
+    int handle;
+    string key;
+    int value;
+    handle = $fopen({case_dir, "/case.txt"}, "r");
+    if (handle == 0) return;
+    while ($fscanf(handle, " %s %d", key, value) == 2) begin
+      if (key == "rdo_stall_max") stall_max = value;
+      else if (key == "rdo_stall_every") stall_every = value;
+    end
+    $fclose(handle);
+    if (mode == READY_STALLS && (stall_max < 1 || stall_every < 1)) begin
+      $display("FAIL rdo: stalls mode without rdo_stall_max and rdo_stall_every in case.txt");
+      errors++;
+    end
   endtask
 
   task automatic close();
@@ -83,6 +109,17 @@ module tb_rdo_sink
     case (mode)
       READY_ALWAYS: return 1'b1;
       READY_RANDOM: return draw(1000) < duty_permille;
+
+      // Random ready at the duty, broken by stalls of 1 to stall_max cycles
+      READY_STALLS: begin
+        if (stall_left == 0 && stall_every > 0 && draw(stall_every) == 0)
+          stall_left = 1 + draw(stall_max);
+        if (stall_left > 0) begin
+          stall_left--;
+          return 1'b0;
+        end
+        return draw(1000) < duty_permille;
+      end
       default: begin
         if (burst_left == 0) begin
           burst_ready = draw(1000) < duty_permille;

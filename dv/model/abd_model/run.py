@@ -14,7 +14,7 @@ def load_case(name):
         return json.load(handle)
 
 
-RDO_READY_MODES = {"always": 0, "random": 1, "bursty": 2}
+RDO_READY_MODES = {"always": 0, "random": 1, "bursty": 2, "stalls": 3}
 
 
 def write_packets(scenario, handle):
@@ -84,6 +84,9 @@ def write_files(scenario, model, folder):
         handle.write("rdo_mode %d\n" % RDO_READY_MODES[ready["mode"]])
         handle.write("rdo_seed %d\n" % ready["seed"])
         handle.write("rdo_duty %d\n" % round(1000 * ready["duty"]))
+        for name in ("stall_max", "stall_every"):
+            if name in ready:
+                handle.write("rdo_%s %d\n" % (name, ready[name]))
         for first, last in stim.resets:
             handle.write("reset %d %d\n" % (first, last))
 
