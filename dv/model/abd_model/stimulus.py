@@ -124,18 +124,18 @@ def equidistant(rng, cfg, **_):
     return Content(cells)
 
 
-def tower_section(rng, cfg, count=100, fifth=True, **_):
-    """Tower partials, up to four per tower, and a fifth on one tower."""
+def tower_section(rng, cfg, count=100, fifth=True, per_row=1, partials=4, **_):
+    """Tower partials, one to partials per tower, and a fifth on one tower."""
     lanes = [lane for lane in range(LANES) if cfg.lane_mask >> lane & 1]
     towers = []
     chosen = [tower for tower in rng.sample(range(2048), count) if tower % 16 in lanes]
     for tower in chosen:
-        for _ in range(rng.randint(1, 4)):
+        for _ in range(rng.randint(1, partials)):
             towers.append((tower, rng.randrange(65536)))
     if fifth and chosen:
         for _ in range(5):
             towers.append((chosen[0], rng.randrange(65536)))
-    content = sparse(rng, cfg)
+    content = sparse(rng, cfg, per_row)
     content.towers = towers
     return content
 
