@@ -458,3 +458,56 @@ def simulate(chip_model, cycles, slots=None, delay=2, ready=None, sender=None):
     result.run(source)
     port.advance(cycles)
     return result, port
+
+
+# RDO ALONE
+# A run of rdo without the rest of the chip: slots of P crossings from bunch 0 of every orbit,
+# each event a copy of one template whose header takes the slot's bunch, seq and orbit, with
+# the frame header on cycle t0 + 9P - 1 + L.
+SEQ_MASK = 0xFFFF
+
+
+@dataclass
+class Template:
+    words: list             # frame header and N slots, as the output port carries them
+    sent: int
+    epoch: int
+    towers: Towers
+
+
+def template_of(event):
+    return Template(list(event.words), len(event.selection.sent), event.epoch,
+                    towers_of(event.result.towers))
+
+
+def slot_seq(start, p, orbit_length):
+    orbit, bunch = divmod(start, orbit_length)
+    return (orbit * (orbit_length // p) + bunch // p) & SEQ_MASK
+
+
+def slot_header(header, bunch, seq, orbit):
+    header &= ~((0xFFF << 36) | (SEQ_MASK << 20) | (0xFFFFFFFF << 96))
+    return header | (bunch << 36) | (seq << 20) | (orbit << 96)
+
+
+def standalone_segment(templates, p, latency, orbit_length, lock, last, cfg):
+    """The Segment of an rdo run that locks on cycle lock and ends on cycle last."""
+    segment = Segment(0, last, lock)
+    crossings = (last - lock) // 9 + 1
+    for orbit in range(crossings // orbit_length + 1):
+        segment.orbits.append((lock + 9 * orbit_length * orbit, orbit, cfg))
+    starts = [orbit * orbit_length + p * index
+              for orbit in range(crossings // orbit_length + 1)
+              for index in range(orbit_length // p)]
+    for start in starts:
+        slot = lock + 9 * start
+        frame = slot + 9 * p - 1 + latency
+        if frame + 9 * p > last:
+            break
+        seq = slot_seq(start, p, orbit_length)
+        template = templates[seq % len(templates)]
+        orbit, bunch = divmod(start, orbit_length)
+        words = [slot_header(template.words[0], bunch, seq, orbit)] + template.words[1:]
+        segment.events[slot] = Held(seq, template.epoch, slot, frame, p, template.sent,
+                                    words[:1 + template.sent], template.towers)
+    return segment
