@@ -172,6 +172,10 @@ def compare_packets(readouts, transfers, cycles, fails):
                          % (word, cycle))
 
 
+def throttle_rises(throttle):
+    return sum(1 for before, after in zip(throttle, throttle[1:]) if after[1] > before[1])
+
+
 def compare_throttle(readouts, resets, lock, throttle, fails):
     high = 0
     for crossing, value in throttle:
@@ -271,12 +275,15 @@ def main(argv=None):
     for item in readouts:
         for name in ("accepted", "throttled", "refused", "not_held", "overflow", "full", "short"):
             setattr(stats, name, getattr(stats, name) + getattr(item.stats, name))
+    l1as = sum(int(fields[2]) for fields in read_lines(args.folder, "l1a_sent.txt"))
     print("PASS readout")
     print("records full %d short %d overflow %d not held %d refused %d throttled %d"
           % (stats.full, stats.short, stats.overflow, stats.not_held, stats.refused,
              stats.throttled))
+    print("l1as %d" % l1as)
     print("throttle high on %d of %d crossings (%.4f)"
           % (high, len(throttle), high / len(throttle)))
+    print("throttle rises %d" % throttle_rises(throttle))
     if reads:
         print("statistics reads %d" % reads)
     return 0
