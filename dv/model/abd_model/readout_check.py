@@ -172,6 +172,25 @@ def compare_packets(readouts, transfers, cycles, fails):
                          % (word, cycle))
 
 
+def lost_and_duplicated(readouts, transfers, cycles):
+    """Records without a complete packet and packets sent twice, keyed by event number and
+    crossing tags. Segments cut by a reset are left out, because a reset discards records."""
+    lost = duplicated = 0
+    for item in readouts:
+        segment = item.segment
+        if segment.last < cycles - 1:
+            continue
+        words = [(index, cycle, word, last) for index, (cycle, word, last) in enumerate(transfers)
+                 if segment.first <= cycle <= segment.shown]
+        keys = [(packet[0][2] >> 12 & 0xFFFFFFFFF, packet[1][2] >> 32)
+                for packet in split_packets(words) if packet[-1][3] and len(packet) > 2]
+        wanted = {((record.number & readout.EVENT_NUMBER_MASK) << 12 | record.bunch & 0xFFF,
+                   record.orbit & 0xFFFFFFFF) for record in item.records}
+        lost += len(wanted - set(keys))
+        duplicated += len(keys) - len(set(keys))
+    return lost, duplicated
+
+
 def throttle_rises(throttle):
     return sum(1 for before, after in zip(throttle, throttle[1:]) if after[1] > before[1])
 
@@ -259,6 +278,10 @@ def main(argv=None):
         return 1
 
     compare_packets(readouts, transfers, info["cycles"], fails)
+    lost, duplicated = lost_and_duplicated(readouts, transfers, info["cycles"])
+    for name, value in (("lost", lost), ("duplicated", duplicated)):
+        if value:
+            fails.append("FAIL %d %s records" % (value, name))
     high = compare_throttle(readouts, info["resets"], info["lock_cycle"], throttle, fails)
     case_expectations(case, readouts, fails)
     reads = compare_statistics(args.folder, case, readouts, info["lock_cycle"], fails)
@@ -280,7 +303,7 @@ def main(argv=None):
     print("records full %d short %d overflow %d not held %d refused %d throttled %d"
           % (stats.full, stats.short, stats.overflow, stats.not_held, stats.refused,
              stats.throttled))
-    print("l1as %d" % l1as)
+    print("l1as %d lost %d duplicated %d" % (l1as, lost, duplicated))
     print("throttle high on %d of %d crossings (%.4f)"
           % (high, len(throttle), high / len(throttle)))
     print("throttle rises %d" % throttle_rises(throttle))

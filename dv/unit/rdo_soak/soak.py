@@ -115,15 +115,7 @@ def check(folder):
     if len(throttle) != end:
         fails.append("FAIL %d throttle samples for %d crossings" % (len(throttle), end))
 
-    # Lost and duplicated records, by event number in the packets that completed
-    numbers = [word >> 24 & readout.EVENT_NUMBER_MASK
-               for item in readout_check.split_packets(
-                   [(index, cycle, word, last) for index, (cycle, word, last)
-                    in enumerate(transfers)])
-               for _, _, word, _ in item[:1]]
-    expected = {record.number for record in result.records}
-    lost = len(expected - set(numbers))
-    duplicated = len(numbers) - len(set(numbers))
+    lost, duplicated = readout_check.lost_and_duplicated([result], transfers, cycles)
     stats = result.stats
     l1as = sum(l1a for _, l1a in slots.values())
     for name, value in (("lost", lost), ("duplicated", duplicated), ("refused", stats.refused),
