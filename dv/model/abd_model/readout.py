@@ -316,14 +316,18 @@ class Readout:
             15: words,
         }
 
-    def throttle_at(self, cycle):
+    def throttle_terms(self, cycle):
+        """The derandomizer, queue and copy backlog conditions of throttle."""
         occupancy, queued, free_from = self.state(cycle)
         cfg = self.bank(cycle)[2]
         depth = cfg.throttle_depth
         backlog = max(0, free_from - cycle)
-        return (DERANDOMIZER - occupancy < (depth + 1) * M_MAX
-                or K - queued < depth + 1
-                or backlog > R - 9 * cfg.l1a_latency - (depth + 1) * C_MAX)
+        return (DERANDOMIZER - occupancy < (depth + 1) * M_MAX,
+                K - queued < depth + 1,
+                backlog > R - 9 * cfg.l1a_latency - (depth + 1) * C_MAX)
+
+    def throttle_at(self, cycle):
+        return any(self.throttle_terms(cycle))
 
     def tags(self, slot):
         start, orbit, _ = self.bank(slot)

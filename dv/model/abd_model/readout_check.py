@@ -191,6 +191,18 @@ def lost_and_duplicated(readouts, transfers, cycles):
     return lost, duplicated
 
 
+def throttle_causes(readouts):
+    """Crossings on which each condition of throttle holds: derandomizer, queue, backlog."""
+    counts = [0, 0, 0]
+    for item in readouts:
+        for slot in sorted(item.throttle):
+            if slot > item.segment.last:
+                break
+            for index, held in enumerate(item.throttle_terms(slot + readout.THROTTLE)):
+                counts[index] += held
+    return counts
+
+
 def throttle_rises(throttle):
     return sum(1 for before, after in zip(throttle, throttle[1:]) if after[1] > before[1])
 
@@ -307,6 +319,7 @@ def main(argv=None):
     print("throttle high on %d of %d crossings (%.4f)"
           % (high, len(throttle), high / len(throttle)))
     print("throttle rises %d" % throttle_rises(throttle))
+    print("throttle terms derandomizer %d queue %d backlog %d" % tuple(throttle_causes(readouts)))
     if reads:
         print("statistics reads %d" % reads)
     return 0

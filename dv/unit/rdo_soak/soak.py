@@ -149,6 +149,8 @@ def check(folder):
     print("l1as %d lost %d duplicated %d" % (l1as, lost, duplicated))
     print("throttle high on %d of %d crossings (%.4f)" % (high, len(throttle), high / len(throttle)))
     print("throttle rises %d" % readout_check.throttle_rises(throttle))
+    print("throttle terms derandomizer %d queue %d backlog %d"
+          % tuple(readout_check.throttle_causes([result])))
     return 0
 
 
