@@ -30,6 +30,7 @@ module tb_rdo_sink
   int stall_max;  // longest stall in stalls mode, in cycles
   int stall_every;  // mean cycles between stall starts
   int stall_left;
+  int drain_cycle;  // ready stays high from this cycle on, so the run ends with the port empty
 
   int origin;  // logged cycles count from here
   int log_file;
@@ -52,6 +53,7 @@ module tb_rdo_sink
     stall_max = 0;
     stall_every = 0;
     stall_left = 0;
+    drain_cycle = 0;
     origin = 0;
     log_file = 0;
     words = 0;
@@ -74,7 +76,7 @@ module tb_rdo_sink
     log_file = $fopen({case_dir, "/rdo_words.txt"}, "w");
   endtask
 
-  // The stall settings are rdo_stall_max and rdo_stall_every lines of case.txt
+  // The rdo_stall_max, rdo_stall_every and rdo_drain_cycle lines of case.txt
   task automatic read_stalls(input string case_dir);
     int handle;
     string key;
@@ -84,6 +86,7 @@ module tb_rdo_sink
     while ($fscanf(handle, " %s %d", key, value) == 2) begin
       if (key == "rdo_stall_max") stall_max = value;
       else if (key == "rdo_stall_every") stall_every = value;
+      else if (key == "rdo_drain_cycle") drain_cycle = value;
     end
     $fclose(handle);
     if (mode == READY_STALLS && (stall_max < 1 || stall_every < 1)) begin
@@ -106,6 +109,7 @@ module tb_rdo_sink
   endfunction
 
   function automatic bit next_ready();
+    if (drain_cycle > 0 && cycle >= drain_cycle) return 1'b1;
     case (mode)
       READY_ALWAYS: return 1'b1;
       READY_RANDOM: return draw(1000) < duty_permille;

@@ -87,6 +87,8 @@ def write_files(scenario, model, folder):
         for name in ("stall_max", "stall_every"):
             if name in ready:
                 handle.write("rdo_%s %d\n" % (name, ready[name]))
+        if "drain" in ready:
+            handle.write("rdo_drain_cycle %d\n" % (scenario.lock_cycle + 9 * ready["drain"]))
         for first, last in stim.resets:
             handle.write("reset %d %d\n" % (first, last))
 
