@@ -24,6 +24,7 @@ TOP_CASES += rdo_orbit_wrap rdo_burst rdo_node_events_p6 rdo_full_copy_p24 rdo_c
   rdo_ignore_throttle rdo_resync rdo_resets rdo_commit_inflight \
   $(foreach p,6 12 24,$(foreach class,empty mixed full,rdo_duty_p$(p)_$(class))) \
   trees_random trees_saturate trees_commit towers_full_p24 towers_p6
+TOP_CASES += rdo_loaded_p6 rdo_depth0 rdo_depth15 rdo_l1a_latency1000
 TOP_LATENCY_CASES := latency_p6 latency_p12
 
 # Directed lane-fault tests, each a +test selection of tb_ctp on the case top_directed
