@@ -67,7 +67,7 @@ repository; where it does not exist yet the row says so.
      - Word-addressed ring sized for 512 crossings at P = 6 plus the copy
        queue; an event is held only if it stays intact until its copy ends,
        decided at acceptance.
-     - ``test-top-rdo_node_events_p6`` (L1A latency 512, L1As on consecutive node events, every record full) and ``test-rdo-accept`` (expired and overflow decisions)
+     - ``test-top-rdo_node_events_p6`` (L1A latency 512, L1As on consecutive node events, every record full), ``test-top-rdo_l1a_latency1000`` (the same at the L1A latency limit of 1000) and ``test-rdo-accept`` (expired and overflow decisions)
    * - 8
      - An APB access cut by a reset of one domain has no defined outcome, and
        the first access after a reset can see a stale acknowledge.
@@ -82,7 +82,7 @@ repository; where it does not exist yet the row says so.
      - medium
      - Tower sums saturated to 16 bits in the readout and flagged; an
        8192-word derandomizer.
-     - ``test-top-towers_full_p24`` (saturated towers in dense sections) and ``test-top-rdo_duty_p*`` (throttle duty at 750 kHz)
+     - ``test-top-towers_full_p24`` (saturated towers in dense sections), ``test-top-rdo_duty_p*`` (throttle duty at 750 kHz) and ``make soak-readout`` (2,000 L1As with full packets at P = 6, 12 and 24, rdo alone)
    * - 10
      - The tower section cannot carry 2048 towers with four partials each at
        P = 6, and nothing says what happens beyond.
@@ -113,7 +113,9 @@ repository; where it does not exist yet the row says so.
      - The ring retention R is 12288 cycles, above the L1A latency plus (D + 1)
        longest copies for every D, and the backlog term of throttle keeps
        every held copy inside it.
-     - ``test-top-rdo_node_events_p6`` (P = 6, N = 53, L = 126, L1A latency 512)
+     - ``test-top-rdo_node_events_p6`` (P = 6, N = 53, L = 126, L1A latency 512),
+       ``test-top-rdo_l1a_latency1000`` (L1A latency 1000) and
+       ``test-top-rdo_depth0``, ``_depth15`` (``THROTTLE_DEPTH`` 0 and 15)
    * - 14
      - RESYNC has no defined effect; clearing the event counter makes the next
        event share an out store entry with an event still being sent.
@@ -151,7 +153,10 @@ repository; where it does not exist yet the row says so.
        header bit; the non-zero count is kept per event so the exact size is
        known at acceptance.
      - ``test-top-rdo_duty_p6_*``, ``_p12_*``, ``_p24_*`` (750 kHz Poisson L1As
-       from empty to full occupancy) and ``make throttle-duty``
+       from empty to full occupancy), ``test-top-rdo_loaded_p6`` (full packets,
+       sink ready one cycle in four with long stalls), ``make soak-readout``
+       (2,000 L1As each at P = 6, 12 and 24 under the same backpressure) and
+       ``make throttle-duty``
    * - 18
      - At P = 6 an event's 2048 sums arrive every 54 cycles, which a 256-bit
        ring and 32 tower banks cannot absorb.

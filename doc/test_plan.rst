@@ -78,14 +78,19 @@ Tests
    * - ``make formal``
      - the derandomizer with the packetizer, nothing lost or duplicated, at a
        reduced size
+   * - ``make soak-readout``
+     - rdo alone in ``tb_rdo_soak`` with model frames and towers, 2,000
+       throttled Poisson L1As per case at P = 6, 12 and 24 under heavy
+       backpressure, outside CI
 
 The top-level cases of ``make test`` are ``occupancy_p6``, ``_p12`` and ``_p24``
 (2,000 events from empty to full), ``mode_change``, ``resets``, ``showers_p6``,
 ``back_to_back_p6`` and ``_p12``, ``latency_p6`` and ``_p12``, ``lane_errors``,
 ``lane_slip``, ``clustering``, ``l1a_resync``, the readout cases ``rdo_orbit_wrap``,
 ``rdo_burst``, ``rdo_node_events_p6``, ``rdo_full_copy_p24``, ``rdo_commit_lower``,
-``rdo_ignore_throttle``, ``rdo_resync``, ``rdo_resets``, ``rdo_commit_inflight``
-and the nine ``rdo_duty_p<P>_<class>`` cases, and ``trees_random``,
+``rdo_ignore_throttle``, ``rdo_resync``, ``rdo_resets``, ``rdo_commit_inflight``,
+the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
+``rdo_depth15`` and ``rdo_l1a_latency1000``, and ``trees_random``,
 ``trees_saturate``, ``trees_commit``, ``towers_full_p24`` and ``towers_p6``. The
 directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
@@ -363,11 +368,17 @@ Readout, throttle and APB (rdo)
      - ``test-rdo-accept``, ``test-top-rdo_burst``
      - ``cover_copy_backlog``
    * - ring retention: an event copied late in its hold
-     - ``test-rdo-accept``, ``test-top-rdo_node_events_p6`` (L1A latency 512)
+     - ``test-rdo-accept``, ``test-top-rdo_node_events_p6`` (L1A latency 512),
+       ``test-top-rdo_l1a_latency1000`` (L1A latency 1000)
      - none
+   * - ``THROTTLE_DEPTH`` at 0 and at 15 (throttle always high)
+     - ``test-top-rdo_depth0``, ``test-top-rdo_depth15``
+     - ``cover_throttle_rise``, ``cover_l1a_throttled``
    * - backpressure on the readout port
      - ``test-rdo-readout``, every top-level case with a random ready
-       (``rdo_duty``, ``rdo_burst``, ``rdo_resets``)
+       (``rdo_duty``, ``rdo_burst``, ``rdo_resets``), long stalls in
+       ``test-top-rdo_loaded_p6``, ``test-top-rdo_depth0`` and
+       ``make soak-readout``
      - ``cover_port_backpressure``
    * - packets sent back to back
      - ``test-rdo-readout``, ``test-top-towers_full_p24``
@@ -405,7 +416,8 @@ Top level
      - ``test-top-mode_change``, ``test-top-rdo_commit_inflight``
      - ``cover_commit_busy_traffic``, ``cover_transition_gap``
    * - no lost or duplicated L1A record at 750 kHz with throttle on
-     - the ``rdo_duty`` cases, ``make formal``
+     - the ``rdo_duty`` cases, ``test-top-rdo_loaded_p6``, ``make formal``
+       and, outside CI, ``make soak-readout``
      - ``cover_throttle_rise``
 
 Cover point results
