@@ -26,7 +26,12 @@ def templates_of(case):
 
 
 def settings_of(case):
+    """The testbench writes no register, so rdo keeps the reset L1A latency and throttle depth."""
     cfg = Config.from_dict(case["config"])
+    reset = Config()
+    if (cfg.l1a_latency, cfg.throttle_depth) != (reset.l1a_latency, reset.throttle_depth):
+        raise readout_check.CheckError("a soak case must keep the reset L1A_LATENCY and "
+                                       "THROTTLE_DEPTH")
     l1a = case["l1a"]
     ready = case["rdo_ready"]
     return cfg, [
