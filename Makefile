@@ -114,7 +114,7 @@ help:
 	@echo "make elab   Yosys elaboration, failing on latches, loops, undriven or multiply driven nets"
 	@echo "make coverage  line, branch and cover point figures of the last make test, goal $(COVERAGE_GOAL)%"
 	@echo "make mutants  run the listed deliberate test bugs of MUTANT_UNITS against their tests"
-	@echo "make soak   the 2000-event occupancy cases at P = 6, 12 and 24, outside CI"
+	@echo "make soak   the 2000-event occupancy cases and the readout soak runs, outside CI"
 	@echo "make clean  remove $(BUILD)/"
 	@echo "Tests: $(TESTS)"
 	@echo "Variables: SEED=$(SEED) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON)"

@@ -29,7 +29,7 @@ TOP_LATENCY_CASES := latency_p6 latency_p12
 
 # The occupancy cases hold 2,000 events each and run whole as soaks outside CI (make soak). make test
 # runs them over their first 3,100 crossings, which is three orbits of 1,024 crossings at every P.
-SOAK_CASES := occupancy_p6 occupancy_p12 occupancy_p24
+OCCUPANCY_SOAKS := occupancy_p6 occupancy_p12 occupancy_p24
 SHORT_CROSSINGS := 3100
 
 # Directed lane-fault tests, each a +test selection of tb_ctp on the case top_directed
@@ -59,7 +59,7 @@ $(BUILD)/tb/obj/tb_ctp: $(wildcard dv/tb/*.sv dv/checkers/*.sv rtl/*.vh rtl/*/*.
 $(TB_CASES)/%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
 	@echo "MODEL $*"
 	@mkdir -p $(TB_CASES)
-	@TOP_CROSSINGS=$(if $(filter $*,$(SOAK_CASES)),$(SHORT_CROSSINGS)) \
+	@TOP_CROSSINGS=$(if $(filter $*,$(OCCUPANCY_SOAKS)),$(SHORT_CROSSINGS)) \
 	  $(PYTHON) dv/tb/top_case.py $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
 
 $(addprefix test-top-,$(TOP_CASES)): test-top-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES)/%/case.txt
@@ -68,15 +68,15 @@ $(addprefix test-top-,$(TOP_CASES)): test-top-%: $(BUILD)/tb/obj/tb_ctp $(TB_CAS
 	$(call test_pass)
 
 # SOAKS
-.PHONY: soak $(addprefix soak-,$(SOAK_CASES))
-soak: $(addprefix soak-,$(SOAK_CASES))
+.PHONY: soak $(addprefix soak-,$(OCCUPANCY_SOAKS))
+soak: $(addprefix soak-,$(OCCUPANCY_SOAKS)) soak-readout
 
 $(TB_CASES)/soak_%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
 	@echo "MODEL soak $*"
 	@mkdir -p $(TB_CASES)
 	@$(PYTHON) dv/tb/top_case.py $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
 
-$(addprefix soak-,$(SOAK_CASES)): soak-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES)/soak_%/case.txt
+$(addprefix soak-,$(OCCUPANCY_SOAKS)): soak-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES)/soak_%/case.txt
 	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/soak_$*,soak_$*)
 	$(call readout_check,$(TB_CASES)/soak_$*)
 	$(call test_pass)
