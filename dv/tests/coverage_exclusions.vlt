@@ -9,3 +9,12 @@ coverage_off -file "rtl/common/macros/*"
 coverage_off -file "rtl/acc/abd_acc_segment_sum.v"
 coverage_off -file "rtl/acc/abd_acc_segment_extreme.v"
 coverage_off -file "rtl/acc/abd_acc_route.v"
+
+// Constant functions that only the elaborator calls, to pick the RAM macro tiling, to schedule the
+// sort network's levels, to count the carry-save levels and to build the CRC matrix. Nothing calls
+// them in simulation or in the netlist, so their points stay at zero in every build.
+coverage_off -file "rtl/common/abd_ram_1r1w.v" -lines 29-91
+coverage_off -file "rtl/common/abd_ram_1rw.v" -lines 29-99
+coverage_off -file "rtl/common/abd_sort_network.v" -lines 26-93
+coverage_off -file "rtl/common/abd_csa_tree.v" -lines 15-45
+coverage_off -file "rtl/lnk/abd_lnk_crc.v" -lines 14-36
