@@ -210,6 +210,12 @@ test:
 # must be hit in some testbench that binds its checker. A figure that misses fails the target
 # unless its name (coverage-lines, coverage-branches or coverage-cover-points) is in
 # dv/tests/known_failing.txt.
+#
+# A branch is one arm of an if, case or conditional operator in an RTL file (a Verilator point of
+# any kind but block), counted once per file, line, column, kind and parameter variant and hit when
+# any run hits it. lcov's own branch figure is printed beside it for information only, because
+# verilator_coverage keys every point by its instance path, so lcov counts an arm once per
+# testbench that builds it and turns a plain statement into a branch once two testbenches build it.
 VERILATOR_COVERAGE ?= verilator_coverage
 LCOV ?= lcov
 COVERAGE_GOAL ?= 90
@@ -228,7 +234,7 @@ coverage:
 	[ $$missing -eq 0 ]
 
 # MERGE
-	@cd $(COVERAGE_DIR) && rm -f merged.dat all.info rtl.info summary.txt
+	@cd $(COVERAGE_DIR) && rm -f merged.dat all.info rtl.info summary.txt branches.txt missed_branches.txt
 	@echo "COVER merge of $$(sort -u $(COVERAGE_RUNS) | wc -l) runs"
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$(cut -d' ' -f2 $(COVERAGE_RUNS) | sort -u) \
 	  > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: merge"; exit 1; }
@@ -259,13 +265,30 @@ coverage:
 	    echo "FAIL coverage: $$name below $$goal%"; status=1; \
 	  fi; \
 	}; \
+	figures() { \
+	  awk -v kind="$$1" -v hit=$$2 -v total=$$3 'BEGIN { printf "%-34s %6.2f%% (%d of %d)\n", kind, 100 * hit / total, hit, total }'; \
+	}; \
 	for kind in lines branches; do \
 	  figure=$$(sed -nE "s/^ *$$kind\.+: [0-9.]+% \(([0-9]+) of ([0-9]+) $$kind\)$$/\1 \2/p" $(COVERAGE_DIR)/summary.txt); \
 	  [ -n "$$figure" ] || { cat $(COVERAGE_DIR)/summary.txt; echo "FAIL coverage: no $$kind figure"; exit 1; }; \
 	  set -- $$figure; \
-	  awk -v kind=$$kind -v hit=$$1 -v total=$$2 'BEGIN { printf "%-12s %6.2f%% (%d of %d)\n", kind, 100 * hit / total, hit, total }'; \
-	  check coverage-$$kind $$1 $$2 $(COVERAGE_GOAL); \
+	  if [ $$kind = lines ]; then \
+	    figures lines $$1 $$2; check coverage-lines $$1 $$2 $(COVERAGE_GOAL); \
+	  else \
+	    figures "lcov branches, once per instance" $$1 $$2; \
+	  fi; \
 	done; \
+	awk -F"'" '/^C / { \
+	    n = split($$2, parts, "\001"); delete field; \
+	    for (i = 1; i <= n; i++) { split(parts[i], pair, "\002"); field[pair[1]] = pair[2] } \
+	    if (field["f"] !~ /^rtl\// || field["o"] == "block" || (field["t"] != "line" && field["t"] != "branch")) next; \
+	    arm = field["f"] ":" field["l"] " " field["o"] " column " field["n"] " " field["page"]; hits[arm] += $$3 } \
+	  END { for (arm in hits) { total++; if (hits[arm] == 0) { missed++; print arm > "$(COVERAGE_DIR)/missed_branches.txt" } } \
+	    close("$(COVERAGE_DIR)/missed_branches.txt"); print total - missed, total > "$(COVERAGE_DIR)/branches.txt" }' \
+	  $(COVERAGE_DIR)/merged.dat; \
+	set -- $$(cat $(COVERAGE_DIR)/branches.txt); \
+	figures branches $$1 $$2; \
+	check coverage-branches $$1 $$2 $(COVERAGE_GOAL); \
 	awk -F"'" '/^C / && index($$2, "\001t\002user\001") { \
 	    n = split($$2, parts, "\001"); delete field; \
 	    for (i = 1; i <= n; i++) { split(parts[i], pair, "\002"); field[pair[1]] = pair[2] } \
