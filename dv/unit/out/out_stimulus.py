@@ -227,6 +227,9 @@ def main():
                             early=True)
     cycle, seq, _ = segment(rng, timeline, cycle, 24, 90, 12, {0: (128, 1000), 1: (5, 1 << 20)}, "random",
                             "alternate", seq, early=True)
+
+    # OUT_COUNT above 128 on both epochs, capped at 128 slots
+    cycle, seq, _ = segment(rng, timeline, cycle, 24, 90, 4, {0: (200, 0), 1: (255, 0)}, "full", "alternate", seq)
     timeline.at(cycle)["cfg"] = (1, 1, CHIP_STAT_BASE + STAT_TRUNCATED)
     timeline.extend(cycle + 2)
     timeline.expected[cycle + 1] = (0, 0, 0, 1, 0)
