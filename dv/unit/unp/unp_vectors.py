@@ -702,6 +702,26 @@ def main():
     bench.cfg(1, cfg_valid=1, cfg_addr=ADDR_LAYER + 3, cfg_bank=1)
     bench.idle(12)
 
+    # Table writes and reads on bank 0, then a copy into bank 1 and an event on it
+    for offset in range(8):
+        bench.cfg(offset, cfg_valid=1, cfg_write=1, cfg_addr=ADDR_LAYER + rng.randrange(LAYERS),
+                  cfg_wdata=rng.getrandbits(32) & 0x1F3FFF)
+    for kind in range(4):
+        bench.cfg(8 + kind, cfg_valid=1, cfg_write=1, cfg_addr=ADDR_TYPE + kind,
+                  cfg_wdata=rng.randrange(256))
+    for offset in range(12, 20):
+        bench.cfg(offset, cfg_valid=1, cfg_write=1, cfg_addr=ADDR_ROW + rng.randrange(64),
+                  cfg_wdata=rng.getrandbits(11))
+    for offset in range(20, 28):
+        bench.cfg(offset, cfg_valid=1, cfg_addr=(ADDR_TYPE + offset % 4, ADDR_ROW + offset)[offset % 2],
+                  cfg_bank=offset // 24)
+    bench.cfg(28, cfg_copy=1, cfg_bank=1)
+    bench.cfg(29, cfg_valid=1, cfg_addr=ADDR_TYPE + 2, cfg_bank=1)
+    bench.idle(32)
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 10))
+    bench.run_event(bench.new_event(p=6, epoch=1, usable=all_lanes, cells=cells))
+    bench.idle(12)
+
     os.makedirs(path, exist_ok=True)
     bench.write(path)
     print("unp vectors: %d cycles, %d events" % (len(bench.stims), bench.seq))
