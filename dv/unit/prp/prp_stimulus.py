@@ -43,7 +43,10 @@ def cluster_sums(rng):
 
 
 def edge_sums(rng):
-    for cells in prp_accuracy.edge_clusters(rng):
+    # One single-cell cluster per entry of the reciprocal seed table: energies 256 to 511 have
+    # their leading one at bit 8, so the eight bits below it are the table index.
+    table_sweep = [np.array([[5, 7, 3, e, 1]]) for e in range(256, 512)]
+    for cells in list(prp_accuracy.edge_clusters(rng)) + table_sweep:
         sums = prp_accuracy.sums_of(cells)
         sums["count"] = cells.shape[0]
         sums["first"] = int(cells[:, 2].min())
