@@ -18,3 +18,10 @@ coverage_off -file "rtl/common/abd_ram_1rw.v" -lines 29-99
 coverage_off -file "rtl/common/abd_sort_network.v" -lines 26-93
 coverage_off -file "rtl/common/abd_csa_tree.v" -lines 15-45
 coverage_off -file "rtl/lnk/abd_lnk_crc.v" -lines 14-36
+
+// The seed table's 256 entries decode every value of its 8-bit index, so its default arm is dead
+coverage_off -file "rtl/prp/abd_prp_recip_table.v" -lines 265
+
+// A width is at most half its coordinate's range (95.5 phi bins, 24,448 in u8.8), well below the
+// 2^16 at which the width path would clamp to 0xFFFF, so the clamp arm is dead for any real cluster
+coverage_off -file "rtl/prp/abd_prp_width.v" -lines 239
