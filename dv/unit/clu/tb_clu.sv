@@ -452,6 +452,14 @@ module tb_clu;
     stat_clear = 1'b0;
     cfg_access(1'b0, Q_CAP_STAT_ADDR, 1'b0, 32'h0, 32'h0, 1'b1);
 
+    // Copy of bank 1 into bank 0
+    cfg_access(1'b1, 14'(`ABD_ADDR_LAYER_BASE + 9), 1'b1, layer_word(5'd21, 9), 32'h0, 1'b1);
+    cfg_access(1'b1, 14'(`ABD_ADDR_LAYER_BASE + 10), 1'b1, layer_word(5'd3, 10), 32'h0, 1'b1);
+    cfg_pulse_copy(1'b0);
+    cfg_access(1'b0, 14'(`ABD_ADDR_LAYER_BASE + 9), 1'b0, 32'h0, 32'd21 << 16, 1'b1);
+    cfg_access(1'b0, 14'(`ABD_ADDR_LAYER_BASE + 10), 1'b0, 32'h0, 32'd3 << 16, 1'b1);
+    cfg_access(1'b0, 14'(`ABD_ADDR_LAYER_BASE + 11), 1'b0, 32'h0, 32'(R2_RESET) << 16, 1'b1);
+
     $display("clu: %0d words, %0d event ends, %0d clustered cells, %0d Q cap events checked",
              words_checked, ends_checked, cells_clustered, q_cap_events);
     if (errors != 0) $display("FAIL tb_clu: %0d errors", errors);
