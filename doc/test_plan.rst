@@ -41,23 +41,26 @@ Tests
      - tfc alone: fast-control spacing, BC0 errors, orbit wraps, L1A and RESYNC
        in one slot, commits near the orbit boundary and the transition gap
    * - ``test-unp``
-     - unp alone: the row vote, dropped records, per-cell arithmetic and towers
+     - unp alone: the row vote, dropped records, per-cell arithmetic, towers,
+       and table writes, reads and copies on both banks
    * - ``test-twr``
      - twr alone: up to five partials per tower, saturation, reset in mid-event
    * - ``test-hst``
      - hst with sed: histogram, smoothing, seeds and both seed caps
    * - ``test-clu``, ``test-clu-macros``
      - clu alone, with and without RAM macros: release timing, Q cap,
-       equidistant cells and the candidate limit
+       equidistant cells, the candidate limit and R2 copies into both banks
    * - ``test-acc``
      - acc alone: merging, forwarding, cap flags and event order
    * - ``test-prp``
      - prp accuracy over 20,000 random clusters and the edge clusters, then the
-       unit on stimulus from the model
+       unit on stimulus from the model, with one cluster for each of the 256
+       entries of the reciprocal seed table
    * - ``test-bdt``
      - bdt alone: random tables, saturation, tree counts and table writes
    * - ``test-out``
-     - out alone: ranking, threshold, slot count and arrival order
+     - out alone: ranking, threshold, slot count (``OUT_COUNT`` up to 255) and
+       arrival order
    * - ``test-rdo``
      - the APB slave and register file: register classes, commits, core and APB
        resets in mid-access, the first access after each reset
@@ -708,6 +711,118 @@ error follows the core reset of ``rdo_resets``.
      - unp
      - 13 (``test-unp``)
      - 3
+
+Line and branch coverage
+------------------------
+
+Every test build carries Verilator's line counters (``--coverage-line``), and
+``make coverage`` merges the data files of the last ``make test``. Lines are
+counted once per source line by lcov. A branch is one arm of an ``if``, a
+``case`` or a conditional operator in a file under ``rtl/``, that is, every
+Verilator point except a plain statement block. It is counted once per file,
+line, column, kind and parameter variant, and it is hit when any run of any
+testbench hits it, the same rule as for the cover points. The 90% goal is
+checked on this figure.
+
+The per-instance figure that lcov reports is printed beside it for information.
+verilator_coverage keys every point by its instance path, so lcov counts an arm
+once per testbench that builds it, and a plain statement line becomes a branch
+as soon as two testbenches build it. A unit test can therefore never lift a
+branch that ``tb_ctp`` misses in its own copy.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/tests/coverage_exclusions.vlt`` holds 12 ``coverage_off`` lines, each group
+under the comment that gives its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - reason
+   * - ``rtl/common/macros/*``
+     - whole files
+     - models of the PDK's RAM macros, which layout replaces
+   * - ``abd_acc_segment_sum.v``, ``abd_acc_segment_extreme.v``,
+       ``abd_acc_route.v``
+     - whole files
+     - counters in these combinational trees make Verilator settle them as
+       loops, which slowed the acc unit test eightfold
+   * - ``abd_ram_1r1w.v``, ``abd_ram_1rw.v``, ``abd_sort_network.v``,
+       ``abd_csa_tree.v``, ``abd_lnk_crc.v``
+     - the constant functions
+     - only the elaborator calls them (macro tiling, sort schedule, carry-save
+       levels, CRC matrix), so their points stay at zero in every build
+   * - ``abd_prp_recip_table.v``
+     - 265
+     - the 256 entries decode every index, so the default arm is dead
+   * - ``abd_prp_width.v``
+     - 239
+     - a width is at most half its coordinate range (24,448 in u8.8 for phi),
+       so the clamp at 2^16 is dead
+   * - ``abd_sed.v``
+     - 174
+     - hst sends one or two rows on every valid cycle and two on its end cycle,
+       so the fall-through for no rows is dead
+
+Figures
+~~~~~~~
+
+The first two rows come from one ``make test`` of the design at commit
+``b09c10f``, before the exclusions of constant functions, the table default, the
+width clamp and the seed row fall-through, and before the unit test cases for
+table banks, ``OUT_COUNT`` above 128 and the reciprocal seed table. The first row
+is the old ``make coverage``, which checked lcov's per-instance figure, and the
+second is ``make coverage`` with the counting rule above on the same data
+files. The third row is a merge, not a run of ``make test``: the same data files
+with the points of the new exclusion ranges removed and the runs of
+``test-out``, ``test-unp``, ``test-prp`` and ``test-clu`` replaced by runs of
+the present tests, summarized by ``make coverage``. The RTL was the same in all
+three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - data
+     - lines
+     - branches
+     - lcov branches, per instance
+   * - ``make test``, old ``make coverage``
+     - 95.92% (3,692 of 3,849)
+     - not counted
+     - 77.00% (10,736 of 13,943)
+   * - ``make test``, ``make coverage``
+     - 95.92% (3,692 of 3,849)
+     - 78.44% (1,932 of 2,463)
+     - 77.00% (10,736 of 13,943)
+   * - merge with the present unit tests and exclusions
+     - 100.00% (3,693 of 3,693)
+     - 99.79% (1,935 of 1,939)
+     - 96.82% (10,743 of 11,096)
+
+Of the 531 arms missed in the second row, 517 sat in the constant functions and
+4 in the seed table's default arm, the width clamp and the seed row
+fall-through, all of which are now excluded. The bank-0 table writes and reads
+of unp (5 arms) and the capped ``OUT_COUNT`` of out (1 arm) are now reached by
+their unit tests. The 157 lines missed before were 150 lines of the constant
+functions, the seed table's default line and 6 lines of the unp bank-0 paths.
+
+Branches still missed
+~~~~~~~~~~~~~~~~~~~~~
+
+These four arms are reached by no test:
+
+- ``abd_unp_tables.v`` line 114, the dropped-record counter held at
+  ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.
+- ``abd_out.v`` lines 170 and 459, an event still open when its frame starts,
+  which qualifies it at once and counts a late frame. The specification calls
+  this never expected and does not give the header of such a frame, so there is
+  no expected value to compare against.
+- ``abd_lnk_lane.v`` line 266, a flush by a header error or a vote loss on the
+  cycle in which a BC0 header is written, which keeps that header. No lane test
+  makes the two meet.
 
 Known gaps
 ----------
