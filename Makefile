@@ -288,6 +288,7 @@ coverage:
 	  $(COVERAGE_DIR)/merged.dat; \
 	set -- $$(cat $(COVERAGE_DIR)/branches.txt); \
 	figures branches $$1 $$2; \
+	[ $$1 -eq $$2 ] || echo "  branches not hit are listed in $(COVERAGE_DIR)/missed_branches.txt"; \
 	check coverage-branches $$1 $$2 $(COVERAGE_GOAL); \
 	awk -F"'" '/^C / && index($$2, "\001t\002user\001") { \
 	    n = split($$2, parts, "\001"); delete field; \
