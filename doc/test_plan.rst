@@ -426,27 +426,13 @@ Top level
 Cover point results
 -------------------
 
-We counted the points with a build of each testbench with ``--coverage-user``
-added to the Verilator command line, each run writing its own ``coverage.dat``
-(``+verilator+coverage+file+``), and summed the ``user`` points of every file by
-checker and name. Every unit test of the table above ran once with ``SEED = 1``.
-The top-level cases run were ``back_to_back_p6``, ``clustering``,
-``l1a_resync``, ``lane_errors``, ``lane_slip``, ``mode_change``,
-``occupancy_p6``, ``rdo_burst``, ``rdo_commit_inflight``, ``rdo_duty_p6_full``,
-``rdo_ignore_throttle``, ``rdo_node_events_p6``, ``rdo_orbit_wrap``,
-``rdo_resets``, ``resets``, ``showers_p6``, ``towers_full_p24``, ``towers_p6``,
-``trees_commit`` and ``trees_saturate``, and the directed tests ``crc``,
-``drop``, ``header``, ``late_bc0``, ``silent`` and ``slip``.
-
-The counts were taken on the design as it stood before the APB handshake fix
-and before the directed tests of lanes lost on their last words. Three cases
-(``resets``, ``rdo_orbit_wrap`` and ``trees_saturate``) therefore stopped at an
-access without PREADY, and ``rdo_resets`` failed on the frame word of the first
-reset cycle. Their points up to the failure are counted. The top-level hits of
-``cover_spacing_error`` and ``cover_bc0_error`` do not come from a designed
-test. They follow the end of fast control in ``rdo_orbit_wrap`` and
-``trees_saturate`` while the testbench waited on the failed access, and one BC0
-error follows the core reset of ``rdo_resets``.
+The counts come from the ``make test`` of commit ``b09c10f`` that gave the
+coverage figures below, with ``SEED = 1``: all 67 tests, every unit and
+top-level test of the tables above, each simulation with its own data file. The
+unit-test column gives the count of each unit test whose testbench binds the
+checker, and the top-level column the sum over every ``tb_ctp`` run. The one
+top-level hit of ``cover_bc0_error`` follows the core reset of ``rdo_resets``
+and does not come from a designed test.
 
 .. list-table::
    :header-rows: 1
@@ -458,19 +444,19 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_cells_merged``
      - acc
      - 4345 (``test-acc``)
-     - 112496
+     - 177383
    * - ``cover_max_clusters``
      - acc
      - 15 (``test-acc``)
-     - 3373
+     - 4477
    * - ``cover_forwarded_update``
      - acc_bank
      - 23725 (``test-acc``)
-     - 570230
+     - 817928
    * - ``cover_score_max``
      - bdt
      - 12 (``test-bdt``)
-     - 542
+     - 510
    * - ``cover_score_min``
      - bdt
      - 24 (``test-bdt``)
@@ -482,23 +468,23 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_all_trees``
      - bdt
      - 122 (``test-bdt``)
-     - 1052
+     - 4794
    * - ``cover_table_write_in_traffic``
      - bdt
      - 32 (``test-bdt``)
      - 44
    * - ``cover_q_cap``
      - clu
-     - 35 (``test-clu``)
-     - 6
+     - 35 (``test-clu``), 35 (``test-clu-macros``)
+     - 27
    * - ``cover_fifo_deep``
      - clu
-     - 2429 (``test-clu``)
-     - 85
+     - 2429 (``test-clu``), 2429 (``test-clu-macros``)
+     - 1164
    * - ``cover_two_events_stored``
      - clu
-     - 885 (``test-clu``)
-     - 29914
+     - 885 (``test-clu``), 885 (``test-clu-macros``)
+     - 36563
    * - ``cover_reset_during_frame``
      - ctp
      - not in a unit test
@@ -510,35 +496,35 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_event_handover``
      - hst
      - 1 (``test-hst``)
-     - 142
+     - 61
    * - ``cover_header_error``
      - lnk
-     - 2 (``test-lnk``)
-     - 7
+     - 3 (``test-lnk``)
+     - 5
    * - ``cover_crc_error``
      - lnk
-     - 2 (``test-lnk``)
+     - 3 (``test-lnk``)
      - 6
    * - ``cover_align_loss``
      - lnk
-     - 7 (``test-lnk``)
-     - 15
+     - 8 (``test-lnk``)
+     - 18
    * - ``vote_realigned_seen``
      - lnk_lane
-     - 1 (``test-lnk``)
+     - 4 (``test-lnk``)
      - 0
    * - ``vote_hold_seen``
      - lnk_lane
-     - not built in these runs
-     - not built in these runs
+     - 3 (``test-lnk``)
+     - 0
    * - ``vote_rewind_seen``
      - lnk_lane
      - 1 (``test-lnk``)
      - 0
    * - ``cover_empty_read``
      - lnk_lane
-     - 19 (``test-lnk``)
-     - 11
+     - 18 (``test-lnk``)
+     - 6
    * - ``cover_fifo_overflow``
      - lnk_lane
      - 0
@@ -546,11 +532,11 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_truncated``
      - out
      - 61 (``test-out``)
-     - 5476
+     - 7092
    * - ``cover_all_slots``
      - out
      - 12 (``test-out``)
-     - 88
+     - 273
    * - ``cover_below_threshold``
      - out
      - 36 (``test-out``)
@@ -558,7 +544,7 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_clusters_before_tags``
      - out
      - 31 (``test-out``)
-     - 466
+     - 1762
    * - ``cover_end_beside_group``
      - prp
      - 50 (``test-prp``)
@@ -566,15 +552,15 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_queue_full``
      - rdo
      - 1917 (``test-rdo-accept``)
-     - 4088
+     - 6681
    * - ``cover_refused``
      - rdo
      - 81 (``test-rdo-accept``)
-     - 100
+     - 106
    * - ``cover_lost_flag``
      - rdo
      - 14 (``test-rdo-accept``)
-     - 13
+     - 15
    * - ``cover_short_overflow``
      - rdo
      - 0
@@ -582,23 +568,23 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_not_held``
      - rdo
      - 33 (``test-rdo-accept``)
-     - 578
+     - 1471
    * - ``cover_full_dense``
      - rdo
      - 1 (``test-rdo-accept``)
-     - 25
+     - 28
    * - ``cover_full_sparse``
      - rdo
      - 48 (``test-rdo-accept``)
-     - 185
+     - 292
    * - ``cover_throttle_rise``
      - rdo
      - 3 (``test-rdo-accept``)
-     - 62
+     - 90
    * - ``cover_l1a_throttled``
      - rdo
      - 115 (``test-rdo-accept``)
-     - 267
+     - 330
    * - ``cover_derand_nearly_full``
      - rdo
      - 3404 (``test-rdo-accept``)
@@ -606,111 +592,111 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_copy_backlog``
      - rdo
      - 5980 (``test-rdo-accept``)
-     - 13473
+     - 13698
    * - ``cover_apb_in_core_reset``
      - rdo
      - 24 (``test-rdo``)
-     - 1
+     - 4
    * - ``cover_apb_cut``
      - rdo
      - 148 (``test-rdo``)
-     - 3
+     - 2
    * - ``cover_access_after_apb_reset``
      - rdo
      - 181 (``test-rdo``)
-     - 3
+     - 1
    * - ``cover_access_after_core_reset``
      - rdo
      - 1 (``test-rdo``)
-     - 25
+     - 49
    * - ``cover_port_backpressure``
      - rdo_readout
      - 30612 (``test-rdo-readout``)
-     - 17569
+     - 32741
    * - ``cover_packets_back_to_back``
      - rdo_readout
      - 571 (``test-rdo-readout``)
-     - 354
+     - 722
    * - ``cover_record_waits``
      - rdo_copy
      - 11886 (``test-rdo-readout``)
-     - 22585
+     - 30330
    * - ``cover_seed_cap``
      - sed
      - 7 (``test-hst``)
-     - 2621
+     - 3432
    * - ``cover_window_cap``
      - sed
      - 20 (``test-hst``)
-     - 1687
+     - 1715
    * - ``cover_orbit_wrap``
      - tfc
      - 31 (``test-tfc``)
-     - 34
+     - 49
    * - ``cover_l1a_last_bunch``
      - tfc
      - 8 (``test-tfc``)
-     - 3
+     - 4
    * - ``cover_l1a_with_resync``
      - tfc
      - 1 (``test-tfc``)
-     - 1
+     - 3
    * - ``cover_commit_unlocked``
      - tfc
      - 1 (``test-tfc``)
-     - 25
+     - 49
    * - ``cover_transition_gap``
      - tfc
      - 11 (``test-tfc``)
-     - 1
+     - 2
    * - ``cover_commit_busy_traffic``
      - tfc
      - 2894 (``test-tfc``)
-     - 748
+     - 1207
    * - ``cover_bc0_error``
      - tfc
      - 2 (``test-tfc``)
-     - 2
+     - 1
    * - ``cover_spacing_error``
      - tfc
      - 3 (``test-tfc``)
-     - 1682
+     - 0
    * - ``cover_fifth_partial``
      - twr
      - 8 (``test-twr``)
-     - 686
+     - 904
    * - ``cover_every_tower``
      - twr
      - 2 (``test-twr``)
-     - 96
+     - 166
    * - ``cover_saturated``
      - twr
      - 19 (``test-twr``)
-     - 963
+     - 1752
    * - ``forwarded_update``
      - twr_slot
      - 11714 (``test-twr``)
-     - 455410
+     - 902656
    * - ``cover_vote_misaligned``
      - unp
      - 9 (``test-unp``)
-     - 3
+     - 8
    * - ``cover_two_rows_close``
      - unp
      - 694 (``test-unp``)
-     - 147726
+     - 232142
    * - ``cover_pair_raised``
      - unp
      - 717 (``test-unp``)
-     - 175706
+     - 284804
    * - ``cover_full_cycle``
      - unp
      - 34 (``test-unp``)
-     - 111601
+     - 167677
    * - ``cover_record_dropped``
      - unp
      - 13 (``test-unp``)
-     - 3
+     - 8
 
 Line and branch coverage
 ------------------------
@@ -837,13 +823,14 @@ These cases have no test, or their point was not hit in the runs above:
   fills a hunting lane's FIFO. It was hit at the top level only, by
   ``directed-late_bc0`` and by lanes that kept sending through the core reset of
   ``rdo_resets``.
-- ``vote_realigned_seen``, ``vote_rewind_seen``, ``cover_end_beside_group`` and
+- ``vote_realigned_seen``, ``vote_hold_seen``, ``vote_rewind_seen``,
+  ``cover_spacing_error``, ``cover_end_beside_group`` and
   ``cover_below_threshold`` were hit by their unit tests only. Every top-level
   case keeps ``OUT_THRESHOLD`` at 0.
 - ``cover_short_overflow`` was hit only by ``test-top-rdo_ignore_throttle``.
   ``test-rdo-accept`` never gives a short record flagged overflow.
 - ``cover_event_handover`` was hit once in ``test-hst``. At the top level only
-  ``occupancy_p6`` reached it.
+  the three occupancy cases reached it.
 - Every top-level case keeps ``THROTTLE_DEPTH`` at 2 and ``LANE_MASK`` at
   ``0xFFFF``. An inactive lane is checked in ``test-lnk`` only, and the throttle
   at any other depth (a depth of 7 or more keeps it high) has no test.
@@ -855,11 +842,3 @@ These cases have no test, or their point was not hit in the runs above:
 - The tie between equidistant seeds and the eight-candidate limit have directed
   cases in ``test-clu`` but no cover point, because neither is visible on the
   signals the clu checker sees.
-- ``vote_hold_seen`` was added to the lane checker after these runs, and the
-  directed tests ``lost_mid``, ``misaligned_last1`` to ``_last3`` and the two
-  ``misaligned_before_bc0`` tests are newer than the design we ran. The cases
-  ``occupancy_p12``, ``occupancy_p24``, ``back_to_back_p12``, ``latency_p6``,
-  ``latency_p12``, ``rdo_full_copy_p24``, ``rdo_commit_lower``, ``rdo_resync``,
-  eight of the nine ``rdo_duty`` cases, ``trees_random`` and the directed
-  ``skew`` test were not run with coverage either, so their hits are not in the
-  table.
