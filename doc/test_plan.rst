@@ -762,11 +762,10 @@ width clamp and the seed row fall-through, and before the unit test cases for
 table banks, ``OUT_COUNT`` above 128 and the reciprocal seed table. The first row
 is the old ``make coverage``, which checked lcov's per-instance figure, and the
 second is ``make coverage`` with the counting rule above on the same data
-files. The third row is a merge, not a run of ``make test``: the same data files
-with the points of the new exclusion ranges removed and the runs of
-``test-out``, ``test-unp``, ``test-prp`` and ``test-clu`` replaced by runs of
-the present tests, summarized by ``make coverage``. The RTL was the same in all
-three.
+files. The third row is a merge, not a run of ``make test``: the top-level data
+files of that run with the points of the new exclusion ranges removed, and a new
+run of every unit test, summarized by ``make coverage``. The RTL was the same in
+all three.
 
 .. list-table::
    :header-rows: 1
