@@ -797,7 +797,7 @@ functions, the seed table's default line and 6 lines of the unp bank-0 paths.
 Branches still missed
 ~~~~~~~~~~~~~~~~~~~~~
 
-These four arms are reached by no test:
+These four arms were reached by no run of the merge:
 
 - ``abd_unp_tables.v`` line 114, the dropped-record counter held at
   ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.
@@ -805,9 +805,9 @@ These four arms are reached by no test:
   which qualifies it at once and counts a late frame. The specification calls
   this never expected and does not give the header of such a frame, so there is
   no expected value to compare against.
-- ``abd_lnk_lane.v`` line 266, a flush by a header error or a vote loss on the
-  cycle in which a BC0 header is written, which keeps that header. No lane test
-  makes the two meet.
+- ``abd_lnk_lane.v``, a flush by a header error on the cycle in which a word
+  that looks like a BC0 header is on hand, which keeps that word. A directed
+  case of ``test-lnk`` written since then reaches it.
 
 Known gaps
 ----------
