@@ -85,6 +85,13 @@ Tests
      - rdo alone in ``tb_rdo_soak`` with model frames and towers, 2,000
        throttled Poisson L1As per case at P = 6, 12 and 24 under heavy
        backpressure, outside CI
+   * - ``make gate-reset GATE_UNIT=<unit>``
+     - outside CI: the unit's netlist from ``make synth UNIT=<unit>`` in Icarus
+       with the ASAP7 cell models, from an unknown state with idle inputs,
+       every control output 0 or 1 on each of the 200 cycles after a reset of
+       4 cycles (benches for tfc, unp, twr, prp, sed, clu, lnk and rdo, each
+       watching the unit's valid, first, last, end, per-lane valid, APB,
+       commit and throttle outputs)
 
 The top-level cases of ``make test`` are ``occupancy_p6``, ``_p12`` and ``_p24``
 (2,000 events from empty to full), ``mode_change``, ``resets``, ``showers_p6``,
