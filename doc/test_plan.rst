@@ -809,9 +809,10 @@ These four arms were reached by no run of the merge:
 - ``abd_unp_tables.v`` line 114, the dropped-record counter held at
   ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.
 - ``abd_out.v`` lines 170 and 459, an event still open when its frame starts,
-  which qualifies it at once and counts a late frame. The specification calls
-  this never expected and does not give the header of such a frame, so there is
-  no expected value to compare against.
+  which qualifies it at once and counts a late frame. The register file refuses
+  a ``LATENCY`` below ``ABD_LATENCY_MIN``, so no whole-chip case can make a late
+  frame, and the specification does not give the header of such a frame, so a
+  unit test would have no expected value to compare against.
 - ``abd_lnk_lane.v``, a flush by a header error on the cycle in which a word
   that looks like a BC0 header is on hand, which keeps that word. A directed
   case of ``test-lnk`` written since then reaches it.
