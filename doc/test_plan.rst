@@ -838,12 +838,13 @@ These cases have no test, or their point was not hit in the runs above:
   ``test-rdo-accept`` never gives a short record flagged overflow.
 - ``cover_event_handover`` was hit once in ``test-hst``. At the top level only
   the three occupancy cases reached it.
-- Every top-level case keeps ``THROTTLE_DEPTH`` at 2 and ``LANE_MASK`` at
-  ``0xFFFF``. An inactive lane is checked in ``test-lnk`` only, and the throttle
-  at any other depth (a depth of 7 or more keeps it high) has no test.
-- No test holds an event for the longest ``L1A_LATENCY`` (1000 crossings). The
-  longest in a case is 512 crossings (``rdo_node_events_p6``), and ring
-  retention has no cover point.
+- Every top-level case keeps ``LANE_MASK`` at ``0xFFFF``, so an inactive lane is
+  checked in ``test-lnk`` only. ``THROTTLE_DEPTH`` is 2 in every top-level case
+  except ``rdo_depth0`` and ``rdo_depth15``, and the depths between have no
+  test.
+- Ring retention has no cover point. ``rdo_l1a_latency1000`` holds events for
+  the longest ``L1A_LATENCY`` (1000 crossings), and ``rdo_node_events_p6`` for
+  512.
 - The expired outcome of an L1A cannot occur with the specified ranges, and no
   test reaches an overflow caused by the copy backlog alone.
 - The tie between equidistant seeds and the eight-candidate limit have directed
