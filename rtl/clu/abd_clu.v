@@ -372,17 +372,21 @@ module abd_clu (
     if (rst) begin
       m_clu_valid <= 1'b0;
       m_clu_event_end <= 1'b0;
+      m_clu_cell_valid <= {CELLS{1'b0}};
+      m_clu_cell_clustered <= {CELLS{1'b0}};
     end else begin
       m_clu_valid <= s5_valid_reg;
       m_clu_event_end <= end_pipe_reg[END_STAGES-1];
+
+      // The cell bits come from the word FIFO, which has no reset, so they are qualified here
+      m_clu_cell_valid <= s5_valid_reg ? s5_cell_valid_reg : {CELLS{1'b0}};
+      m_clu_cell_clustered <= s5_valid_reg ? match_found & s5_cell_valid_reg : {CELLS{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     m_clu_seq <= s5_seq_reg;
-    m_clu_cell_valid <= s5_cell_valid_reg;
     m_clu_cell <= out_cell;
-    m_clu_cell_clustered <= match_found & s5_cell_valid_reg;
     m_clu_cell_id <= out_id;
     m_clu_floor <= s5_floor_reg;
     m_clu_event_seq <= end_seq_pipe_reg[END_STAGES-1];
