@@ -1,7 +1,13 @@
 // L1A acceptance: record decision, ordered record queue, buffer state and throttle.
 `include "abd_ctp_defs.vh"
 
-module abd_rdo_accept (
+module abd_rdo_accept #(
+    parameter QUEUE_DEPTH = `ABD_RDO_QUEUE_DEPTH,
+    parameter DERAND_DEPTH = `ABD_RDO_DERAND_WORDS,
+    parameter RETENTION_CYCLES = `ABD_RDO_RETENTION,
+    parameter PACKET_WORDS_MAX = `ABD_RDO_PACKET_MAX,
+    parameter COPY_CYCLES_MAX = `ABD_RDO_COPY_MAX
+) (
     input                                      clk,
     input                                      rst,
     input      [                          3:0] step,
@@ -37,19 +43,18 @@ module abd_rdo_accept (
     output reg                                 m_stat_overflow
 );
 
-  localparam QUEUE_DEPTH = `ABD_RDO_QUEUE_DEPTH;
-  localparam POINTER_WIDTH = 4;
+  localparam POINTER_WIDTH = $clog2(QUEUE_DEPTH);
   localparam COUNT_WIDTH = POINTER_WIDTH + 1;
   localparam TIME_WIDTH = `ABD_RDO_TIME_WIDTH;
   localparam OCCUPANCY_WIDTH = 14;  // 0 to 8192 words
   localparam BACKLOG_WIDTH = 14;  // at most K longest copies
   localparam COPY_WIDTH = `ABD_RDO_COPY_TIME_WIDTH;
   localparam PAYLOAD_WIDTH = `ABD_RDO_PAYLOAD_WIDTH;
-  localparam [OCCUPANCY_WIDTH-1:0] DERAND_WORDS = `ABD_RDO_DERAND_WORDS;
-  localparam [TIME_WIDTH-1:0] RETENTION = `ABD_RDO_RETENTION;
+  localparam [OCCUPANCY_WIDTH-1:0] DERAND_WORDS = DERAND_DEPTH;
+  localparam [TIME_WIDTH-1:0] RETENTION = RETENTION_CYCLES;
   localparam [COUNT_WIDTH-1:0] QUEUE_FULL = QUEUE_DEPTH;
-  localparam [15:0] PACKET_MAX = `ABD_RDO_PACKET_MAX;
-  localparam [12:0] COPY_MAX = `ABD_RDO_COPY_MAX;
+  localparam [15:0] PACKET_MAX = PACKET_WORDS_MAX;
+  localparam [12:0] COPY_MAX = COPY_CYCLES_MAX;
 
   localparam [3:0] STEP_L1A = 4'd2;
   localparam [3:0] STEP_DECIDE = 4'd3;  // c = t0 + 3

@@ -1,7 +1,9 @@
 // Readout copy engine: writes each record's header, tag, frame rows and towers into the derandomizer.
 `include "abd_ctp_defs.vh"
 
-module abd_rdo_copy (
+module abd_rdo_copy #(
+    parameter TOWER_ROWS = `ABD_RDO_TOWER_ROWS
+) (
     input                                      clk,
     input                                      rst,
     input                                      s_rec_valid,
@@ -27,7 +29,7 @@ module abd_rdo_copy (
   localparam ROW_WIDTH = 5;
   localparam SLOT_WIDTH = `ABD_RDO_TOWER_ADDR_WIDTH - ROW_WIDTH;
   localparam TOWERS_PER_ROW = 64;
-  localparam LAST_ROW_INDEX = `ABD_RDO_TOWER_ROWS - 1;
+  localparam LAST_ROW_INDEX = TOWER_ROWS - 1;
   localparam [ROW_WIDTH-1:0] LAST_ROW = LAST_ROW_INDEX[ROW_WIDTH-1:0];
 
   // RECORD FIELDS
