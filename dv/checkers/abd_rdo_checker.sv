@@ -50,13 +50,35 @@ module abd_rdo_checker (
     input logic [4:0] write_pointer,
     input logic [4:0] read_pointer,
     input logic frame_overflow,
-    input logic tower_overflow
+    input logic tower_overflow,
+    input logic [3:0] throttle_depth,
+    input logic [`ABD_L1A_LATENCY_WIDTH-1:0] l1a_latency,
+    input logic locked,
+    input logic l1a_pending,
+    input logic throttle_next,
+    input logic overflow,
+    input logic full,
+    input logic copy_end,
+    input logic [`ABD_RDO_TIME_WIDTH-1:0] time_now,
+    input logic [`ABD_RDO_TIME_WIDTH-1:0] target_time,
+    input logic [5:0] frame_queue_counts,  // bank 1, bank 0
+    input logic [5:0] tower_queue_counts,
+    input logic frame_write_valid,
+    input logic frame_write_bank,
+    input logic frame_read_valid,
+    input logic frame_read_bank,
+    input logic tower_write_valid,
+    input logic tower_write_bank,
+    input logic tower_read_valid,
+    input logic tower_read_bank
 );
 
   localparam int DERAND_WORDS = `ABD_RDO_DERAND_WORDS;
   localparam int PACKET_MAX = `ABD_RDO_PACKET_MAX;
   localparam int QUEUE_DEPTH = `ABD_RDO_QUEUE_DEPTH;
   localparam int BACKLOG_MAX = `ABD_RDO_QUEUE_DEPTH * `ABD_RDO_COPY_MAX;
+  localparam int COPY_MAX = `ABD_RDO_COPY_MAX;
+  localparam int RETENTION = `ABD_RDO_RETENTION;
 
   // APB protocol seen from the slave
   setup_then_access :
@@ -196,12 +218,111 @@ module abd_rdo_checker (
       step == 4'd5 && !m_throttle |-> DERAND_WORDS - int'(occupancy) >= PACKET_MAX &&
       int'(queued) < QUEUE_DEPTH);
 
+  // THROTTLE RESERVE
+  // The sender is taken to obey throttle THROTTLE_DEPTH crossings late until it first sends an
+  // L1A that this rule forbids, or the depth changes. Up to then, credit counts the L1As it may
+  // still send on throttle already shown, and the buffers keep room for that many maximum records.
+  // The same invariants carry the throttle proof in dv/formal.
+  logic [15:0] seen;  // throttle of the crossings before this one, latest in bit 0
+  logic [3:0] obeyed_depth;
+  logic sender_obeys;
+  logic l1a_allowed;
+  int credit;
+
+  assign l1a_allowed = throttle_depth == 4'd0 ? !m_throttle : !seen[throttle_depth-4'd1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seen <= '1;
+      sender_obeys <= 1'b1;
+      obeyed_depth <= throttle_depth;
+    end else begin
+      if (step == 4'd2) begin
+        seen <= {seen[14:0], m_throttle};
+        if (s_l1a_valid && !l1a_allowed) sender_obeys <= 1'b0;
+      end
+      if (throttle_depth != obeyed_depth) sender_obeys <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    credit = int'(l1a_pending);
+    for (int crossing = 0; crossing < 16; crossing++) begin
+      if (crossing < int'(throttle_depth)) credit += int'(!seen[crossing]);
+    end
+    if (step == 4'd8) credit += int'(locked && !throttle_next);
+    else if (step <= 4'd2) credit += int'(!m_throttle);
+  end
+
+  no_refusal_within_depth :
+  assert property (@(posedge clk) disable iff (rst) sender_obeys |-> !refused);
+  no_overflow_within_depth :
+  assert property (@(posedge clk) disable iff (rst) sender_obeys |-> !(push && overflow));
+  occupancy_reserve :
+  assert property (@(posedge clk) disable iff (rst)
+      sender_obeys |-> int'(occupancy) + PACKET_MAX * credit <= DERAND_WORDS);
+  queue_reserve :
+  assert property (@(posedge clk) disable iff (rst)
+      sender_obeys |-> int'(queued) + credit <= QUEUE_DEPTH);
+  backlog_reserve :
+  assert property (@(posedge clk) disable iff (rst)
+      sender_obeys && credit != 0 |->
+      int'(backlog) + COPY_MAX * credit <= RETENTION - 9 * int'(l1a_latency));
+
+  // RETENTION
+  // Every full record's copy ends while its event is still intact in the rings
+  logic [`ABD_RDO_TIME_WIDTH-1:0] lookup_time;
+  logic [`ABD_RDO_TIME_WIDTH:0] entries[$];  // full flag and frame header time per queued record
+  logic [`ABD_RDO_TIME_WIDTH:0] copying;
+  logic [`ABD_RDO_TIME_WIDTH-1:0] copy_age;
+
+  always @(posedge clk) begin
+    if (step == 4'd4) lookup_time <= target_time;
+    if (rst) begin
+      entries.delete();
+    end else begin
+      if (push) entries.push_back({full, lookup_time});
+      if (copy_start && entries.size() != 0) begin
+        copying <= entries[0];
+        entries.pop_front();
+      end
+    end
+  end
+
+  assign copy_age = copy_start && entries.size() != 0 ? time_now - entries[0][`ABD_RDO_TIME_WIDTH-1:0] :
+      time_now - copying[`ABD_RDO_TIME_WIDTH-1:0];
+
+  copy_within_retention :
+  assert property (@(posedge clk) disable iff (rst)
+      copy_end && (copy_start && entries.size() != 0 ? entries[0][`ABD_RDO_TIME_WIDTH] :
+      copying[`ABD_RDO_TIME_WIDTH]) |-> int'(copy_age) <= RETENTION);
+
   // RINGS
-  // A write that meets a read on its bank waits in the ring's queue, which must never overflow
+  // A write that meets a read on its bank waits in the ring's queue. Neither the writers nor the
+  // copy engine touch one bank on two cycles in a row, so a queue never holds more than one row,
+  // as the ring proof in dv/formal shows under these two rules.
   ring_queue_frame :
   assert property (@(posedge clk) disable iff (rst) !frame_overflow);
   ring_queue_tower :
   assert property (@(posedge clk) disable iff (rst) !tower_overflow);
+  ring_queue_frame_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_queue_counts[2:0] <= 3'd1 && frame_queue_counts[5:3] <= 3'd1);
+  ring_queue_tower_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      tower_queue_counts[2:0] <= 3'd1 && tower_queue_counts[5:3] <= 3'd1);
+  frame_writes_alternate :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_write_valid ##1 frame_write_valid |-> frame_write_bank != $past(frame_write_bank));
+  frame_reads_alternate :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_read_valid ##1 frame_read_valid |-> frame_read_bank != $past(frame_read_bank));
+  tower_writes_alternate :
+  assert property (@(posedge clk) disable iff (rst)
+      tower_write_valid ##1 tower_write_valid |-> tower_write_bank != $past(tower_write_bank));
+  tower_reads_alternate :
+  assert property (@(posedge clk) disable iff (rst)
+      tower_read_valid ##1 tower_read_valid |-> tower_read_bank != $past(tower_read_bank));
 
   copy_to_shadow :
   assert property (@(posedge clk) disable iff (rst) cfg_copy |-> cfg_bank == !active_epoch);
@@ -311,5 +432,25 @@ bind abd_rdo abd_rdo_checker u_checker (
     .write_pointer(u_accept.write_pointer_reg),
     .read_pointer(u_accept.read_pointer_reg),
     .frame_overflow(|u_frame_ring.overflow),
-    .tower_overflow(|u_tower_ring.overflow)
+    .tower_overflow(|u_tower_ring.overflow),
+    .throttle_depth(throttle_depth),
+    .l1a_latency(l1a_latency),
+    .locked(u_accept.locked),
+    .l1a_pending(u_accept.l1a_reg),
+    .throttle_next(u_accept.throttle_next_reg),
+    .overflow(u_accept.overflow),
+    .full(u_accept.full),
+    .copy_end(u_accept.copy_end),
+    .time_now(u_accept.time_now),
+    .target_time(u_accept.s_target_time),
+    .frame_queue_counts({u_frame_ring.g_bank[1].count_reg, u_frame_ring.g_bank[0].count_reg}),
+    .tower_queue_counts({u_tower_ring.g_bank[1].count_reg, u_tower_ring.g_bank[0].count_reg}),
+    .frame_write_valid(frame_write_valid),
+    .frame_write_bank(frame_write_addr[0]),
+    .frame_read_valid(frame_read_valid),
+    .frame_read_bank(frame_read_addr[0]),
+    .tower_write_valid(tower_write_valid),
+    .tower_write_bank(tower_write_addr[0]),
+    .tower_read_valid(tower_read_valid),
+    .tower_read_bank(tower_read_addr[0])
 );
