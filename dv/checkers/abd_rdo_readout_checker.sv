@@ -7,6 +7,7 @@ module abd_rdo_readout_checker #(
     input logic                s_rec_valid,
     input logic [        63:0] s_rec_header,
     input logic                s_rec_take,
+    input logic                copy_start,
     input logic                write_valid,
     input logic [         2:0] write_count,
     input logic [       255:0] write_data,
@@ -104,6 +105,34 @@ module abd_rdo_readout_checker #(
   assert property (@(posedge clk) disable iff (rst)
     transfer |-> m_rdo_last == (packet_words_reg == 2 + 32'(owed_header[`ABD_RH_PAYLOAD])));
 
+  // RECORDS AT THE WRITES
+  // The header and tag write of each record starts a packet of the write stream, and no payload
+  // write runs into the next one. The records proof in dv/formal shows the same at a small size.
+  int unsigned writer_left_reg;  // payload words of the packet still to be written
+  logic        header_pending_reg;
+  logic        header_write;
+
+  assign header_write = write_valid && header_pending_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      writer_left_reg    <= 0;
+      header_pending_reg <= 1'b0;
+    end else begin
+      header_pending_reg <= copy_start;
+      if (header_write) writer_left_reg <= 32'(write_data[`ABD_RH_PAYLOAD]);
+      else if (write_valid) writer_left_reg <= writer_left_reg - 32'(write_count);
+    end
+  end
+
+  header_starts_packet :
+  assert property (@(posedge clk) disable iff (rst)
+    header_write |-> writer_left_reg == 0 && write_count == 3'd2);
+
+  payload_within_packet :
+  assert property (@(posedge clk) disable iff (rst)
+    write_valid && !header_write |-> 32'(write_count) <= writer_left_reg);
+
   // NOTHING LOST, DUPLICATED OR INVENTED
   // Words leave the port in the order they were written, each once, and never before they were
   // written. The formal harness proves the same on a small derandomizer.
@@ -168,7 +197,11 @@ module abd_rdo_copy_checker (
     input logic                                m_write_valid,
     input logic [                         2:0] m_write_count,
     input logic                                m_frame_read_valid,
+    input logic                                frame_read_bank,
     input logic                                m_tower_read_valid,
+    input logic                                tower_read_bank,
+    input logic [                       127:0] record_words,
+    input logic [                       127:0] m_write_words,
     input logic                                tower_request_first,
     input logic                                tower_request_next
 );
@@ -221,7 +254,17 @@ module abd_rdo_copy_checker (
 
   header_and_tag_written :
   assert property (@(posedge clk) disable iff (rst)
-    s_rec_take |-> ##2 m_write_valid && m_write_count == 3'd2);
+    s_rec_take |-> ##2 m_write_valid && m_write_count == 3'd2 &&
+        m_write_words == $past(record_words, 2));
+
+  // Consecutive ring reads go to different banks, so a ring write waits at most one cycle
+  frame_reads_alternate :
+  assert property (@(posedge clk) disable iff (rst)
+    m_frame_read_valid ##1 m_frame_read_valid |-> frame_read_bank != $past(frame_read_bank));
+
+  tower_reads_alternate :
+  assert property (@(posedge clk) disable iff (rst)
+    m_tower_read_valid ##1 m_tower_read_valid |-> tower_read_bank != $past(tower_read_bank));
 
   // One tower read per cycle, so row 0 of a record never meets a next-row read of the one before
   tower_requests_apart :
@@ -265,6 +308,7 @@ bind abd_rdo_readout abd_rdo_readout_checker #(
     .s_rec_valid (s_rec_valid),
     .s_rec_header(s_rec_record[`ABD_RD_HEADER]),
     .s_rec_take  (s_rec_take),
+    .copy_start  (u_copy.start_reg),
     .write_valid (write_valid),
     .write_count (write_count),
     .write_data  (write_data),
@@ -293,7 +337,11 @@ bind abd_rdo_copy abd_rdo_copy_checker u_checker (
     .m_write_valid     (m_write_valid),
     .m_write_count     (m_write_count),
     .m_frame_read_valid(m_frame_read_valid),
+    .frame_read_bank   (m_frame_read_addr[0]),
     .m_tower_read_valid(m_tower_read_valid),
+    .tower_read_bank   (m_tower_read_addr[0]),
+    .record_words      (s_rec_record[127:0]),
+    .m_write_words     (m_write_data[127:0]),
     .tower_request_first(tower_request_first),
     .tower_request_next(tower_request_next)
 );
