@@ -220,9 +220,10 @@ module abd_rdo_checker (
 
   // THROTTLE RESERVE
   // The sender is taken to obey throttle THROTTLE_DEPTH crossings late until it first sends an
-  // L1A that this rule forbids, or the depth changes. Up to then, credit counts the L1As it may
-  // still send on throttle already shown, and the buffers keep room for that many maximum records.
-  // The same invariants carry the throttle proof in dv/formal.
+  // L1A that this rule forbids. Up to then, credit counts the L1As it may still send on throttle
+  // already shown, and the buffers keep room for that many maximum records. The same invariants
+  // carry the throttle proof in dv/formal. A new depth restarts the throttle history, and the
+  // check ends there unless the readout is empty, because the reserve was kept for the old depth.
   logic [15:0] seen;  // throttle of the crossings before this one, latest in bit 0
   logic [3:0] obeyed_depth;
   logic sender_obeys;
@@ -241,7 +242,11 @@ module abd_rdo_checker (
         seen <= {seen[14:0], m_throttle};
         if (s_l1a_valid && !l1a_allowed) sender_obeys <= 1'b0;
       end
-      if (throttle_depth != obeyed_depth) sender_obeys <= 1'b0;
+      if (throttle_depth != obeyed_depth) begin
+        obeyed_depth <= throttle_depth;
+        seen <= '1;
+        if (credit != 0 || queued != '0 || occupancy != '0) sender_obeys <= 1'b0;
+      end
     end
   end
 
