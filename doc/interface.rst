@@ -1155,6 +1155,66 @@ Resets, commits and RESYNC
   and events already written keep their contents, so a commit that lowers N or P
   changes nothing for them.
 
+Readout proofs
+~~~~~~~~~~~~~~
+
+``make formal`` proves the readout rules below with SymbiYosys at reduced
+sizes, set through the parameters of the rdo modules. A sender obeys throttle
+``D`` crossings late when it sends an L1A on crossing ``X`` only if
+``m_throttle`` was low on crossing ``X - D``. The target event of every L1A is
+taken as any event whose frame header ``W`` satisfies
+``9 * P <= a - W <= 9 * LAT + 5 - 9 * P``, with any packet size up to
+``M_MAX`` and any copy time up to ``C_MAX``, so a commit that lowers N or P is
+covered. The same properties are concurrent assertions in ``abd_rdo_checker``
+and ``abd_rdo_readout_checker``, which run in every rdo unit test and every
+top-level test. There the sender is followed from reset, and the throttle
+assertions stop applying once it sends an L1A the rule forbids, or ``D``
+changes while the readout holds records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - design and reduced sizes
+     - environment
+     - proved
+   * - ``throttle:depth0``, ``depth1``, ``depth3``, ``depth15``
+     - ``abd_rdo_accept`` with ``K = 4``, 48 derandomizer words,
+       ``M_MAX = 12``, ``C_MAX = 30``, ``R = 300``
+     - a sender ``D`` crossings late (``D = 3`` is the largest that lets
+       throttle fall at these sizes, as ``D = 6`` is at full size), any
+       ``LAT`` up to 1000, any port backpressure
+     - by k-induction (depth 10): no L1A is refused, no overflow record is
+       made, ``O`` never exceeds the derandomizer, ``Q`` never exceeds ``K``,
+       and every full record's copy ends by ``W + R``
+   * - ``records:bmc``
+     - ``abd_rdo_accept`` and ``abd_rdo_copy`` with ``K = 2``, 32
+       derandomizer words, one tower row per event and at most one cluster
+       record, sparse and dense tower sections with 0, 1, 9 or 16 non-zero
+       towers in each group of 16
+     - any L1A and port pattern, an L1A possible every four cycles
+     - to depth 20: every accepted record is written into the derandomizer
+       exactly once, in acceptance order, as one packet whose length is the
+       one fixed at acceptance, and no write exceeds the free space
+   * - ``derand:prove``
+     - ``abd_rdo_derand`` and ``abd_rdo_packet`` with 16 words
+     - any well-framed write stream within the free space, any backpressure
+     - by k-induction: every word leaves the port once and in order, one CRC
+       word closes each packet of the write stream
+   * - ``ring:prove``
+     - ``abd_rdo_ring`` with 16 rows of 32 bits and its four-row queues
+     - no bank written, and no bank read, on two cycles in a row; a row read
+       at least three cycles after its write
+     - by k-induction: a queue never holds more than one row, and a read
+       returns the row's last written value
+
+The records bound of 20 cycles reaches, from reset, a refused L1A behind a
+full queue of two and the third record written behind two others. The port
+side of the record order follows from the derandomizer proof, because the
+packets at the port are exactly the packets of the write stream. The two ring
+rules are asserted in ``abd_rdo_checker`` for both rings, and the copy
+engine's reads are also asserted in ``records:bmc``.
+
 Register map
 ------------
 
