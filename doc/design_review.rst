@@ -151,7 +151,9 @@ repository; where it does not exist yet the row says so.
        header bit; the non-zero count is kept per event so the exact size is
        known at acceptance.
      - ``test-top-rdo_duty_p6_*``, ``_p12_*``, ``_p24_*`` (750 kHz Poisson L1As
-       from empty to full occupancy) and ``make throttle-duty``
+       from empty to full occupancy) and ``make throttle-duty``; ``make formal``
+       task ``records:bmc`` (sparse and dense records written with exactly the
+       length fixed at acceptance)
    * - 18
      - At P = 6 an event's 2048 sums arrive every 54 cycles, which a 256-bit
        ring and 32 tower banks cannot absorb.
@@ -164,7 +166,10 @@ repository; where it does not exist yet the row says so.
        N = 128, with L1As on each following crossing while throttle is low.
      - high
      - One ordered queue for full and short records, counted by throttle.
-     - ``test-top-rdo_full_copy_p24``
+     - ``test-top-rdo_full_copy_p24``; ``make formal`` tasks
+       ``throttle:depth0``, ``depth1``, ``depth3`` and ``depth15`` (any mix of
+       short and full records from a sender within D, no refusal and no
+       overflow record), and the same assertions in ``abd_rdo_checker``
    * - 20
      - Queued copies outlive the ring while throttle stays low, and a sparse
        copy's stalls make its copy time unknown at acceptance.
@@ -173,7 +178,10 @@ repository; where it does not exist yet the row says so.
        covers the L1A latency plus (D + 1) longest copies, and throttle has a
        copy-backlog term.
      - ``test-top-rdo_node_events_p6`` and ``test-rdo-readout`` (copy times
-       against the specification, including the worst carry patterns)
+       against the specification, including the worst carry patterns); ``make
+       formal`` tasks ``throttle:depth*`` (every full copy ends within R of its
+       frame header) and ``ring:prove`` (a ring write waits at most one cycle
+       and is never lost)
    * - 21
      - A commit lowering N or P shrinks the throttle reserve while L1As still
        select old events with larger packets, so a sender within D gets an
@@ -181,4 +189,6 @@ repository; where it does not exist yet the row says so.
      - medium
      - The reserve and the longest copy are the absolute maxima (N = 128).
      - ``test-top-rdo_commit_lower`` (N and P lowered with L1As at the
-       throttle limit, no overflow record)
+       throttle limit, no overflow record); ``make formal`` tasks
+       ``throttle:depth*`` (every L1A may select a packet of M_MAX words and a
+       copy of C_MAX cycles, whatever the configuration)
