@@ -1184,7 +1184,7 @@ changes while the readout holds records.
      - a sender ``D`` crossings late (``D = 3`` is the largest that lets
        throttle fall at these sizes, as ``D = 6`` is at full size), any
        ``LAT`` up to 1000, any port backpressure
-     - by k-induction (depth 10): no L1A is refused, no overflow record is
+     - by k-induction (depth 3): no L1A is refused, no overflow record is
        made, ``O`` never exceeds the derandomizer, ``Q`` never exceeds ``K``,
        and every full record's copy ends by ``W + R``
    * - ``records:bmc``

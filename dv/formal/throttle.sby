@@ -7,7 +7,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 10
+prove: depth 3
 cover: mode cover
 cover: depth 60
 

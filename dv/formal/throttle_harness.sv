@@ -253,6 +253,15 @@ module throttle_harness #(
     end
   end
 
+  // The throttle limits are registered without a reset, so they are checked from the second
+  // cycle after it
+  logic [1:0] settled_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) settled_reg <= 2'd0;
+    else if (!settled_reg[1]) settled_reg <= settled_reg + 2'd1;
+  end
+
   // RESERVE INVARIANTS
   // credit counts the L1As the sender may still send on what throttle has already shown, the one
   // waiting for its decision included. Throttle falls only when the buffers can take D + 1 more
@@ -284,6 +293,20 @@ module throttle_harness #(
   always_ff @(posedge clk) begin
     if (started_reg && !rst) begin
       step_legal : assert (step_reg <= 4'd8);
+
+      // pipeline state of the acceptance steps and the throttle limits
+      l1a_in_steps : assert (!u_accept.l1a_reg || (step_reg >= 4'd3 && step_reg <= 4'd5));
+      accept_time_ahead :
+      assert (!(step_reg == 4'd4 || step_reg == 4'd5) ||
+              u_accept.accept_time_reg == time_reg + 16'(4'd5 - step_reg));
+      settled_early : assert (settled_reg[1] || step_reg <= 4'd1);
+      latency_cycles_agree :
+      assert (!settled_reg[1] || u_accept.latency_cycles_reg == 14'(latency_reg) * 14'd9);
+      limits_agree :
+      assert (!settled_reg[1] || u_accept.copy_reserve_reg == 13'(THROTTLE_DEPTH + 1) * 13'(COPY_MAX) &&
+              u_accept.space_limit_reg == 16'(THROTTLE_DEPTH + 1) * 16'(PACKET_MAX) &&
+              u_accept.backlog_limit_reg == 17'(RETENTION) - 17'(u_accept.latency_cycles_reg) -
+              17'(u_accept.copy_reserve_reg));
       occupancy_reserve : assert (occupancy_need <= RESERVE_WIDTH'(DERAND_WORDS));
       queue_reserve : assert (int'(queued) + int'(credit) <= QUEUE_DEPTH);
       backlog_reserve : assert (credit == '0 || $signed({1'b0, backlog_need}) <= backlog_room);
