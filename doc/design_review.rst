@@ -180,8 +180,9 @@ repository; where it does not exist yet the row says so.
      - ``test-top-rdo_node_events_p6`` and ``test-rdo-readout`` (copy times
        against the specification, including the worst carry patterns); ``make
        formal`` tasks ``throttle:depth*`` (every full copy ends within R of its
-       frame header) and ``ring:prove`` (a ring write waits at most one cycle
-       and is never lost)
+       frame header), ``throttle:decision`` (every acceptance decision as
+       specified, for any sender) and ``ring:prove`` (a ring write waits at
+       most one cycle and is never lost)
    * - 21
      - A commit lowering N or P shrinks the throttle reserve while L1As still
        select old events with larger packets, so a sender within D gets an

@@ -1187,6 +1187,12 @@ changes while the readout holds records.
      - by k-induction (depth 3): no L1A is refused, no overflow record is
        made, ``O`` never exceeds the derandomizer, ``Q`` never exceeds ``K``,
        and every full record's copy ends by ``W + R``
+   * - ``throttle:decision``
+     - as above
+     - L1As on any crossing, throttle ignored
+     - by k-induction (depth 3): every L1A is refused, or gets a full, short
+       or overflow record, exactly as the acceptance rules above decide, and
+       every full record's copy ends by ``W + R``
    * - ``records:bmc``
      - ``abd_rdo_accept`` and ``abd_rdo_copy`` with ``K = 2``, 32
        derandomizer words, one tower row per event and at most one cluster

@@ -1,7 +1,8 @@
 `include "abd_ctp_defs.vh"
 
 module throttle_harness #(
-    parameter int THROTTLE_DEPTH = 2
+    parameter int THROTTLE_DEPTH = 2,
+    parameter bit FREE_SENDER = 1'b0  // L1As on any crossing, to check every decision
 ) (
     input logic                                clk,
     input logic                                rst,
@@ -74,7 +75,7 @@ module throttle_harness #(
   logic               allowed;
   logic               l1a;
 
-  assign allowed = THROTTLE_DEPTH == 0 ? !m_throttle : !seen_reg[HISTORY-1];
+  assign allowed = FREE_SENDER || (THROTTLE_DEPTH == 0 ? !m_throttle : !seen_reg[HISTORY-1]);
   assign l1a = l1a_pick && allowed && step_reg == 4'd2;
 
   always_ff @(posedge clk) begin
@@ -299,6 +300,11 @@ module throttle_harness #(
       accept_time_ahead :
       assert (!(step_reg == 4'd4 || step_reg == 4'd5) ||
               u_accept.accept_time_reg == time_reg + 16'(4'd5 - step_reg));
+      decision_state :
+      assert (!(step_reg == 4'd4 || step_reg == 4'd5) ||
+              (u_accept.snap_occupancy_reg >= u_accept.occupancy_reg &&
+               (u_accept.refuse_reg || (int'(queued) < QUEUE_DEPTH &&
+                int'(u_accept.snap_occupancy_reg) <= DERAND_WORDS - 2))));
       settled_early : assert (settled_reg[1] || step_reg <= 4'd1);
       latency_cycles_agree :
       assert (!settled_reg[1] || u_accept.latency_cycles_reg == 14'(latency_reg) * 14'd9);
@@ -307,11 +313,51 @@ module throttle_harness #(
               u_accept.space_limit_reg == 16'(THROTTLE_DEPTH + 1) * 16'(PACKET_MAX) &&
               u_accept.backlog_limit_reg == 17'(RETENTION) - 17'(u_accept.latency_cycles_reg) -
               17'(u_accept.copy_reserve_reg));
-      occupancy_reserve : assert (occupancy_need <= RESERVE_WIDTH'(DERAND_WORDS));
-      queue_reserve : assert (int'(queued) + int'(credit) <= QUEUE_DEPTH);
-      backlog_reserve : assert (credit == '0 || $signed({1'b0, backlog_need}) <= backlog_room);
+      if (!FREE_SENDER) begin
+        occupancy_reserve : assert (occupancy_need <= RESERVE_WIDTH'(DERAND_WORDS));
+        queue_reserve : assert (int'(queued) + int'(credit) <= QUEUE_DEPTH);
+        backlog_reserve : assert (credit == '0 || $signed({1'b0, backlog_need}) <= backlog_room);
+      end
     end
   end
+
+  // DECISION
+  // Each L1A's outcome is recomputed from the rules of the specification: the state at step 3,
+  // the target looked up at step 4 and the acceptance cycle a at step 5.
+  logic        spec_refuse_reg;
+  logic [13:0] spec_occupancy_reg;
+  logic        spec_target_reg;
+  logic [15:0] spec_age_reg;
+  logic [ 8:0] spec_copy_reg;
+  logic [11:0] spec_payload_reg;
+  int          spec_start;  // first copy cycle less a
+  logic        spec_expired;
+  logic        spec_fits;
+  logic        spec_full;
+  logic        spec_overflow;
+
+  always_ff @(posedge clk) begin
+    if (step_reg == 4'd3) begin
+      spec_refuse_reg <= int'(queued) == QUEUE_DEPTH ||
+          DERAND_WORDS - int'(u_accept.occupancy_reg) < 2;
+      spec_occupancy_reg <= u_accept.occupancy_reg;
+    end
+    if (step_reg == 4'd4) begin
+      spec_target_reg  <= hit && age_pick >= 16'(nine_p);
+      spec_age_reg     <= age_pick;
+      spec_copy_reg    <= copy_time;
+      spec_payload_reg <= payload;
+    end
+  end
+
+  // At step 5 the queue end is the cycle after the last queued copy, or a itself when none is left
+  assign spec_start = queued == '0 ? 1 : int'(16'(queue_end - time_reg)) > 1 ?
+      int'(16'(queue_end - time_reg)) : 1;
+  assign spec_expired = int'(spec_age_reg) + int'(spec_copy_reg) > RETENTION;
+  assign spec_fits = DERAND_WORDS - int'(spec_occupancy_reg) >= 2 + int'(spec_payload_reg) &&
+      int'(spec_age_reg) + spec_start + int'(spec_copy_reg) - 1 <= RETENTION;
+  assign spec_full = spec_target_reg && !spec_expired && spec_fits;
+  assign spec_overflow = spec_target_reg && !spec_expired && !spec_fits;
 
   // PROPERTIES
   logic throttle_last_reg;
@@ -320,8 +366,15 @@ module throttle_harness #(
 
   always_ff @(posedge clk) begin
     if (started_reg && !rst) begin
-      no_refusal : assert (!u_accept.refused);
-      no_overflow_record : assert (!(u_accept.push && u_accept.overflow));
+      if (!FREE_SENDER) begin
+        no_refusal : assert (!u_accept.refused);
+        no_overflow_record : assert (!(u_accept.push && u_accept.overflow));
+      end
+      refusal_as_specified : assert (!u_accept.decide || u_accept.refused == spec_refuse_reg);
+      decision_as_specified :
+      assert (!u_accept.push ||
+              (u_accept.full == spec_full && u_accept.overflow == spec_overflow &&
+               u_accept.held == (spec_target_reg && !spec_expired)));
       occupancy_within : assert (32'(u_accept.occupancy_reg) <= DERAND_WORDS);
       queue_within : assert (int'(queued) <= QUEUE_DEPTH);
       copy_within_retention :
