@@ -1,6 +1,10 @@
+rtl/acc/abd_acc_segment_node.v
+rtl/acc/abd_acc_segment_total.v
 rtl/acc/abd_acc_segment_sum.v
 rtl/acc/abd_acc_segment_extreme.v
+rtl/acc/abd_acc_moments.v
 rtl/acc/abd_acc_merge.v
+rtl/acc/abd_acc_route_mux.v
 rtl/acc/abd_acc_route.v
 rtl/acc/abd_acc_field.v
 rtl/acc/abd_acc_resolve.v

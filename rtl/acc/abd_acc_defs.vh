@@ -19,6 +19,21 @@
 `define ABD_ACC_INC_LAST 290:285
 `define ABD_ACC_INC_WIDTH 291
 
+// CARRY-SAVE SUMS, one merged run's moment sums in the segmented prefix
+// Each field is five bits wider than its cell moment, because a run holds at most 32 cells
+`define ABD_ACC_CSA_E 20:0
+`define ABD_ACC_CSA_EX 47:21
+`define ABD_ACC_CSA_EX2 80:48
+`define ABD_ACC_CSA_EY 109:81
+`define ABD_ACC_CSA_EY2 146:110
+`define ABD_ACC_CSA_EL 173:147
+`define ABD_ACC_CSA_EL2 206:174
+`define ABD_ACC_CSA_ER0 227:207
+`define ABD_ACC_CSA_ER1 248:228
+`define ABD_ACC_CSA_ER2 269:249
+`define ABD_ACC_CSA_COUNT 275:270
+`define ABD_ACC_CSA_WIDTH 276
+
 // HELD SUMS, fields above 32 bits keep their carry out of bit 31 in the top bit
 `define ABD_ACC_RAW_E 28:0
 `define ABD_ACC_RAW_EX 64:29

@@ -23,6 +23,10 @@ module abd_acc_route #(
   wire [(LEVELS+1)*ENTRIES*WIDTH-1:0] compact_data;
   wire [(LEVELS+1)*ENTRIES-1:0] expand_valid;
   wire [(LEVELS+1)*ENTRIES*WIDTH-1:0] expand_data;
+  wire [LEVELS*ENTRIES-1:0] compact_arrive;
+  wire [LEVELS*ENTRIES*WIDTH-1:0] compact_source;
+  wire [LEVELS*ENTRIES-1:0] expand_arrive;
+  wire [LEVELS*ENTRIES*WIDTH-1:0] expand_source;
 
   genvar level;
   genvar entry;
@@ -49,18 +53,27 @@ module abd_acc_route #(
               compact_shift[(level*ENTRIES+entry+DISTANCE)*5+level];
           assign compact_shift[((level+1)*ENTRIES+entry)*5+:5] = arrive ?
               compact_shift[(level*ENTRIES+entry+DISTANCE)*5+:5] : compact_shift[(level*ENTRIES+entry)*5+:5];
-          assign compact_data[((level+1)*ENTRIES+entry)*WIDTH+:WIDTH] = arrive ?
-              compact_data[(level*ENTRIES+entry+DISTANCE)*WIDTH+:WIDTH] :
-              compact_data[(level*ENTRIES+entry)*WIDTH+:WIDTH];
+          assign compact_source[(level*ENTRIES+entry)*WIDTH+:WIDTH] =
+              compact_data[(level*ENTRIES+entry+DISTANCE)*WIDTH+:WIDTH];
         end else begin : g_edge
           assign arrive = 1'b0;
           assign compact_shift[((level+1)*ENTRIES+entry)*5+:5] = compact_shift[(level*ENTRIES+entry)*5+:5];
-          assign compact_data[((level+1)*ENTRIES+entry)*WIDTH+:WIDTH] =
+          assign compact_source[(level*ENTRIES+entry)*WIDTH+:WIDTH] =
               compact_data[(level*ENTRIES+entry)*WIDTH+:WIDTH];
         end
 
         assign compact_valid[(level+1)*ENTRIES+entry] = arrive || stay;
+        assign compact_arrive[level*ENTRIES+entry] = arrive;
       end
+
+      abd_acc_route_mux #(
+          .WIDTH(WIDTH)
+      ) u_mux (
+          .arrive(compact_arrive[level*ENTRIES+:ENTRIES]),
+          .own(compact_data[level*ENTRIES*WIDTH+:ENTRIES*WIDTH]),
+          .source(compact_source[level*ENTRIES*WIDTH+:ENTRIES*WIDTH]),
+          .data(compact_data[(level+1)*ENTRIES*WIDTH+:ENTRIES*WIDTH])
+      );
     end
 
     // EXPANSION
@@ -81,17 +94,26 @@ module abd_acc_route #(
         if (entry >= DISTANCE) begin : g_source
           assign arrive = expand_valid[level*ENTRIES+entry-DISTANCE] &&
               expand_data[(level*ENTRIES+entry-DISTANCE)*WIDTH+DATA_WIDTH+BIT];
-          assign expand_data[((level+1)*ENTRIES+entry)*WIDTH+:WIDTH] = arrive ?
-              expand_data[(level*ENTRIES+entry-DISTANCE)*WIDTH+:WIDTH] :
-              expand_data[(level*ENTRIES+entry)*WIDTH+:WIDTH];
+          assign expand_source[(level*ENTRIES+entry)*WIDTH+:WIDTH] =
+              expand_data[(level*ENTRIES+entry-DISTANCE)*WIDTH+:WIDTH];
         end else begin : g_edge
           assign arrive = 1'b0;
-          assign expand_data[((level+1)*ENTRIES+entry)*WIDTH+:WIDTH] =
+          assign expand_source[(level*ENTRIES+entry)*WIDTH+:WIDTH] =
               expand_data[(level*ENTRIES+entry)*WIDTH+:WIDTH];
         end
 
         assign expand_valid[(level+1)*ENTRIES+entry] = arrive || stay;
+        assign expand_arrive[level*ENTRIES+entry] = arrive;
       end
+
+      abd_acc_route_mux #(
+          .WIDTH(WIDTH)
+      ) u_mux (
+          .arrive(expand_arrive[level*ENTRIES+:ENTRIES]),
+          .own(expand_data[level*ENTRIES*WIDTH+:ENTRIES*WIDTH]),
+          .source(expand_source[level*ENTRIES*WIDTH+:ENTRIES*WIDTH]),
+          .data(expand_data[(level+1)*ENTRIES*WIDTH+:ENTRIES*WIDTH])
+      );
     end
   endgenerate
 
