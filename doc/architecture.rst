@@ -176,6 +176,41 @@ banks, or at the event end. Groups of four leave in ID order, one per cycle, fou
 cycles after the closing update, and the event end leaves 11 cycles after clu's
 event end plus one cycle per queued group.
 
+The repeated logic of acc is cut into slice modules so that synthesis with the
+hierarchy kept can map each kind once. Every instance of a kind has the same
+parameters, and what differs between instances arrives on ports. The eleven
+moment sums share one carry-save vector of 276 bits, in which a carry never
+crosses into the next field, so one node module serves every field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instances
+     - contents
+   * - ``abd_acc_moments``
+     - 32
+     - squares and products of one sorted cell (stages A and B)
+   * - ``abd_acc_segment_node``
+     - 129
+     - one 4:2 step of the segmented prefix over all eleven sums
+   * - ``abd_acc_segment_total``
+     - 32
+     - carry-save registers and final adds of one entry (stages C and D)
+   * - ``abd_acc_route_mux``
+     - 10
+     - one level of the compaction or expansion network
+   * - ``abd_acc_bank``
+     - 32
+     - held cluster, its accumulation and the bank RAM
+   * - ``abd_acc_resolve``
+     - 4
+     - held carries added back for one output lane
+
+Note that yosys-slang elaborates one module per instance unless instance
+caching is on (``--disable-instance-caching=false``). Without it the slices are
+still mapped one small module at a time, but each instance is mapped again.
+
 Properties and output
 ---------------------
 
