@@ -63,8 +63,6 @@ lint_off -rule UNSIGNED -file "*rtl/rdo/abd_rdo_regs.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc.v" -match "*'s_sed_rows_done'*"
 // Each use of a cell record reads only its own fields, and the histogram energy is never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc.v" -match "*'record'*"
-// The square stage reads only the row, phi and layer of a sorted cell
-lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_merge.v" -match "*'record'*"
 // The low bits of a seed ID equal the table column by construction
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_seeds.v" -match "*'id'*"
 // The accumulator checker binds its bank, seed and hand-off parts to the submodules they watch
