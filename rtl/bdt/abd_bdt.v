@@ -125,12 +125,17 @@ module abd_bdt (
   // Features 0 to 8 are record fields as sent, 9 to 11 are derived here.
   function [FEATURE_BITS-1:0] features_of;
     input [RECORD_WIDTH-1:0] record;
+    reg [`ABD_LAYER_WIDTH:0] difference;
     reg [`ABD_LAYER_WIDTH-1:0] spread;
     reg [15:0] energy;
     reg unused_fields;
     begin
       unused_fields = ^{record[207:192], record[143:140], record[79:48]};
-      spread = record[`ABD_REC_LAST_LAYER] - record[`ABD_REC_FIRST_LAYER];
+
+      // Layer spread, 0 when the last layer is below the first
+      difference = {1'b0, record[`ABD_REC_LAST_LAYER]} - {1'b0, record[`ABD_REC_FIRST_LAYER]};
+      spread = difference[`ABD_LAYER_WIDTH] ? {`ABD_LAYER_WIDTH{1'b0}}
+                                            : difference[`ABD_LAYER_WIDTH-1:0];
       energy = |record[31:16] ? 16'hFFFF : record[15:0];
       features_of = {
         {{(16 - `ABD_LAYER_WIDTH) {1'b0}}, spread},

@@ -26,8 +26,12 @@ def features_of(fields):
         fields["mean_row"], fields["mean_phi"], fields["mean_layer"],
         fields["frac0"], fields["frac1"], fields["frac2"],
         fields["width_row"], fields["width_phi"], fields["width_layer"],
-        min(fields["energy"], 0xFFFF), fields["count"], fields["last"] - fields["first"],
+        min(fields["energy"], 0xFFFF), fields["count"], layer_spread(fields),
     ]
+
+
+def layer_spread(fields):
+    return max(fields["last"] - fields["first"], 0)
 
 
 class Table:
@@ -87,8 +91,22 @@ class Table:
 
 
 # RECORDS
-def random_fields(rng):
+def random_layers(rng):
+    """First and last layer with last below, equal to or above first, and the empty cluster."""
+    kind = rng.choice(["below", "equal", "above", "above", "empty"])
+    if kind == "empty":
+        return 0, 0
     first = rng.randrange(0, 47)
+    if kind == "equal":
+        return first, first
+    last = rng.randrange(0, 47)
+    while (last < first) != (kind == "below") or last == first:
+        first, last = rng.randrange(0, 47), rng.randrange(0, 47)
+    return first, last
+
+
+def random_fields(rng):
+    first, last = random_layers(rng)
     return {
         "id": rng.randrange(0, 128),
         "count": rng.choice([1, rng.randrange(1, 64), rng.randrange(1, 8192)]),
@@ -104,7 +122,7 @@ def random_fields(rng):
         "width_phi": rng.randrange(0, 0x10000),
         "width_layer": rng.randrange(0, 0x10000),
         "first": first,
-        "last": rng.randrange(first, 47),
+        "last": last,
     }
 
 
@@ -280,6 +298,12 @@ def reference(builder, stats):
                     score = banks[epoch].score(features_of(fields), counts[epoch], stats)
                     words.append(with_score(record_word(fields), score))
                     stats["records"] += 1
+                    if fields["last"] < fields["first"]:
+                        stats["last_below"] += 1
+                    elif fields["last"] == fields["first"]:
+                        stats["last_equal"] += 1
+                    else:
+                        stats["last_above"] += 1
                     stats["epoch%d" % epoch] += 1
                     stats["count%d" % counts[epoch]] = stats.get("count%d" % counts[epoch], 0) + 1
                 else:
@@ -468,7 +492,7 @@ def main():
     rng = random.Random(args.seed)
     builder = build(rng)
     stats = {"equal": 0, "positive": 0, "negative": 0, "records": 0, "writes": 0, "reads": 0,
-             "epoch0": 0, "epoch1": 0}
+             "epoch0": 0, "epoch1": 0, "last_below": 0, "last_equal": 0, "last_above": 0}
     out, answers = reference(builder, stats)
     folder = pathlib.Path(args.folder)
     folder.mkdir(parents=True, exist_ok=True)
@@ -478,7 +502,7 @@ def main():
     for name in sorted(stats):
         print("  %-10s %d" % (name, stats[name]))
     for name in ("equal", "positive", "negative", "count0", "count1", "count17", "count32",
-                 "epoch0", "epoch1"):
+                 "epoch0", "epoch1", "last_below", "last_equal", "last_above"):
         if not stats.get(name):
             print("FAIL no case of %s" % name)
 
