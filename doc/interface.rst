@@ -907,10 +907,12 @@ to bits 15:0 of lane 1 of the cluster record, two's complement.
    * - 11
      - last layer minus first layer
 
-Features 0 to 8 are the 16-bit record fields as sent. An event is scored with the
-tree tables of its own epoch, so a commit never changes the score of an event in
-flight. Tree tables have no reset value beyond zero: a core reset clears both
-banks.
+Features 0 to 8 are the 16-bit record fields as sent. Feature 11 is the last
+layer minus the first layer when the last layer is at least the first, and 0
+otherwise, zero-extended to 16 bits (a cluster without cells has both layers 0,
+so 0). An event is scored with the tree tables of its own epoch, so a commit
+never changes the score of an event in flight. Tree tables have no reset value
+beyond zero: a core reset clears both banks.
 
 Readout
 -------
