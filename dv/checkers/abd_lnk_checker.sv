@@ -110,7 +110,11 @@ module abd_lnk_lane_checker (
     input logic       empty_read,
     input logic       overflow,
     input logic       hold,
-    input logic       pop_read
+    input logic       pop_read,
+    input logic       redirect,
+    input logic       advance_two,
+    input logic       relost,
+    input logic       count_second
 );
 
   localparam logic [1:0] STATE_WAIT = 2'd1;
@@ -156,7 +160,7 @@ module abd_lnk_lane_checker (
   assert property (rewind |-> !read_ok);
 
   vote_realigned_stays_aligned :
-  assert property (vote && realigned |=> state_reg == STATE_ALIGNED);
+  assert property (vote && realigned && !header_fail |=> state_reg == STATE_ALIGNED);
 
   vote_lost_lane_not_aligned :
   assert property (vote && !realigned |=> state_reg != STATE_ALIGNED);
@@ -176,6 +180,29 @@ module abd_lnk_lane_checker (
 
   vote_hold_seen :
   cover property (hold);
+
+  // A read steered to the held header realigns the lane in place
+  vote_redirect_is_realign :
+  assert property (redirect |-> vote && realigned && !rewind && !hold && pop_read);
+
+  vote_redirect_keeps_alignment :
+  assert property (redirect && !header_fail && !overflow |=> state_reg == STATE_ALIGNED);
+
+  // A lane that lost its new alignment before the pulse is never realigned by it
+  vote_relost_not_aligned :
+  assert property (relost |-> !vote && !rewind && !redirect);
+
+  vote_redirect_seen :
+  cover property (redirect && !advance_two);
+
+  vote_two_ahead_seen :
+  cover property (advance_two);
+
+  vote_relost_seen :
+  cover property (relost);
+
+  vote_double_loss_seen :
+  cover property (count_second);
 
   vote_rewind_seen :
   cover property (rewind);
@@ -228,5 +255,9 @@ bind abd_lnk_lane abd_lnk_lane_checker u_checker (
     .empty_read(empty_read),
     .overflow(overflow),
     .hold(hold),
-    .pop_read(pop_read)
+    .pop_read(pop_read),
+    .redirect(redirect),
+    .advance_two(advance_two),
+    .relost(relost),
+    .count_second(count_second)
 );

@@ -109,7 +109,8 @@ module abd_lnk_lane (
   reg [(HISTORY-1)*POINTER_WIDTH-1:0] read_history_reg;  // read pointer 1 to 3 cycles ago
   reg [HISTORY-2:0] bc0_read_history_reg;  // aligned pop of a bunch-0 word 0, 1 to 3 ago
   wire header_fail;
-  wire bc0_read = read_valid && read_bc0_slot && aligned && !empty;
+  wire bc0_slot_read = read_valid && read_bc0_slot && aligned;
+  wire bc0_read = bc0_slot_read && !empty;
 
   // First header written since the judged read, at most four entries
   wire [POINTER_WIDTH-1:0] hunt_start = write_history_reg[(HISTORY-1)*POINTER_WIDTH+:POINTER_WIDTH];
@@ -130,8 +131,10 @@ module abd_lnk_lane (
     end
   end
 
-  // Realignment at a bunch-0 word 0 read 0 to 3 cycles ago at that header, the header having
+  // Realignment at a bunch-0 word 0 read 1 to 3 cycles ago at that header, the header having
   // been written before the read. Cycle 4 ago is the judged read's successor, written after.
+  // A pulse on the bunch-0 word 0 read itself realigns whatever the lane was about to read,
+  // because that read is steered to the header.
   reg [HISTORY-1:0] realign_at;
   reg [HISTORY-1:0] realign_bc0;
   reg [POINTER_WIDTH*HISTORY-1:0] realign_read;
@@ -139,60 +142,78 @@ module abd_lnk_lane (
   integer age;
 
   always @* begin
-    realign_bc0   = {bc0_read_history_reg[HISTORY-2:0], bc0_read};
+    realign_bc0   = {bc0_read_history_reg[HISTORY-2:0], bc0_slot_read};
     realign_read  = {read_history_reg[0+:(HISTORY-1)*POINTER_WIDTH], read_pointer_reg};
     realign_write = {write_history_reg[0+:(HISTORY-1)*POINTER_WIDTH], write_pointer_reg};
     for (age = 0; age < HISTORY; age = age + 1) begin
       realign_at[age] = realign_bc0[age] && hunt_found &&
-          realign_read[age*POINTER_WIDTH+:POINTER_WIDTH] == hunt_header &&
+          (age == 0 || realign_read[age*POINTER_WIDTH+:POINTER_WIDTH] == hunt_header) &&
           hunt_header - hunt_start <
           realign_write[age*POINTER_WIDTH+:POINTER_WIDTH] - hunt_start;
     end
   end
 
-  // A lane one word ahead took that header on the read before the bunch-0 word 0, 0 to 2 cycles
+  // A lane one word ahead took that header on the read before the bunch-0 word 0, 1 or 2 cycles
   // ago. The lane and its pipeline then hold for one cycle, which moves the header onto word 0
   // and every later word onto its own read.
-  localparam BEHIND_AGES = 3;
+  localparam BEHIND_AGES = 2;
 
   wire [POINTER_WIDTH-1:0] hunt_next = hunt_header + 1'b1;
-  reg  [  BEHIND_AGES-1:0] behind_at;
-
+  reg [BEHIND_AGES-1:0] behind_at;  // header read 1 and 2 cycles ago
   integer behind_age;
 
   always @* begin
-    for (behind_age = 0; behind_age < BEHIND_AGES; behind_age = behind_age + 1) begin
-      behind_at[behind_age] = realign_bc0[behind_age] && hunt_found &&
+    for (behind_age = 1; behind_age <= BEHIND_AGES; behind_age = behind_age + 1) begin
+      behind_at[behind_age-1] = realign_bc0[behind_age] && hunt_found &&
           realign_read[behind_age*POINTER_WIDTH+:POINTER_WIDTH] == hunt_next &&
           hunt_header - hunt_start <
           realign_write[(behind_age+1)*POINTER_WIDTH+:POINTER_WIDTH] - hunt_start;
     end
   end
 
+  // A lane two words ahead read the header two cycles before the bunch-0 word 0 read of one
+  // cycle ago, so the header is in the out stage. It is brought back into the usable stage and
+  // the next word is read again, since no hold can move a word backwards.
+  wire two_ahead = realign_bc0[1] && hunt_found &&
+      realign_read[POINTER_WIDTH+:POINTER_WIDTH] == hunt_next + 1'b1;
+
   // DEFERRED HEADER ERROR
   // A word 0 read two cycles before the pulse has failed its check on the word after the header.
-  // The loss is therefore put off by one cycle when the read before word 0 took a BC0 header,
-  // which an aligned lane never does unless it slipped.
+  // The flush is therefore put off by one cycle when the read before word 0 took a BC0 header,
+  // which an aligned lane never does unless it slipped. The loss is counted and shown in the
+  // status at once, like any other header error.
   wire [POINTER_WIDTH-1:0] write_last = write_history_reg[0+:POINTER_WIDTH];
   reg popped_bc0_reg;  // last aligned read took a BC0 header
   reg check_suspect_reg;  // bunch-0 word 0 read right after such a read
   reg deferred_reg;
   reg behind_pass_reg;
 
-  wire recover = aligned && misaligned && behind_at[2];
+  wire recover = aligned && misaligned && behind_at[1];
   wire deferred_fail = deferred_reg && aligned && !recover;
   wire deferred_keep = deferred_fail && write_pointer_reg != write_last &&
       bc0_entry_reg[write_last[ADDR_WIDTH-1:0]];
 
   wire vote = aligned && misaligned && !deferred_fail;
-  wire realigned = |realign_at || |behind_at;
+  wire realigned = |realign_at || |behind_at || two_ahead;
   wire vote_drop = vote && !realigned;
   wire rewind = vote_drop && hunt_found || deferred_keep;
   wire [POINTER_WIDTH-1:0] rewind_pointer = deferred_keep ? write_last : hunt_header;
   wire hold = vote && |behind_at;
-  wire hold_usable = vote && behind_at[1];  // the header is in the usable stage
-  wire hold_out = vote && behind_at[2];  // the header is in the out stage
-  wire pop_bc0_header = aligned && !empty && !hold &&
+  wire hold_usable = vote && behind_at[0];  // the header is in the usable stage
+  wire hold_out = vote && behind_at[1];  // the header is in the out stage
+  wire advance_two = vote && two_ahead;
+
+  // Read steered to the header, or to the word after it for a lane two ahead
+  wire redirect = vote && realign_at[0] || advance_two;
+  wire [POINTER_WIDTH-1:0] redirect_pointer = two_ahead ? hunt_next : hunt_header;
+  wire [ADDR_WIDTH-1:0] read_address = redirect ? redirect_pointer[ADDR_WIDTH-1:0]
+                                                 : read_pointer_reg[ADDR_WIDTH-1:0];
+
+  // A lane that realigned on a header and lost alignment again before the pulse still takes
+  // the vote, which belongs to the alignment before the header
+  wire relost = misaligned && !aligned && |realign_at[HISTORY-1:2];
+
+  wire pop_bc0_header = aligned && !empty && !hold && !redirect &&
       bc0_entry_reg[read_pointer_reg[ADDR_WIDTH-1:0]];
 
   always @(posedge clk) begin
@@ -201,15 +222,16 @@ module abd_lnk_lane (
       check_suspect_reg <= 1'b0;
     end else begin
       popped_bc0_reg    <= pop_bc0_header;
-      check_suspect_reg <= bc0_read && popped_bc0_reg && !hold;
+      check_suspect_reg <= bc0_read && popped_bc0_reg && !hold && !redirect;
     end
   end
 
   // Stages holding words of the old event are cleared; a realigned lane keeps the new event's
   // words, which were read from the realigning read on.
-  wire kill_check = vote && !(realigned && |realign_at[HISTORY-1:1]);
-  wire kill_usable = vote && !(realigned && |realign_at[HISTORY-1:2]);
-  wire kill_out = vote && !(realigned && realign_at[HISTORY-1]);
+  wire vote_kill = vote || relost;
+  wire kill_check = vote_kill && !(realigned && |realign_at[HISTORY-1:1]);
+  wire kill_usable = vote_kill && !(realigned && |realign_at[HISTORY-1:2]);
+  wire kill_out = vote_kill && !(realigned && realign_at[HISTORY-1]);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -230,8 +252,8 @@ module abd_lnk_lane (
   wire pop_aligned = aligned && !empty;
   wire pop_align = state_reg == STATE_WAIT && read_valid && read_bc0_slot && !empty;
   wire pop = pop_aligned || pop_align;
-  wire pop_read = pop && !hold;
-  wire empty_read = aligned && empty && !hold;
+  wire pop_read = pop && !hold || redirect;
+  wire empty_read = aligned && empty && !hold && !redirect;
   wire hunt_on_hand = header_fail || vote_drop && !hunt_found;
   wire flush = overflow || empty_read || hunt_on_hand;
 
@@ -239,7 +261,7 @@ module abd_lnk_lane (
   // held header, and after any other loss it is dropped
   wire write_enable = hunt_on_hand ? word_valid && header_seen :
       rewind ? word_valid : write_request && !flush;
-  wire read_ok = read_valid && pop && !flush && !rewind;
+  wire read_ok = read_valid && pop_read && !flush && !rewind;
 
   // Aligned at this read. An overflow or a vote pulse that flushes the lane here was decided
   // before the read, and the model counts the lane as hunting from that point.
@@ -258,6 +280,7 @@ module abd_lnk_lane (
       write_pointer_reg <= write_pointer_reg + {{ADDR_WIDTH{1'b0}}, write_enable};
       if (rewind) read_pointer_reg <= rewind_pointer;
       else if (flush) read_pointer_reg <= write_pointer_reg;
+      else if (redirect) read_pointer_reg <= redirect_pointer + 1'b1;
       else read_pointer_reg <= read_pointer_reg + {{ADDR_WIDTH{1'b0}}, pop_read};
 
       if (rewind) begin
@@ -287,7 +310,7 @@ module abd_lnk_lane (
       .write_address(write_pointer_reg[ADDR_WIDTH-1:0]),
       .write_data(word),
       .read_enable(pop_read),
-      .read_address(read_pointer_reg[ADDR_WIDTH-1:0]),
+      .read_address(read_address),
       .read_data(read_data)
   );
 
@@ -304,6 +327,8 @@ module abd_lnk_lane (
   reg [`ABD_LANE_WIDTH-1:0] usable_data_reg;
   reg                       usable_event_reg;
   reg                       usable_aligned_reg;
+  reg                       out_read_ok_reg;
+  reg [`ABD_LANE_WIDTH-1:0] out_data_reg;
 
   always @(posedge clk) begin
     if (rst) check_read_ok_reg <= 1'b0;
@@ -321,14 +346,17 @@ module abd_lnk_lane (
       read_data[`ABD_HDR_BC0_BIT] == check_bc0 && read_data[`ABD_HDR_TAG_RANGE] == check_bunch &&
       packet_words <= {1'b0, check_limit};
 
-  // Header held back into word 0, checked one stage late
-  wire behind_pass = usable_data_reg[`ABD_HDR_MARKER_RANGE] == `ABD_HDR_MARKER &&
-      usable_data_reg[`ABD_HDR_BC0_BIT] == check_bc0 &&
-      usable_data_reg[`ABD_HDR_TAG_RANGE] == check_bunch &&
-      usable_tower_end_reg <= {1'b0, check_limit};
+  // Header held back into word 0, checked one stage late, or two for a lane two ahead
+  wire [8:0] out_packet_words = {1'b0, out_data_reg[`ABD_HDR_TC_COUNT_RANGE]}
+      + {1'b0, out_data_reg[`ABD_HDR_TOWER_COUNT_RANGE]};
+  wire [`ABD_LANE_WIDTH-1:0] behind_data = two_ahead ? out_data_reg : usable_data_reg;
+  wire [8:0] behind_words = two_ahead ? out_packet_words : usable_tower_end_reg;
+  wire behind_pass = behind_data[`ABD_HDR_MARKER_RANGE] == `ABD_HDR_MARKER &&
+      behind_data[`ABD_HDR_BC0_BIT] == check_bc0 &&
+      behind_data[`ABD_HDR_TAG_RANGE] == check_bunch && behind_words <= {1'b0, check_limit};
 
   wire header_error = check_first && (check_read_ok_reg && !header_pass && !kill_check ||
-      hold_usable && usable_read_ok_reg && !behind_pass);
+      (hold_usable && usable_read_ok_reg || advance_two && out_read_ok_reg) && !behind_pass);
 
   // Header errors of inactive lanes are not events, so they cost no alignment
   wire header_fail_now = header_error && aligned && check_active;
@@ -346,7 +374,8 @@ module abd_lnk_lane (
   end
 
   // CRC
-  // A second CRC runs one word behind, over the usable stage data, for a lane held back a word
+  // A second CRC runs one word behind, over the usable stage data, for a lane held back a word.
+  // For a lane two ahead it takes the header from the out stage.
   reg  [31:0] crc_reg;
   reg  [31:0] crc_behind_reg;
   wire [31:0] crc_next;
@@ -360,13 +389,13 @@ module abd_lnk_lane (
 
   abd_lnk_crc u_crc_behind (
       .state(check_first ? 32'hFFFF_FFFF : crc_behind_reg),
-      .data(usable_data_reg),
+      .data(behind_data),
       .state_next(crc_behind_next)
   );
 
   always @(posedge clk) begin
     if (check_valid) begin
-      crc_reg        <= hold ? crc_behind_next : crc_next;
+      crc_reg        <= hold || advance_two ? crc_behind_next : crc_next;
       crc_behind_reg <= crc_behind_next;
     end
   end
@@ -375,12 +404,16 @@ module abd_lnk_lane (
 
   // USABLE STAGE
   // A vote pulse clears the lane in every stage at once, so no later word of the lane is used.
-  // A lane held back with its header here keeps the header and takes the late check.
+  // A lane held back with its header here keeps the header and takes the late check. A lane two
+  // ahead takes its header back from the out stage.
   always @(posedge clk) begin
     if (rst) begin
       usable_read_ok_reg <= 1'b0;
-    end else if (!hold_usable && !hold_out) begin
-      usable_read_ok_reg <= check_read_ok_reg && !kill_check;
+      out_read_ok_reg    <= 1'b0;
+    end else begin
+      if (advance_two) usable_read_ok_reg <= out_read_ok_reg;
+      else if (!hold_usable && !hold_out) usable_read_ok_reg <= check_read_ok_reg && !kill_check;
+      if (!hold_out) out_read_ok_reg <= usable_read_ok_reg;
     end
   end
 
@@ -389,6 +422,13 @@ module abd_lnk_lane (
     if (hold_usable || hold_out) begin
       usable_pass_reg     <= behind_pass;
       usable_mismatch_reg <= 1'b0;
+    end else if (advance_two) begin
+      usable_pass_reg      <= behind_pass;
+      usable_mismatch_reg  <= 1'b0;
+      usable_tc_reg        <= out_data_reg[`ABD_HDR_TC_COUNT_RANGE];
+      usable_tower_end_reg <= out_packet_words;
+      usable_data_reg      <= out_data_reg;
+      usable_aligned_reg   <= 1'b1;
     end else begin
       usable_pass_reg      <= header_pass;
       usable_mismatch_reg  <= check_last && crc_mismatch;
@@ -409,13 +449,12 @@ module abd_lnk_lane (
   end
 
   // OUTPUT STAGE
-  reg                       out_usable_reg;
-  reg                       out_header_error_reg;
-  reg                       out_mismatch_reg;
-  reg [                7:0] event_tc_reg;
-  reg [                8:0] event_tower_end_reg;
-  reg [`ABD_LANE_WIDTH-1:0] out_data_reg;
-  reg                       event_aligned_reg;  // aligned at word 0
+  reg       out_usable_reg;
+  reg       out_header_error_reg;
+  reg       out_mismatch_reg;
+  reg [7:0] event_tc_reg;
+  reg [8:0] event_tower_end_reg;
+  reg       event_aligned_reg;  // aligned at word 0
 
   always @(posedge clk) begin
     if (rst) out_usable_reg <= 1'b0;
@@ -432,9 +471,6 @@ module abd_lnk_lane (
   end
 
   // A lane held back with its header here takes word 0 from the header it still holds
-  wire [8:0] out_packet_words = {1'b0, out_data_reg[`ABD_HDR_TC_COUNT_RANGE]}
-      + {1'b0, out_data_reg[`ABD_HDR_TOWER_COUNT_RANGE]};
-
   always @(posedge clk) begin
     out_mismatch_reg <= usable_mismatch_reg;
     if (hold_out) begin
@@ -464,7 +500,7 @@ module abd_lnk_lane (
 
   // The word behind the out stage was read after the judged one and has left the unit, so a vote
   // loss withdraws its CRC error and its word count
-  assign vote_loss = vote;
+  assign vote_loss = vote_kill;
 
   // STATISTICS
   reg [STAT_WIDTH-1:0] words_reg;
@@ -475,11 +511,20 @@ module abd_lnk_lane (
 
   reg word_pending_reg;
   reg crc_pending_reg;
-  wire count_word = word_pending_reg && !vote;
-  wire count_crc = crc_pending_reg && !vote;
+  wire count_word = word_pending_reg && !vote_kill;
+  wire count_crc = crc_pending_reg && !vote_kill;
   wire count_packet = out_valid && out_first && usable_now;
-  wire count_loss = aligned && (read_active && (overflow || empty_read || misaligned) || header_fail
-      || deferred_fail);
+
+  // Alignment losses
+  // A header error counts when its check fails, also when its loss waits a cycle for a pulse
+  // that may realign the lane, and that count then stands for the vote. A realigned lane that
+  // fails again on the pulse cycle counts both losses.
+  wire vote_count = read_active && misaligned && (aligned && !deferred_reg || relost);
+  wire header_count = header_fail_now || late_fail;
+  wire other_count = aligned && read_active && (overflow || empty_read);
+  wire count_loss = vote_count || header_count || other_count;
+  wire count_second = vote_count && realigned && (header_count || other_count);
+  wire [STAT_WIDTH-1:0] losses_two = align_losses_reg + {{(STAT_WIDTH - 2) {1'b0}}, 2'd2};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -504,8 +549,12 @@ module abd_lnk_lane (
       if (out_header_error && ~&header_errors_reg) header_errors_reg <= header_errors_reg + 1'b1;
       if (count_crc && ~&crc_errors_reg) crc_errors_reg <= crc_errors_reg + 1'b1;
       if (count_loss && ~&align_losses_reg) align_losses_reg <= align_losses_reg + 1'b1;
+      if (count_second && ~&align_losses_reg[STAT_WIDTH-1:1]) align_losses_reg <= losses_two;
     end
   end
+
+  // A lane waiting for a pulse after a failed header already shows the loss
+  wire status_aligned = aligned && !deferred_reg;
 
   always @* begin
     case (stat_index)
@@ -514,7 +563,7 @@ module abd_lnk_lane (
       3'd2: stat_value = header_errors_reg;
       3'd3: stat_value = crc_errors_reg;
       3'd4: stat_value = align_losses_reg;
-      3'd6: stat_value = {30'd0, usable_event_reg && aligned, aligned};
+      3'd6: stat_value = {30'd0, usable_event_reg && status_aligned, status_aligned};
       default: stat_value = {STAT_WIDTH{1'b0}};
     endcase
   end
