@@ -7,6 +7,12 @@ Outputs appear 4 cycles after the strobe. A row-vote pulse on cycle v judges the
 v - 5: the lane is lost right after that read, as if it had hunted from there. The word strobed on
 v - 4 has already left with its usable bit, so only its word count and CRC error are withdrawn.
 Word and CRC counts land one cycle after the word leaves the out stage.
+
+The status word shows what the unit has learned: a lane lost by a vote reads as before until the
+cycle after its pulse, and a lane whose header fails until the cycle after its check (strobe + 1).
+A lane that read a BC0 header a word early and fails the word 0 check before the pulse that
+realigns it counts that loss at the check, in place of the vote's, and reads as lost on the pulse
+cycle. The header it realigns on is then checked on the pulse cycle.
 """
 
 import argparse
@@ -27,7 +33,7 @@ P_OF_EPOCH = (6, 7)
 HUNT, WAIT, ALIGNED = 0, 1, 2
 
 # Statistic indices
-WORDS, PACKETS, HEADER_ERRORS, CRC_ERRORS, LOSSES = 0, 1, 2, 3, 4
+WORDS, PACKETS, HEADER_ERRORS, CRC_ERRORS, LOSSES, STATUS = 0, 1, 2, 3, 4, 6
 STAT_BASE = 0x200
 
 
@@ -84,8 +90,8 @@ class Scenario:
         seq = 0
         for orbit in orbits:
             epoch = 1 if orbit in (2, 3, 4) else 0
-            # Orbit 6 has no tail gap, so the BC0 slot of orbit 7 follows its last slot directly
-            p = 8 if orbit == 6 else P_OF_EPOCH[epoch]
+            # Orbits 6 to 9 have no tail gap, so each BC0 slot follows the last slot directly
+            p = 8 if 6 <= orbit <= 9 else P_OF_EPOCH[epoch]
             bunch = 0
             while bunch + p <= ORBIT:
                 start = self.crossing(orbit, bunch)
@@ -123,6 +129,8 @@ class Model:
         self.expected = {}
         self.increments = []   # (cycle of the update, lane, index)
         self.status = {}       # cycle -> per-lane status bits seen by a read on that cycle
+        self.override = {}     # (cycle, lane) -> status bits the unit still shows
+        self.late_check = {}   # lane -> cycle on which its realigned header is checked
         self.reset_lanes()
 
     def reset_lanes(self):
@@ -204,12 +212,35 @@ class Model:
     def lose_after(self, judged, lane):
         """The lane is lost right after read cycle judged: it hunts the words that arrived from
         then on. The word read one cycle later has left, but its counts are withdrawn."""
-        kept = [item for item in self.fifo[lane] if item[0] >= judged]
+        c = judged + 2
+        pulse = c + SCH_OFFSET + 3
+        before = list(self.fifo[lane])
+        kept = [item for item in before if item[0] >= judged]
         while kept and not (kept[0][1] >> 56 == MARKER and kept[0][1] >> 55 & 1):
             kept.pop(0)
         self.fifo[lane] = deque(kept)
         self.state[lane] = WAIT if kept else HUNT
-        self.vote_losses.add(lane)
+
+        # Word 0 of the next read, as the lane reads it before the pulse, when it is not the word
+        # that the realigned lane takes there and its check comes before the pulse
+        replaced = False
+        sch = self.s.sch.get(c + 1 + SCH_OFFSET)
+        if (sch and sch[1] and sch[6] == 0 and len(before) >= 2 and before[1][0] <= c - 1
+                and not (kept and kept[0] is before[1])):
+            value = before[1][1]
+            good = (value >> 56 == MARKER and value >> 55 & 1
+                    and (value >> 36 & 0xFFF) == 0
+                    and (value >> 8 & 0xFF) + (value & 0xFF) + 2 <= 9 * sch[5])
+            active = bool(MASK[sch[4]] >> lane & 1)
+            if active and not good:
+                replaced = True
+                self.count(c + 1 + 3, lane, LOSSES)
+                self.override[(pulse, lane)] = 0
+                self.late_check[lane] = pulse
+        for cycle in range(c + 3, pulse + 1):
+            self.override.setdefault((cycle, lane), self.status[c + 2][lane])
+        if not replaced:
+            self.vote_losses.add(lane)
         out = judged + 1 + SCH_OFFSET + OUT_OFFSET
         item = self.expected.get(out)
         if item is not None and item["usable"] >> lane & 1:
@@ -260,7 +291,14 @@ class Model:
                 event["w"][lane] = tower_count
                 if active and not good:
                     header_error[lane] = True
-                    self.count(c + 3, lane, LOSSES)
+                    late = self.late_check.get(lane)
+                    if late is None:
+                        self.count(c + 3, lane, LOSSES)
+                        self.override.setdefault((c + 3, lane), self.status[c + 2][lane])
+                        for cycle in range(c + 4, c + 8):
+                            self.override.pop((cycle, lane), None)
+                    else:
+                        self.count(late, lane, LOSSES)
                     self.flush(lane)
                 usable[lane] = active and good
             elif not first:
@@ -269,6 +307,8 @@ class Model:
                 event["words"][lane].append(value)
         event["usable"] = usable
         self.usable_hold = list(usable)
+        if first:
+            self.late_check.clear()
         if first:
             event["t_max"] = max([event["t"][k] for k in range(LANES) if usable[k]] + [0])
 
@@ -311,7 +351,7 @@ class Model:
         lane = (address - STAT_BASE) >> 3
         index = address & 7
         if index == 6:
-            return True, self.status[cycle][lane]
+            return True, self.override.get((cycle, lane), self.status[cycle][lane])
         if index in (5, 7):
             return False, 0
         floor = max([q for q in clears if q < cycle] + [-1])
@@ -335,7 +375,12 @@ def build(seed):
         (4, 7, 14): "crc",       # inactive in epoch 1
         (4, 14, 14): "marker",
     }
-    s.schedule(range(0, 8), faults)
+    # BC0 headers that a vote-lost lane holds and then fails on their TC count
+    for lane in (12, 14):
+        faults[(7, 0, lane)] = "counts"
+    for lane in (1, 7, 8, 10, 11):
+        faults[(8, 0, lane)] = "counts"
+    s.schedule(range(0, 11), faults)
 
     # Skews: the window edges on alternate lanes, swapped after the reset
     skews1 = [2 if lane % 2 == 0 else 28 for lane in range(LANES)]
@@ -347,6 +392,11 @@ def build(seed):
     skews2[7] = 3
     skews2[9] = 5
     skews2[11] = 3
+    skews2[4] = 5
+    skews2[8] = 4
+    skews2[10] = 4
+    skews2[12] = 3
+    skews2[14] = 3
     reset_at = s.crossing(3, 14) + 20
     switch = reset_at + 2
 
@@ -364,7 +414,21 @@ def build(seed):
     lost2 = {1: [s.crossing(5, 6) - 2]}
     for lane in (7, 9, 11, 13):
         lost2[lane] = [slip_crc - skews2[lane]]
-    s.send(skews2, switch, s.crossing(8, 0), lost2)
+
+    # A lane that loses the last words before a BC0 slot reads its header that many words early
+    def slip(lane, orbit, words):
+        start = s.crossing(orbit, 0)
+        lost2.setdefault(lane, []).extend(
+            start - word - skews2[lane] for word in range(1, words + 1))
+
+    slip(4, 7, 3)
+    slip(10, 7, 2)
+    slip(8, 7, 2)
+    for lane, words in ((7, 1), (8, 2), (11, 1), (10, 2), (9, 1)):
+        slip(lane, 8, words)
+    slip(14, 9, 1)
+    slip(12, 10, 1)
+    s.send(skews2, switch, s.crossing(11, 0), lost2)
 
     # Vote pulses judge the word strobed five cycles before them
     def vote(orbit, bunch, word, lane):
@@ -385,6 +449,20 @@ def build(seed):
     vote(6, 32, 68, 7)          # skew 3, word 9P - 4
     vote(6, 32, 67, 9)          # skew 5, word 9P - 5
     vote(6, 32, 69, 11)         # skew 3, word 9P - 3
+    # Lanes two and three words ahead hear their vote after the BC0 word 0 read of orbit 7
+    vote(6, 32, 67, 4)          # three ahead, skew 5, pulse on the word 0 read
+    vote(6, 32, 67, 10)         # two ahead, skew 4, pulse on the word 0 read
+    vote(6, 32, 68, 8)          # two ahead, skew 4, pulse one cycle after it
+    # The held BC0 header fails its check, so each lane counts two losses
+    vote(6, 32, 68, 14)         # in step, the check on the pulse cycle
+    vote(6, 32, 69, 12)         # in step, the check before the pulse
+    vote(7, 32, 68, 7)          # one ahead, the late check on the pulse cycle
+    vote(7, 32, 68, 8)          # two ahead, the late check on the pulse cycle
+    vote(7, 32, 69, 11)         # one ahead, word 0 failed before the pulse
+    vote(7, 32, 70, 1)          # in step, skew 2, the check two cycles before the pulse
+    vote(7, 32, 67, 10)         # two ahead, pulse on the word 0 read
+    # Lane 9 at orbit 8 and lane 12 at orbit 10 read the header a word early and hear no vote
+    vote(8, 32, 69, 14)         # one ahead, word 0 failed before the pulse
 
     s.resets.update(range(0, 4))
     s.resets.update(range(reset_at, reset_at + 4))
@@ -401,10 +479,18 @@ def build(seed):
     final = s.crossing(5, 14)
     for offset, address in enumerate(addresses):
         s.reads[final + offset] = address
-    last = s.crossing(7, 20)
-    for offset, address in enumerate(addresses):
-        s.reads[last + offset] = address
-    cycles = s.crossing(8, 0) + 40
+    for orbit in (7, 8, 9, 10):
+        last = s.crossing(orbit, 20)
+        for offset, address in enumerate(addresses):
+            s.reads[last + offset] = address
+
+    # Every cycle around a BC0 slot where a count or status moves
+    for orbit, lane, index in ((7, 11, LOSSES), (8, 9, LOSSES), (9, 14, STATUS),
+                               (10, 12, STATUS)):
+        start = s.crossing(orbit, 0)
+        for cycle in range(start - 2, start + 12):
+            s.reads[cycle] = STAT_BASE + 8 * lane + index
+    cycles = s.crossing(11, 0) + 40
     return s, cycles
 
 
