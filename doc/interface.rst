@@ -378,6 +378,13 @@ discarded.
   FIFO (link down or a missing word), on a FIFO overflow, or when the row vote
   declares it misaligned (below). Its remaining words of the event are ignored,
   it counts an alignment loss, and it hunts for the next BC0 header.
+* A lane declared misaligned hunts the words that arrive from the cycle of the
+  judged TC word on. It keeps a BC0 header that arrived then, also when it has
+  already read that header while the vote was pending (a lane that lost words
+  runs ahead of its packet), and it becomes aligned at word 0 of the next
+  bunch-0 slot as above.
+* An alignment loss is counted once per loss. A lane that realigns after a vote
+  loss and then fails the check of the header it realigned on counts two.
 * The CRC is checked at word ``9P - 1`` of an aligned lane. A mismatch counts a
   CRC error and sets the event's CRC flag. The event's data from that lane were
   already used and are not withdrawn.
@@ -390,6 +397,15 @@ discarded.
 * ``LANE_STAT`` words count the words read from an active lane while it is
   usable, plus its header words that failed the check. Packets count the
   packets whose lane was usable at word 0.
+* A lane's counts and status bits change a fixed number of cycles after the
+  read that causes them, the same for every lane, and a vote loss is counted
+  when the vote is known (five cycles after the judged word is read). A header
+  error is never held back for a vote that may follow. When a lane that read
+  its BC0 header one word early fails the check of word 0, the loss is counted
+  and the lane shows as not aligned at once. If the vote on an earlier TC word
+  then realigns the lane at that word 0, that count stands for the vote's loss,
+  the vote adds none, and the lane shows as aligned again from the cycle after
+  the vote is known.
 
 A lane takes part in an event (is usable) from word 0 if it is active, aligned
 and its header passes. It stays usable until it loses alignment.
