@@ -49,6 +49,13 @@ def header(bunch, tc_count, tower_count, marker=MARKER, bc0=None):
     return marker << 56 | bc0 << 55 | bunch << 36 | tc_count << 8 | tower_count
 
 
+def header_good(value, bunch, p):
+    tc_count = value >> 8 & 0xFF
+    tower_count = value & 0xFF
+    return (value >> 56 == MARKER and (value >> 55 & 1) == int(bunch == 0)
+            and (value >> 36 & 0xFFF) == bunch and tc_count + tower_count + 2 <= 9 * p)
+
+
 def build_packet(rng, p, bunch, fault=None):
     size = 9 * p
     tower_count = rng.randint(0, 8)
@@ -227,12 +234,8 @@ class Model:
         sch = self.s.sch.get(c + 1 + SCH_OFFSET)
         if (sch and sch[1] and sch[6] == 0 and len(before) >= 2 and before[1][0] <= c - 1
                 and not (kept and kept[0] is before[1])):
-            value = before[1][1]
-            good = (value >> 56 == MARKER and value >> 55 & 1
-                    and (value >> 36 & 0xFFF) == 0
-                    and (value >> 8 & 0xFF) + (value & 0xFF) + 2 <= 9 * sch[5])
             active = bool(MASK[sch[4]] >> lane & 1)
-            if active and not good:
+            if active and not header_good(before[1][1], 0, sch[5]):
                 replaced = True
                 self.count(c + 1 + 3, lane, LOSSES)
                 self.override[(pulse, lane)] = 0
@@ -282,20 +285,17 @@ class Model:
             active = bool(mask >> lane & 1)
             value = values[lane]
             if first and read_ok[lane]:
-                tc_count = value >> 8 & 0xFF
-                tower_count = value & 0xFF
-                good = (value >> 56 == MARKER and (value >> 55 & 1) == int(bunch == 0)
-                        and (value >> 36 & 0xFFF) == bunch
-                        and tc_count + tower_count + 2 <= 9 * p)
-                event["t"][lane] = tc_count
-                event["w"][lane] = tower_count
+                good = header_good(value, bunch, p)
+                event["t"][lane] = value >> 8 & 0xFF
+                event["w"][lane] = value & 0xFF
                 if active and not good:
                     header_error[lane] = True
                     late = self.late_check.get(lane)
                     if late is None:
+                        # Seen from the cycle after the check, also within a vote's wait
                         self.count(c + 3, lane, LOSSES)
                         self.override.setdefault((c + 3, lane), self.status[c + 2][lane])
-                        for cycle in range(c + 4, c + 8):
+                        for cycle in range(c + 4, c + 4 + OUT_OFFSET):
                             self.override.pop((cycle, lane), None)
                     else:
                         self.count(late, lane, LOSSES)
@@ -309,7 +309,6 @@ class Model:
         self.usable_hold = list(usable)
         if first:
             self.late_check.clear()
-        if first:
             event["t_max"] = max([event["t"][k] for k in range(LANES) if usable[k]] + [0])
 
         tc = [usable[k] and 1 <= j <= event["t"][k] for k in range(LANES)]
@@ -426,6 +425,7 @@ def build(seed):
     slip(8, 7, 2)
     for lane, words in ((7, 1), (8, 2), (11, 1), (10, 2), (9, 1)):
         slip(lane, 8, words)
+    # Lane 9 at orbit 8 and lane 12 at orbit 10 hear no vote, so word 0 fails its check
     slip(14, 9, 1)
     slip(12, 10, 1)
     s.send(skews2, switch, s.crossing(11, 0), lost2)
@@ -461,7 +461,6 @@ def build(seed):
     vote(7, 32, 69, 11)         # one ahead, word 0 failed before the pulse
     vote(7, 32, 70, 1)          # in step, skew 2, the check two cycles before the pulse
     vote(7, 32, 67, 10)         # two ahead, pulse on the word 0 read
-    # Lane 9 at orbit 8 and lane 12 at orbit 10 read the header a word early and hear no vote
     vote(8, 32, 69, 14)         # one ahead, word 0 failed before the pulse
 
     s.resets.update(range(0, 4))
