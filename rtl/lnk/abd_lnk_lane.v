@@ -346,14 +346,20 @@ module abd_lnk_lane (
       read_data[`ABD_HDR_BC0_BIT] == check_bc0 && read_data[`ABD_HDR_TAG_RANGE] == check_bunch &&
       packet_words <= {1'b0, check_limit};
 
-  // Header held back into word 0, checked one stage late, or two for a lane two ahead
+  // Header held back into word 0, checked one stage late, or two for a lane two ahead. Both
+  // checks run in parallel so that the hunt for the header only picks a result.
   wire [8:0] out_packet_words = {1'b0, out_data_reg[`ABD_HDR_TC_COUNT_RANGE]}
       + {1'b0, out_data_reg[`ABD_HDR_TOWER_COUNT_RANGE]};
+  wire usable_header_pass = usable_data_reg[`ABD_HDR_MARKER_RANGE] == `ABD_HDR_MARKER &&
+      usable_data_reg[`ABD_HDR_BC0_BIT] == check_bc0 &&
+      usable_data_reg[`ABD_HDR_TAG_RANGE] == check_bunch &&
+      usable_tower_end_reg <= {1'b0, check_limit};
+  wire out_header_pass = out_data_reg[`ABD_HDR_MARKER_RANGE] == `ABD_HDR_MARKER &&
+      out_data_reg[`ABD_HDR_BC0_BIT] == check_bc0 &&
+      out_data_reg[`ABD_HDR_TAG_RANGE] == check_bunch &&
+      out_packet_words <= {1'b0, check_limit};
+  wire behind_pass = two_ahead ? out_header_pass : usable_header_pass;
   wire [`ABD_LANE_WIDTH-1:0] behind_data = two_ahead ? out_data_reg : usable_data_reg;
-  wire [8:0] behind_words = two_ahead ? out_packet_words : usable_tower_end_reg;
-  wire behind_pass = behind_data[`ABD_HDR_MARKER_RANGE] == `ABD_HDR_MARKER &&
-      behind_data[`ABD_HDR_BC0_BIT] == check_bc0 &&
-      behind_data[`ABD_HDR_TAG_RANGE] == check_bunch && behind_words <= {1'b0, check_limit};
 
   wire header_error = check_first && (check_read_ok_reg && !header_pass && !kill_check ||
       (hold_usable && usable_read_ok_reg || advance_two && out_read_ok_reg) && !behind_pass);
