@@ -70,6 +70,10 @@ def build_packet(rng, p, bunch, fault=None):
     elif fault == "bc0":
         words[0] = header(bunch, tc_count, tower_count, bc0=1 - int(bunch == 0))
     words += [random_word(rng) for _ in range(size - 2)]
+    if fault == "marker_echo":
+        # Word 2 looks like a BC0 header, so a lane of skew 2 hunts it on its header error
+        words[0] = header(bunch, tc_count, tower_count, marker=0xD4)
+        words[2] = header(0, 0, 0)
     crc = zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words))
     words.append(rng.getrandbits(32) << 32 | crc)
     if fault == "crc":
@@ -370,6 +374,7 @@ def build(seed):
         (1, 12, 3): "tag",
         (1, 12, 4): "counts",
         (1, 12, 5): "bc0",
+        (1, 12, 12): "marker_echo",
         (1, 12, 15): "marker",   # inactive in epoch 0: ignored
         (4, 7, 14): "crc",       # inactive in epoch 1
         (4, 14, 14): "marker",
