@@ -38,8 +38,12 @@ def features(record_fields, sums):
         record_fields["mean_row"], record_fields["mean_phi"], record_fields["mean_layer"],
         record_fields["frac0"], record_fields["frac1"], record_fields["frac2"],
         record_fields["width_row"], record_fields["width_phi"], record_fields["width_layer"],
-        min(sums.E, 0xFFFF), sums.count, sums.last - sums.first,
+        min(sums.E, 0xFFFF), sums.count, layer_span(sums),
     ]
+
+
+def layer_span(sums):
+    return sums.last - sums.first if sums.last >= sums.first else 0
 
 
 def tree_score(values, cfg):

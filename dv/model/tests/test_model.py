@@ -287,6 +287,18 @@ def tree_score_in_record():
     assert [total.count for total in clusters.sums] == [1, 2] and scores == [0xFFFB, 9]
 
 
+@check
+def layer_span_feature():
+    spread = cluster.ClusterSums()
+    spread.first, spread.last = 3, 40
+    assert output.features(props.properties(spread), spread)[11] == 37
+    for first, last in ((0, 0), (12, 12), (40, 3), (46, 0)):
+        sums = cluster.ClusterSums()
+        sums.first, sums.last = first, last
+        expected = last - first if last >= first else 0
+        assert output.features(props.properties(sums), sums)[11] == expected
+
+
 # WHOLE CHIP
 def frames_on_schedule(model):
     out = {cycle: (value, sof) for cycle, value, sof in model.out}
