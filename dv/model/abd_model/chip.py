@@ -2,7 +2,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from . import cluster, frontend, output
-from .config import ADDR_COMMIT, ADDR_STAT_CLEAR, Config, LANES
+from .config import ADDR_CHIP_STAT, ADDR_COMMIT, ADDR_LANE_STAT, ADDR_STAT_CLEAR, Config, LANES
 
 CYCLES_PER_BX = 9
 DESKEW_DEPTH = 32
@@ -18,6 +18,7 @@ class Stimulus:
     lanes: list = field(default_factory=lambda: [dict() for _ in range(LANES)])  # cycle -> word
     apb: list = field(default_factory=list)         # (core cycle, byte address, data)
     resets: list = field(default_factory=list)      # (first, last) cycles with rst high
+    probes: list = field(default_factory=list)      # (cycle, byte address) of statistic reads
 
 
 @dataclass
@@ -140,6 +141,7 @@ class Chip:
         self.apb_results = []   # (cycle, address, data, accepted)
         self.orbits = []        # (orbit, cycle of bunch 0, gap, epoch)
         self.banks = []         # (cycle of bunch 0, orbit, active Config)
+        self.stat_reads = []    # (cycle, address, value) of the stimulus probes
         self.reset()
 
     def reset(self):
@@ -315,11 +317,31 @@ class Chip:
             stats.crc_errors[number] += lane.crc_error
             stats.dropped[number] += lane.dropped
 
+    # STATISTICS
+    # Only the counters that the event model keeps can be read; words, packets, lane status and
+    # the readout counters are refused
+    def read_stat(self, addr):
+        stats = self.stats
+        if ADDR_LANE_STAT <= addr < ADDR_LANE_STAT + 0x20 * LANES:
+            lane, index = (addr - ADDR_LANE_STAT) >> 5, ((addr - ADDR_LANE_STAT) & 0x1F) >> 2
+            table = {2: stats.header_errors, 3: stats.crc_errors, 4: stats.alignment_losses,
+                     5: stats.dropped}
+            if index in table:
+                return table[index][lane]
+        elif ADDR_CHIP_STAT <= addr < ADDR_CHIP_STAT + 4 * 9:
+            return [stats.bc0_errors, stats.spacing_errors, stats.events, stats.seed_cap,
+                    stats.window_cap, stats.q_cap, stats.truncated, 0,
+                    stats.tower_overflow][(addr - ADDR_CHIP_STAT) >> 2]
+        raise ValueError("statistic 0x%04x is not modelled" % addr)
+
     # RUN
     def run(self, stimulus):
         apb = {}
         for cycle, addr, data in stimulus.apb:
             apb.setdefault(cycle, []).append((addr, data))
+        probes = {}
+        for cycle, addr in stimulus.probes:
+            probes.setdefault(cycle, []).append(addr)
         in_reset = set()
         for first, last in stimulus.resets:
             in_reset.update(range(first, last + 1))
@@ -360,6 +382,9 @@ class Chip:
                 if value is not None and lane.arrive(cycle, value):
                     lane.flush()
                     self.count_loss(number)
+
+            for addr in probes.get(cycle, []):
+                self.stat_reads.append((cycle, addr, self.read_stat(addr)))
 
         self.out = sorted(item for item in self.out if item[0] < stimulus.cycles)
         return self.out

@@ -140,6 +140,11 @@ def tower_section(rng, cfg, count=100, fifth=True, **_):
     return content
 
 
+def listed(rng, cfg, cells=(), **_):
+    """Cells given as [row, phi, layer, raw energy, type]."""
+    return Content([make_cell(row, phi, layer, e, kind) for row, phi, layer, e, kind in cells])
+
+
 def mixed(rng, cfg, **_):
     content = showers(rng, cfg, count=rng.randint(1, 6))
     content.cells += sparse(rng, cfg).cells
@@ -158,6 +163,7 @@ GENERATORS = {
     "equidistant": equidistant,
     "towers": tower_section,
     "mixed": mixed,
+    "listed": listed,
 }
 
 
@@ -400,6 +406,9 @@ def _apply_word_faults(faults, index, lane, words):
             words.append(0)
         elif kind == "header":
             words[0] ^= 1 << 60
+        elif kind == "tag":
+            # The marker and BC0 flag stay, so a hunting lane still takes the header
+            words[0] ^= 1 << 36
         elif kind == "garbage":
             # Records of row 63 from this word on, outside the pair of a low-row event
             for j in range(fault["word"], min(len(words) - 1, fault["word"] + 8)):
