@@ -16,7 +16,7 @@ def cycle_of(item, lock_cycle):
 
 def read_plan(path):
     """Skews, lane faults, event kinds and lane states that a directed test lists."""
-    plan = {"skew": {}, "faults": [], "events": {}, "expect": []}
+    plan = {"skew": {}, "faults": [], "events": {}, "expect": [], "stats": []}
     with open(path) as handle:
         for line in handle:
             fields = line.split()
@@ -33,6 +33,9 @@ def read_plan(path):
             elif fields[0] == "expect":
                 plan["expect"].append((int(fields[1]), int(fields[2]), fields[3],
                                        int(fields[4])))
+            elif fields[0] == "stat":
+                plan["stats"].append({"crossing": int(fields[1]), "op": "stat",
+                                      "addr": fields[2]})
     return plan
 
 
@@ -109,10 +112,31 @@ def main(argv=None):
         first = cycle_of(item, lock)
         scenario.stimulus.resets.append((first, first + item["cycles"] - 1))
 
+    # A statistic read takes its expected value from the model on the read's first cycle. It
+    # must be placed where the counter is steady, because the core samples it some cycles later.
+    if plan:
+        case["checks"] = case.get("checks", []) + plan["stats"]
+    for item in case.get("checks", []):
+        if item["op"] == "stat":
+            scenario.stimulus.probes.append((cycle_of(item, lock), int(str(item["addr"]), 0)))
+
     model = chip.run(scenario.stimulus)
+    reads = {(cycle, addr): value for cycle, addr, value in model.stat_reads}
+    for item in case.get("checks", []):
+        if item["op"] == "stat":
+            value = reads[(cycle_of(item, lock), int(str(item["addr"]), 0))]
+            item.update(op="r", data=value, mask=0xFFFFFFFF)
+            print("statistic 0x%04x at crossing %s: %d" % (int(str(item["addr"]), 0),
+                                                         item.get("crossing"), value))
     if plan and check_lanes(model, plan["expect"]):
         return 1
     run.write_files(scenario, model, args.folder)
+
+    # A busy reset is checked by the testbench on its first cycle
+    with open(os.path.join(args.folder, "case.txt"), "a") as handle:
+        for item in case.get("resets", []):
+            if item.get("busy"):
+                handle.write("reset_busy %d\n" % cycle_of(item, lock))
 
     # The readout check after the run reuses this model run instead of repeating it
     try:
@@ -127,7 +151,7 @@ def main(argv=None):
         json.dump(case, handle, indent=1)
 
     with open(os.path.join(args.folder, "checks.txt"), "w") as handle:
-        for item in case.get("checks", []):
+        for item in sorted(case.get("checks", []), key=lambda item: cycle_of(item, lock)):
             handle.write("%d %s %04x %08x %08x\n" % (
                 cycle_of(item, lock), item["op"], int(str(item.get("addr", 0)), 0),
                 int(str(item.get("data", 0)), 0), int(str(item.get("mask", "0xffffffff")), 0)))
