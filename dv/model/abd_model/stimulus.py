@@ -406,9 +406,11 @@ def _apply_word_faults(faults, index, lane, words):
             words.append(0)
         elif kind == "header":
             words[0] ^= 1 << 60
+        # A bad tag or length keeps the marker and BC0 flag, so a hunting lane takes the header
         elif kind == "tag":
-            # The marker and BC0 flag stay, so a hunting lane still takes the header
             words[0] ^= 1 << 36
+        elif kind == "length":
+            words[0] |= 0xFF << 8
         elif kind == "garbage":
             # Records of row 63 from this word on, outside the pair of a low-row event
             for j in range(fault["word"], min(len(words) - 1, fault["word"] + 8)):
