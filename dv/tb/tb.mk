@@ -24,6 +24,7 @@ TOP_CASES += rdo_orbit_wrap rdo_burst rdo_node_events_p6 rdo_full_copy_p24 rdo_c
   rdo_ignore_throttle rdo_resync rdo_resets rdo_commit_inflight \
   $(foreach p,6 12 24,$(foreach class,empty mixed full,rdo_duty_p$(p)_$(class))) \
   trees_random trees_saturate trees_commit towers_full_p24 towers_p6
+TOP_CASES += lane_mask out_threshold zero_energy rdo_reset_busy
 TOP_LATENCY_CASES := latency_p6 latency_p12
 
 # Directed lane-fault tests, each a +test selection of tb_ctp on the case top_directed
@@ -103,3 +104,25 @@ test-latency: $(BUILD)/tb/obj/tb_ctp
 	  if [ $$high -gt $$smallest ]; then smallest=$$high; fi; \
 	done; \
 	echo "L_MIN measured $$smallest"
+
+# Directed lane tests on the case top_directed_gapless, whose orbit is a whole number of slots, so
+# that the BC0 slot follows the last slot of an orbit without a tail gap
+TOP_GAPLESS := held_realign two_ahead held_bad_tag
+TESTS := $(addprefix test-top-gapless-,$(TOP_GAPLESS)) $(TESTS)
+
+$(TB_CASES)/gapless_%/case.txt: $(BUILD)/tb/obj/tb_ctp dv/tests/cases/top_directed_gapless.json \
+  dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
+	@echo "MODEL gapless $*"
+	@mkdir -p $(@D)
+	@mkdir -p $(COVERAGE_DIR)
+	@echo "test-top-gapless-$* $(@D)/plan.coverage.dat" >> $(COVERAGE_RUNS)
+	@$(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +verilator+coverage+file+$(@D)/plan.coverage.dat +test=$* \
+	  +plan=$(@D)/plan.txt > $(@D)/plan.log 2>&1 || { cat $(@D)/plan.log; exit 1; }
+	@$(PYTHON) dv/tb/top_case.py --plan $(@D)/plan.txt dv/tests/cases/top_directed_gapless.json \
+	  $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
+
+$(addprefix test-top-gapless-,$(TOP_GAPLESS)): test-top-gapless-%: $(BUILD)/tb/obj/tb_ctp \
+  $(TB_CASES)/gapless_%/case.txt
+	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/gapless_$* +test=$*,gapless_$*)
+	$(call readout_check,$(TB_CASES)/gapless_$*,--plan $(TB_CASES)/gapless_$*/plan.txt)
+	$(call test_pass)

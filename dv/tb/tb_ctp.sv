@@ -171,6 +171,27 @@ module tb_ctp
     end
   end
 
+  // BUSY RESETS
+  // A reset listed as busy must find throttle low and a readout word transferring on its first
+  // cycle, which is the corner the case is placed for
+  int busy_errors;
+
+  initial begin
+    busy_errors = 0;
+    forever begin
+      @(negedge clk);
+      foreach (u_reader.busy_resets[index]) begin
+        if (cycle != u_reader.busy_resets[index]) continue;
+        $display("reset: first cycle %0d with throttle %0b, readout valid %0b and ready %0b", cycle,
+                 m_throttle, m_rdo_valid, m_rdo_ready);
+        if (m_throttle || !m_rdo_valid || !m_rdo_ready) begin
+          $display("FAIL tb_ctp: the reset on cycle %0d misses its corner", cycle);
+          busy_errors++;
+        end
+      end
+    end
+  end
+
   // STIMULUS PLAYERS
   int stimulus_errors = 0;
   int stat_file = 0;
@@ -218,6 +239,57 @@ module tb_ctp
     u_lanes.delay_words(169, 4, DIRECTED_CRC_WORD, 1);
     u_lanes.expect_lane(169, 4, "vote", DIRECTED_CRC_WORD + 1 - skew);
     u_lanes.expect_lane(170, 4, "usable", 0);
+  endtask
+
+  // GAPLESS ORBIT TESTS
+  // The case top_directed_gapless has 171 slots of P = 6 in an orbit of 1026 crossings, so the
+  // BC0 slot 171 follows slot 170 with no tail gap.
+  localparam int GAPLESS_LAST = 170;
+  localparam int GAPLESS_JUDGED = 49;  // the vote pulse comes on word 0 of slot 171
+  localparam int GAPLESS_READ = 1100;  // crossing of the statistic reads, after slot 171
+  localparam int HEADER_ERRORS = 2;
+  localparam int ALIGNMENT_LOSSES = 4;
+
+  function automatic logic [15:0] lane_stat(input int lane, input int index);
+    return 16'h0800 + 16'(32 * lane + 4 * index);
+  endfunction
+
+  // Lane 4 loses the last lead words of slot 170, so it reads the BC0 header of slot 171 lead
+  // cycles early, and it is voted out on the judged word. The skew must let that header arrive
+  // no earlier than the judged word, and a bad header keeps its marker and BC0 flag.
+  task automatic ahead_at_bc0(input int lead, input int skew, input int judged, input string fault);
+    u_lanes.use_event(GAPLESS_LAST, "full", 705);
+    u_lanes.set_skew(4, skew);
+    u_lanes.rows_outside(GAPLESS_LAST, 4, judged - 3);
+    if (lead > 0) u_lanes.silence(GAPLESS_LAST, 4, DIRECTED_CRC_WORD + 1 - lead, lead);
+    u_lanes.expect_lane(GAPLESS_LAST, 4, "vote", judged);
+    case (fault)
+      "": u_lanes.expect_lane(GAPLESS_LAST + 1, 4, "usable", 0);
+      "badtag", "badlength": begin
+        if (fault == "badtag") u_lanes.corrupt_tag(GAPLESS_LAST + 1, 4);
+        else u_lanes.corrupt_length(GAPLESS_LAST + 1, 4);
+        u_lanes.expect_lane(GAPLESS_LAST + 1, 4, "header", 0);
+      end
+      default: begin
+        $display("FAIL tb_ctp: unknown header fault %0s", fault);
+        stimulus_errors++;
+      end
+    endcase
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, HEADER_ERRORS));
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
+  endtask
+
+  // A gapless test is named lead<L>_skew<S>_vote<J>, with _badtag or _badlength for a bad header
+  task automatic gapless_test(input string name, output bit found);
+    int lead;
+    int skew;
+    int judged;
+    string fault;
+    int fields;
+    fault = "";
+    fields = $sscanf(name, "lead%d_skew%d_vote%d_%s", lead, skew, judged, fault);
+    found = fields >= 3;
+    if (found) ahead_at_bc0(lead, skew, judged, fields == 4 ? fault : "");
   endtask
 
   task automatic directed_test(input string name);
@@ -277,9 +349,14 @@ module tb_ctp
       // gap puts the vote pulse well ahead of the BC0 read, so the lane is already hunting there.
       "misaligned_before_bc0": slipped_before_bc0(3);
       "misaligned_before_bc0_last4": slipped_before_bc0(4);
+
       default: begin
-        $display("FAIL tb_ctp: unknown directed test %0s", name);
-        stimulus_errors++;
+        bit found;
+        gapless_test(name, found);
+        if (!found) begin
+          $display("FAIL tb_ctp: unknown directed test %0s", name);
+          stimulus_errors++;
+        end
       end
     endcase
   endtask
@@ -520,7 +597,7 @@ module tb_ctp
              u_rdo.words, u_rdo.packets, u_rdo.crc_errors);
     u_rdo.close();
     errors = u_scoreboard.errors() + u_monitor.idle_errors + u_rdo.errors + u_apb.errors +
-        apb_late + stimulus_errors;
+        apb_late + stimulus_errors + busy_errors;
     if (errors == 0) $display("PASS tb_ctp");
     else $display("FAIL tb_ctp: %0d errors", errors);
     $finish;

@@ -17,6 +17,7 @@ module tb_ctp_reader
   int rdo_duty;  // per mille
   int resets_first[$];
   int resets_last[$];
+  int busy_resets[$];  // first cycles that must meet a readout word with throttle low
 
   // OPEN AND RUN PARAMETERS
   function automatic int open_file(string name, bit required);
@@ -50,6 +51,7 @@ module tb_ctp_reader
       else if (key == "rdo_mode") rdo_mode = value;
       else if (key == "rdo_seed") rdo_seed = value;
       else if (key == "rdo_duty") rdo_duty = value;
+      else if (key == "reset_busy") busy_resets.push_back(value);
       else if (key == "reset" && $fscanf(case_file, " %d", last) == 1) begin
         resets_first.push_back(value);
         resets_last.push_back(last);

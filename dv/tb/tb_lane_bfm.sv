@@ -93,6 +93,15 @@ module tb_lane_bfm
     add_fault(index, lane, "garbage", word, 1);
   endtask
 
+  // Headers that keep their marker and BC0 flag: crossing tag 1, or T + W + 2 above 9P
+  task automatic corrupt_tag(input int index, input int lane);
+    add_fault(index, lane, "tag", 0, 1);
+  endtask
+
+  task automatic corrupt_length(input int index, input int lane);
+    add_fault(index, lane, "length", 0, 1);
+  endtask
+
   // PLAN-ONLY ENTRIES
   // The model places the event and checks the lane state; the packets come back in the case
   task automatic use_event(input int index, input string kind, input int seed);
@@ -102,6 +111,11 @@ module tb_lane_bfm
   // State is vote, empty, header, hunting or usable, on the given word of the slot
   task automatic expect_lane(input int index, input int lane, input string state, input int word);
     if (plan_file != 0) $fdisplay(plan_file, "expect %0d %0d %0s %0d", index, lane, state, word);
+  endtask
+
+  // A statistic read at a crossing, checked against the model's count on that cycle
+  task automatic expect_stat(input int crossing, input logic [15:0] addr);
+    if (plan_file != 0) $fdisplay(plan_file, "stat %0d 0x%04h", crossing, addr);
   endtask
 
   task automatic start(input int first, input int last);
@@ -168,6 +182,8 @@ module tb_lane_bfm
       case (fault.kind)
         "crc": packet_words[packet_words.size()-1] ^= 64'd1;
         "header": packet_words[0] ^= 64'd1 << 60;
+        "tag": packet_words[0] ^= 64'd1 << 36;
+        "length": packet_words[0][15:8] = 8'hFF;
         "skip": begin
           packet_words.delete(fault.word);
           packet_words.push_back('0);
