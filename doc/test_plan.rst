@@ -407,6 +407,31 @@ Top level
    * - no lost or duplicated L1A record at 750 kHz with throttle on
      - the ``rdo_duty`` cases, ``make formal``
      - ``cover_throttle_rise``
+   * - lanes dropped from ``LANE_MASK`` and brought back at orbit boundaries,
+       with the vote over the remaining lanes, faults on inactive lanes that
+       count nothing, and a lost inactive lane that realigns on the BC0 slot
+       where it becomes active again
+     - ``test-top-lane_mask``
+     - none, the frames and the lane statistics are compared
+   * - ``OUT_THRESHOLD`` raised at an orbit boundary, with clusters at, just
+       below and above the threshold and the energy invariant in the header
+     - ``test-top-out_threshold``
+     - ``cover_below_threshold``
+   * - clusters of zero energy, one without cells and one whose cells have a
+       type weight of zero, scored by a tree on the layer span (feature 11)
+     - ``test-top-zero_energy``
+     - ``cover_zero_energy_cluster``
+   * - core reset whose first cycle has throttle low and a readout word
+       transferring, which the testbench requires
+     - ``test-top-rdo_reset_busy``
+     - ``cover_reset_during_packet``
+   * - an orbit of a whole number of slots (1026 crossings at P = 6): a lane one
+       word ahead realigns on the BC0 header it read before its vote, a lane two
+       words ahead realigns on the same slot, and a held BC0 header with a bad
+       crossing tag counts a second alignment loss
+     - ``test-top-gapless-held_realign``, ``_two_ahead``, ``_held_bad_tag`` on
+       ``top_directed_gapless``
+     - ``vote_hold_seen``
 
 Cover point results
 -------------------

@@ -245,7 +245,6 @@ module tb_ctp
   // The case top_directed_gapless has 171 slots of P = 6 in an orbit of 1026 crossings, so the
   // BC0 slot 171 follows slot 170 with no tail gap.
   localparam int GAPLESS_LAST = 170;
-  localparam int GAPLESS_JUDGED = 49;  // the vote pulse comes on word 0 of slot 171
   localparam int GAPLESS_READ = 1100;  // crossing of the statistic reads, after slot 171
   localparam int HEADER_ERRORS = 2;
   localparam int ALIGNMENT_LOSSES = 4;
