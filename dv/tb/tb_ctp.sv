@@ -278,17 +278,27 @@ module tb_ctp
     u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
   endtask
 
-  // A gapless test is named lead<L>_skew<S>_vote<J>, with _badtag or _badlength for a bad header
+  // A gapless test is named lead<L>_skew<S>_vote<J>, with _badtag or _badlength for a bad header.
+  // The fields are split by hand, because $sscanf takes an underscore as part of a number.
   task automatic gapless_test(input string name, output bit found);
+    string fields[$];
+    string field;
     int lead;
     int skew;
     int judged;
-    string fault;
-    int fields;
-    fault = "";
-    fields = $sscanf(name, "lead%d_skew%d_vote%d_%s", lead, skew, judged, fault);
-    found = fields >= 3;
-    if (found) ahead_at_bc0(lead, skew, judged, fields == 4 ? fault : "");
+    field = "";
+    for (int index = 0; index < name.len(); index++) begin
+      if (name[index] == "_") begin
+        fields.push_back(field);
+        field = "";
+      end else begin
+        field = {field, name[index]};
+      end
+    end
+    fields.push_back(field);
+    found = fields.size() inside {3, 4} && $sscanf(fields[0], "lead%d", lead) == 1 &&
+        $sscanf(fields[1], "skew%d", skew) == 1 && $sscanf(fields[2], "vote%d", judged) == 1;
+    if (found) ahead_at_bc0(lead, skew, judged, fields.size() == 4 ? fields[3] : "");
   endtask
 
   task automatic directed_test(input string name);
