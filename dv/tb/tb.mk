@@ -106,8 +106,11 @@ test-latency: $(BUILD)/tb/obj/tb_ctp
 	echo "L_MIN measured $$smallest"
 
 # Directed lane tests on the case top_directed_gapless, whose orbit is a whole number of slots, so
-# that the BC0 slot follows the last slot of an orbit without a tail gap
-TOP_GAPLESS := held_realign two_ahead held_bad_tag
+# that the BC0 slot follows the last slot of an orbit without a tail gap. A name gives the words
+# that the lane runs ahead, its skew and the word of its vote, then the fault of the BC0 header.
+TOP_GAPLESS := lead1_skew3_vote49 lead2_skew4_vote49 lead2_skew4_vote50 lead3_skew5_vote49 \
+  lead0_skew3_vote51_badtag lead1_skew3_vote50_badtag lead2_skew4_vote50_badtag \
+  lead1_skew3_vote50_badlength
 TESTS := $(addprefix test-top-gapless-,$(TOP_GAPLESS)) $(TESTS)
 
 $(TB_CASES)/gapless_%/case.txt: $(BUILD)/tb/obj/tb_ctp dv/tests/cases/top_directed_gapless.json \
