@@ -425,12 +425,15 @@ Top level
        transferring, which the testbench requires
      - ``test-top-rdo_reset_busy``
      - ``cover_reset_during_packet``
-   * - an orbit of a whole number of slots (1026 crossings at P = 6): a lane one
-       word ahead realigns on the BC0 header it read before its vote, a lane two
-       words ahead realigns on the same slot, and a held BC0 header with a bad
-       crossing tag counts a second alignment loss
-     - ``test-top-gapless-held_realign``, ``_two_ahead``, ``_held_bad_tag`` on
-       ``top_directed_gapless``
+   * - an orbit of a whole number of slots (1026 crossings at P = 6), so the
+       vote pulse of a lane lost on a late TC word of the last slot meets the
+       BC0 slot: a lane one word ahead realigns on the BC0 header it read before
+       the pulse, lanes two and three words ahead realign on the same slot, and
+       a held BC0 header that fails its check (crossing tag or length) counts a
+       second alignment loss
+     - ``test-top-gapless-<name>`` on ``top_directed_gapless``, where the name
+       gives the lead in words, the skew, the judged word and the header fault
+       (``TOP_GAPLESS`` in ``dv/tb/tb.mk``)
      - ``vote_hold_seen``
 
 Cover point results
