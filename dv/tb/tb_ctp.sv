@@ -520,6 +520,7 @@ module tb_ctp
       if (u_lanes.plan_file == 0) $fatal(1, "cannot write %0s", plan_name);
       directed_test(test_name);
       $fclose(u_lanes.plan_file);
+      if (stimulus_errors != 0) $fatal(1, "no plan for directed test %0s", test_name);
       $display("plan of directed test %0s written to %0s", test_name, plan_name);
       $finish;
     end
