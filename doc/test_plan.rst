@@ -434,7 +434,8 @@ Top level
      - ``test-top-gapless-<name>`` on ``top_directed_gapless``, where the name
        gives the lead in words, the skew, the judged word and the header fault
        (``TOP_GAPLESS`` in ``dv/tb/tb.mk``)
-     - ``vote_hold_seen``
+     - ``vote_hold_seen``, ``vote_redirect_seen``, ``vote_two_ahead_seen``,
+       ``vote_relost_seen``, ``vote_double_loss_seen``
 
 Cover point results
 -------------------
