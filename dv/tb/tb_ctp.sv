@@ -182,8 +182,8 @@ module tb_ctp
       @(negedge clk);
       foreach (u_reader.busy_resets[index]) begin
         if (cycle != u_reader.busy_resets[index]) continue;
-        $display("reset: first cycle %0d with throttle %0b, readout valid %0b and ready %0b", cycle,
-                 m_throttle, m_rdo_valid, m_rdo_ready);
+        $display("reset: first cycle %0d with throttle %0b, readout valid %0b and ready %0b",
+                 cycle, m_throttle, m_rdo_valid, m_rdo_ready);
         if (m_throttle || !m_rdo_valid || !m_rdo_ready) begin
           $display("FAIL tb_ctp: the reset on cycle %0d misses its corner", cycle);
           busy_errors++;
