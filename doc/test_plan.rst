@@ -41,23 +41,26 @@ Tests
      - tfc alone: fast-control spacing, BC0 errors, orbit wraps, L1A and RESYNC
        in one slot, commits near the orbit boundary and the transition gap
    * - ``test-unp``
-     - unp alone: the row vote, dropped records, per-cell arithmetic and towers
+     - unp alone: the row vote, dropped records, per-cell arithmetic, towers,
+       and table writes, reads and copies on both banks
    * - ``test-twr``
      - twr alone: up to five partials per tower, saturation, reset in mid-event
    * - ``test-hst``
      - hst with sed: histogram, smoothing, seeds and both seed caps
    * - ``test-clu``, ``test-clu-macros``
      - clu alone, with and without RAM macros: release timing, Q cap,
-       equidistant cells and the candidate limit
+       equidistant cells, the candidate limit and R2 copies into both banks
    * - ``test-acc``
      - acc alone: merging, forwarding, cap flags and event order
    * - ``test-prp``
      - prp accuracy over 20,000 random clusters and the edge clusters, then the
-       unit on stimulus from the model
+       unit on stimulus from the model, with one cluster for each of the 256
+       entries of the reciprocal seed table
    * - ``test-bdt``
      - bdt alone: random tables, saturation, tree counts and table writes
    * - ``test-out``
-     - out alone: ranking, threshold, slot count and arrival order
+     - out alone: ranking, threshold, slot count (``OUT_COUNT`` up to 255) and
+       arrival order
    * - ``test-rdo``
      - the APB slave and register file: register classes, commits, core and APB
        resets in mid-access, the first access after each reset
@@ -78,14 +81,26 @@ Tests
    * - ``make formal``
      - the derandomizer with the packetizer, nothing lost or duplicated, at a
        reduced size
+   * - ``make soak-readout``
+     - rdo alone in ``tb_rdo_soak`` with model frames and towers, 2,000
+       throttled Poisson L1As per case at P = 6, 12 and 24 under heavy
+       backpressure, outside CI
+   * - ``make gate-reset GATE_UNIT=<unit>``
+     - outside CI: the unit's netlist from ``make synth UNIT=<unit>`` in Icarus
+       with the ASAP7 cell models, from an unknown state with idle inputs,
+       every control output 0 or 1 on each of the 200 cycles after a reset of
+       4 cycles (benches for tfc, unp, twr, prp, sed, clu, lnk and rdo, each
+       watching the unit's valid, first, last, end, per-lane valid, APB,
+       commit and throttle outputs)
 
 The top-level cases of ``make test`` are ``occupancy_p6``, ``_p12`` and ``_p24``
 (2,000 events from empty to full), ``mode_change``, ``resets``, ``showers_p6``,
 ``back_to_back_p6`` and ``_p12``, ``latency_p6`` and ``_p12``, ``lane_errors``,
 ``lane_slip``, ``clustering``, ``l1a_resync``, the readout cases ``rdo_orbit_wrap``,
 ``rdo_burst``, ``rdo_node_events_p6``, ``rdo_full_copy_p24``, ``rdo_commit_lower``,
-``rdo_ignore_throttle``, ``rdo_resync``, ``rdo_resets``, ``rdo_commit_inflight``
-and the nine ``rdo_duty_p<P>_<class>`` cases, and ``trees_random``,
+``rdo_ignore_throttle``, ``rdo_resync``, ``rdo_resets``, ``rdo_commit_inflight``,
+the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
+``rdo_depth15`` and ``rdo_l1a_latency1000``, and ``trees_random``,
 ``trees_saturate``, ``trees_commit``, ``towers_full_p24`` and ``towers_p6``. The
 directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
@@ -363,11 +378,17 @@ Readout, throttle and APB (rdo)
      - ``test-rdo-accept``, ``test-top-rdo_burst``
      - ``cover_copy_backlog``
    * - ring retention: an event copied late in its hold
-     - ``test-rdo-accept``, ``test-top-rdo_node_events_p6`` (L1A latency 512)
+     - ``test-rdo-accept``, ``test-top-rdo_node_events_p6`` (L1A latency 512),
+       ``test-top-rdo_l1a_latency1000`` (L1A latency 1000)
      - none
+   * - ``THROTTLE_DEPTH`` at 0 and at 15 (throttle always high)
+     - ``test-top-rdo_depth0``, ``test-top-rdo_depth15``
+     - ``cover_throttle_rise``, ``cover_l1a_throttled``
    * - backpressure on the readout port
      - ``test-rdo-readout``, every top-level case with a random ready
-       (``rdo_duty``, ``rdo_burst``, ``rdo_resets``)
+       (``rdo_duty``, ``rdo_burst``, ``rdo_resets``), long stalls in
+       ``test-top-rdo_loaded_p6``, ``test-top-rdo_depth0`` and
+       ``make soak-readout``
      - ``cover_port_backpressure``
    * - packets sent back to back
      - ``test-rdo-readout``, ``test-top-towers_full_p24``
@@ -405,7 +426,8 @@ Top level
      - ``test-top-mode_change``, ``test-top-rdo_commit_inflight``
      - ``cover_commit_busy_traffic``, ``cover_transition_gap``
    * - no lost or duplicated L1A record at 750 kHz with throttle on
-     - the ``rdo_duty`` cases, ``make formal``
+     - the ``rdo_duty`` cases, ``test-top-rdo_loaded_p6``, ``make formal``
+       and, outside CI, ``make soak-readout``
      - ``cover_throttle_rise``
    * - lanes dropped from ``LANE_MASK`` and brought back at orbit boundaries,
        with the vote over the remaining lanes, faults on inactive lanes that
@@ -440,27 +462,13 @@ Top level
 Cover point results
 -------------------
 
-We counted the points with a build of each testbench with ``--coverage-user``
-added to the Verilator command line, each run writing its own ``coverage.dat``
-(``+verilator+coverage+file+``), and summed the ``user`` points of every file by
-checker and name. Every unit test of the table above ran once with ``SEED = 1``.
-The top-level cases run were ``back_to_back_p6``, ``clustering``,
-``l1a_resync``, ``lane_errors``, ``lane_slip``, ``mode_change``,
-``occupancy_p6``, ``rdo_burst``, ``rdo_commit_inflight``, ``rdo_duty_p6_full``,
-``rdo_ignore_throttle``, ``rdo_node_events_p6``, ``rdo_orbit_wrap``,
-``rdo_resets``, ``resets``, ``showers_p6``, ``towers_full_p24``, ``towers_p6``,
-``trees_commit`` and ``trees_saturate``, and the directed tests ``crc``,
-``drop``, ``header``, ``late_bc0``, ``silent`` and ``slip``.
-
-The counts were taken on the design as it stood before the APB handshake fix
-and before the directed tests of lanes lost on their last words. Three cases
-(``resets``, ``rdo_orbit_wrap`` and ``trees_saturate``) therefore stopped at an
-access without PREADY, and ``rdo_resets`` failed on the frame word of the first
-reset cycle. Their points up to the failure are counted. The top-level hits of
-``cover_spacing_error`` and ``cover_bc0_error`` do not come from a designed
-test. They follow the end of fast control in ``rdo_orbit_wrap`` and
-``trees_saturate`` while the testbench waited on the failed access, and one BC0
-error follows the core reset of ``rdo_resets``.
+The counts come from the ``make test`` of commit ``b09c10f`` that gave the
+coverage figures below, with ``SEED = 1``: all 67 tests, every unit and
+top-level test of the tables above, each simulation with its own data file. The
+unit-test column gives the count of each unit test whose testbench binds the
+checker, and the top-level column the sum over every ``tb_ctp`` run. The one
+top-level hit of ``cover_bc0_error`` follows the core reset of ``rdo_resets``
+and does not come from a designed test.
 
 .. list-table::
    :header-rows: 1
@@ -472,19 +480,19 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_cells_merged``
      - acc
      - 4345 (``test-acc``)
-     - 112496
+     - 177383
    * - ``cover_max_clusters``
      - acc
      - 15 (``test-acc``)
-     - 3373
+     - 4477
    * - ``cover_forwarded_update``
      - acc_bank
      - 23725 (``test-acc``)
-     - 570230
+     - 817928
    * - ``cover_score_max``
      - bdt
      - 12 (``test-bdt``)
-     - 542
+     - 510
    * - ``cover_score_min``
      - bdt
      - 24 (``test-bdt``)
@@ -496,23 +504,23 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_all_trees``
      - bdt
      - 122 (``test-bdt``)
-     - 1052
+     - 4794
    * - ``cover_table_write_in_traffic``
      - bdt
      - 32 (``test-bdt``)
      - 44
    * - ``cover_q_cap``
      - clu
-     - 35 (``test-clu``)
-     - 6
+     - 35 (``test-clu``), 35 (``test-clu-macros``)
+     - 27
    * - ``cover_fifo_deep``
      - clu
-     - 2429 (``test-clu``)
-     - 85
+     - 2429 (``test-clu``), 2429 (``test-clu-macros``)
+     - 1164
    * - ``cover_two_events_stored``
      - clu
-     - 885 (``test-clu``)
-     - 29914
+     - 885 (``test-clu``), 885 (``test-clu-macros``)
+     - 36563
    * - ``cover_reset_during_frame``
      - ctp
      - not in a unit test
@@ -524,35 +532,35 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_event_handover``
      - hst
      - 1 (``test-hst``)
-     - 142
+     - 61
    * - ``cover_header_error``
      - lnk
-     - 2 (``test-lnk``)
-     - 7
+     - 3 (``test-lnk``)
+     - 5
    * - ``cover_crc_error``
      - lnk
-     - 2 (``test-lnk``)
+     - 3 (``test-lnk``)
      - 6
    * - ``cover_align_loss``
      - lnk
-     - 7 (``test-lnk``)
-     - 15
+     - 8 (``test-lnk``)
+     - 18
    * - ``vote_realigned_seen``
      - lnk_lane
-     - 1 (``test-lnk``)
+     - 4 (``test-lnk``)
      - 0
    * - ``vote_hold_seen``
      - lnk_lane
-     - not built in these runs
-     - not built in these runs
+     - 3 (``test-lnk``)
+     - 0
    * - ``vote_rewind_seen``
      - lnk_lane
      - 1 (``test-lnk``)
      - 0
    * - ``cover_empty_read``
      - lnk_lane
-     - 19 (``test-lnk``)
-     - 11
+     - 18 (``test-lnk``)
+     - 6
    * - ``cover_fifo_overflow``
      - lnk_lane
      - 0
@@ -560,11 +568,11 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_truncated``
      - out
      - 61 (``test-out``)
-     - 5476
+     - 7092
    * - ``cover_all_slots``
      - out
      - 12 (``test-out``)
-     - 88
+     - 273
    * - ``cover_below_threshold``
      - out
      - 36 (``test-out``)
@@ -572,7 +580,7 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_clusters_before_tags``
      - out
      - 31 (``test-out``)
-     - 466
+     - 1762
    * - ``cover_end_beside_group``
      - prp
      - 50 (``test-prp``)
@@ -580,15 +588,15 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_queue_full``
      - rdo
      - 1917 (``test-rdo-accept``)
-     - 4088
+     - 6681
    * - ``cover_refused``
      - rdo
      - 81 (``test-rdo-accept``)
-     - 100
+     - 106
    * - ``cover_lost_flag``
      - rdo
      - 14 (``test-rdo-accept``)
-     - 13
+     - 15
    * - ``cover_short_overflow``
      - rdo
      - 0
@@ -596,23 +604,23 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_not_held``
      - rdo
      - 33 (``test-rdo-accept``)
-     - 578
+     - 1471
    * - ``cover_full_dense``
      - rdo
      - 1 (``test-rdo-accept``)
-     - 25
+     - 28
    * - ``cover_full_sparse``
      - rdo
      - 48 (``test-rdo-accept``)
-     - 185
+     - 292
    * - ``cover_throttle_rise``
      - rdo
      - 3 (``test-rdo-accept``)
-     - 62
+     - 90
    * - ``cover_l1a_throttled``
      - rdo
      - 115 (``test-rdo-accept``)
-     - 267
+     - 330
    * - ``cover_derand_nearly_full``
      - rdo
      - 3404 (``test-rdo-accept``)
@@ -620,111 +628,223 @@ error follows the core reset of ``rdo_resets``.
    * - ``cover_copy_backlog``
      - rdo
      - 5980 (``test-rdo-accept``)
-     - 13473
+     - 13698
    * - ``cover_apb_in_core_reset``
      - rdo
      - 24 (``test-rdo``)
-     - 1
+     - 4
    * - ``cover_apb_cut``
      - rdo
      - 148 (``test-rdo``)
-     - 3
+     - 2
    * - ``cover_access_after_apb_reset``
      - rdo
      - 181 (``test-rdo``)
-     - 3
+     - 1
    * - ``cover_access_after_core_reset``
      - rdo
      - 1 (``test-rdo``)
-     - 25
+     - 49
    * - ``cover_port_backpressure``
      - rdo_readout
      - 30612 (``test-rdo-readout``)
-     - 17569
+     - 32741
    * - ``cover_packets_back_to_back``
      - rdo_readout
      - 571 (``test-rdo-readout``)
-     - 354
+     - 722
    * - ``cover_record_waits``
      - rdo_copy
      - 11886 (``test-rdo-readout``)
-     - 22585
+     - 30330
    * - ``cover_seed_cap``
      - sed
      - 7 (``test-hst``)
-     - 2621
+     - 3432
    * - ``cover_window_cap``
      - sed
      - 20 (``test-hst``)
-     - 1687
+     - 1715
    * - ``cover_orbit_wrap``
      - tfc
      - 31 (``test-tfc``)
-     - 34
+     - 49
    * - ``cover_l1a_last_bunch``
      - tfc
      - 8 (``test-tfc``)
-     - 3
+     - 4
    * - ``cover_l1a_with_resync``
      - tfc
      - 1 (``test-tfc``)
-     - 1
+     - 3
    * - ``cover_commit_unlocked``
      - tfc
      - 1 (``test-tfc``)
-     - 25
+     - 49
    * - ``cover_transition_gap``
      - tfc
      - 11 (``test-tfc``)
-     - 1
+     - 2
    * - ``cover_commit_busy_traffic``
      - tfc
      - 2894 (``test-tfc``)
-     - 748
+     - 1207
    * - ``cover_bc0_error``
      - tfc
      - 2 (``test-tfc``)
-     - 2
+     - 1
    * - ``cover_spacing_error``
      - tfc
      - 3 (``test-tfc``)
-     - 1682
+     - 0
    * - ``cover_fifth_partial``
      - twr
      - 8 (``test-twr``)
-     - 686
+     - 904
    * - ``cover_every_tower``
      - twr
      - 2 (``test-twr``)
-     - 96
+     - 166
    * - ``cover_saturated``
      - twr
      - 19 (``test-twr``)
-     - 963
+     - 1752
    * - ``forwarded_update``
      - twr_slot
      - 11714 (``test-twr``)
-     - 455410
+     - 902656
    * - ``cover_vote_misaligned``
      - unp
      - 9 (``test-unp``)
-     - 3
+     - 8
    * - ``cover_two_rows_close``
      - unp
      - 694 (``test-unp``)
-     - 147726
+     - 232142
    * - ``cover_pair_raised``
      - unp
      - 717 (``test-unp``)
-     - 175706
+     - 284804
    * - ``cover_full_cycle``
      - unp
      - 34 (``test-unp``)
-     - 111601
+     - 167677
    * - ``cover_record_dropped``
      - unp
      - 13 (``test-unp``)
-     - 3
+     - 8
+
+Line and branch coverage
+------------------------
+
+Every test build carries Verilator's line counters (``--coverage-line``), and
+``make coverage`` merges the data files of the last ``make test``. Lines are
+counted once per source line by lcov. A branch is one arm of an ``if``, a
+``case`` or a conditional operator in a file under ``rtl/``, that is, every
+Verilator point except a plain statement block. It is counted once per file,
+line, column, kind and parameter variant, and it is hit when any run of any
+testbench hits it, the same rule as for the cover points. The 90% goal is
+checked on this figure.
+
+The per-instance figure that lcov reports is printed beside it for information.
+verilator_coverage keys every point by its instance path, so lcov counts an arm
+once per testbench that builds it, and a plain statement line becomes a branch
+as soon as two testbenches build it. A unit test can therefore never lift a
+branch that ``tb_ctp`` misses in its own copy.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/tests/coverage_exclusions.vlt`` holds 12 ``coverage_off`` lines, each group
+under the comment that gives its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - reason
+   * - ``rtl/common/macros/*``
+     - whole files
+     - models of the PDK's RAM macros, which layout replaces
+   * - ``abd_acc_segment_sum.v``, ``abd_acc_segment_extreme.v``,
+       ``abd_acc_route.v``
+     - whole files
+     - counters in these combinational trees make Verilator settle them as
+       loops, which slowed the acc unit test eightfold
+   * - ``abd_ram_1r1w.v``, ``abd_ram_1rw.v``, ``abd_sort_network.v``,
+       ``abd_csa_tree.v``, ``abd_lnk_crc.v``
+     - the constant functions
+     - only the elaborator calls them (macro tiling, sort schedule, carry-save
+       levels, CRC matrix), so their points stay at zero in every build
+   * - ``abd_prp_recip_table.v``
+     - 265
+     - the 256 entries decode every index, so the default arm is dead
+   * - ``abd_prp_width.v``
+     - 239
+     - a width is at most half its coordinate range (24,448 in u8.8 for phi),
+       so the clamp at 2^16 is dead
+   * - ``abd_sed.v``
+     - 174
+     - hst sends one or two rows on every valid cycle and two on its end cycle,
+       so the fall-through for no rows is dead
+
+Figures
+~~~~~~~
+
+The first two rows come from one ``make test`` of the design at commit
+``b09c10f``, before the exclusions of constant functions, the table default, the
+width clamp and the seed row fall-through, and before the unit test cases for
+table banks, ``OUT_COUNT`` above 128 and the reciprocal seed table. The first row
+is the old ``make coverage``, which checked lcov's per-instance figure, and the
+second is ``make coverage`` with the counting rule above on the same data
+files. The third row is a merge, not a run of ``make test``: the top-level data
+files of that run with the points of the new exclusion ranges removed, and a new
+run of every unit test, summarized by ``make coverage``. The RTL was the same in
+all three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - data
+     - lines
+     - branches
+     - lcov branches, per instance
+   * - ``make test``, old ``make coverage``
+     - 95.92% (3,692 of 3,849)
+     - not counted
+     - 77.00% (10,736 of 13,943)
+   * - ``make test``, ``make coverage``
+     - 95.92% (3,692 of 3,849)
+     - 78.44% (1,932 of 2,463)
+     - 77.00% (10,736 of 13,943)
+   * - merge with the present unit tests and exclusions
+     - 100.00% (3,693 of 3,693)
+     - 99.79% (1,935 of 1,939)
+     - 96.82% (10,743 of 11,096)
+
+Of the 531 arms missed in the second row, 517 sat in the constant functions and
+4 in the seed table's default arm, the width clamp and the seed row
+fall-through, all of which are now excluded. The bank-0 table writes and reads
+of unp (5 arms) and the capped ``OUT_COUNT`` of out (1 arm) are now reached by
+their unit tests. The 157 lines missed before were 150 lines of the constant
+functions, the seed table's default line and 6 lines of the unp bank-0 paths.
+
+Branches still missed
+~~~~~~~~~~~~~~~~~~~~~
+
+These four arms were reached by no run of the merge:
+
+- ``abd_unp_tables.v`` line 114, the dropped-record counter held at
+  ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.
+- ``abd_out.v`` lines 170 and 459, an event still open when its frame starts,
+  which qualifies it at once and counts a late frame. The register file refuses
+  a ``LATENCY`` below ``ABD_LATENCY_MIN``, so no whole-chip case can make a late
+  frame, and the specification does not give the header of such a frame, so a
+  unit test would have no expected value to compare against.
+- ``abd_lnk_lane.v``, a flush by a header error on the cycle in which a word
+  that looks like a BC0 header is on hand, which keeps that word. A directed
+  case of ``test-lnk`` written since then reaches it.
 
 Known gaps
 ----------
@@ -739,29 +859,23 @@ These cases have no test, or their point was not hit in the runs above:
   fills a hunting lane's FIFO. It was hit at the top level only, by
   ``directed-late_bc0`` and by lanes that kept sending through the core reset of
   ``rdo_resets``.
-- ``vote_realigned_seen``, ``vote_rewind_seen``, ``cover_end_beside_group`` and
+- ``vote_realigned_seen``, ``vote_hold_seen``, ``vote_rewind_seen``,
+  ``cover_spacing_error``, ``cover_end_beside_group`` and
   ``cover_below_threshold`` were hit by their unit tests only. Every top-level
   case keeps ``OUT_THRESHOLD`` at 0.
 - ``cover_short_overflow`` was hit only by ``test-top-rdo_ignore_throttle``.
   ``test-rdo-accept`` never gives a short record flagged overflow.
 - ``cover_event_handover`` was hit once in ``test-hst``. At the top level only
-  ``occupancy_p6`` reached it.
-- Every top-level case keeps ``THROTTLE_DEPTH`` at 2 and ``LANE_MASK`` at
-  ``0xFFFF``. An inactive lane is checked in ``test-lnk`` only, and the throttle
-  at any other depth (a depth of 7 or more keeps it high) has no test.
-- No test holds an event for the longest ``L1A_LATENCY`` (1000 crossings). The
-  longest in a case is 512 crossings (``rdo_node_events_p6``), and ring
-  retention has no cover point.
+  the three occupancy cases reached it.
+- Every top-level case keeps ``LANE_MASK`` at ``0xFFFF``, so an inactive lane is
+  checked in ``test-lnk`` only. ``THROTTLE_DEPTH`` is 2 in every top-level case
+  except ``rdo_depth0`` and ``rdo_depth15``, and the depths between have no
+  test.
+- Ring retention has no cover point. ``rdo_l1a_latency1000`` holds events for
+  the longest ``L1A_LATENCY`` (1000 crossings), and ``rdo_node_events_p6`` for
+  512.
 - The expired outcome of an L1A cannot occur with the specified ranges, and no
   test reaches an overflow caused by the copy backlog alone.
 - The tie between equidistant seeds and the eight-candidate limit have directed
   cases in ``test-clu`` but no cover point, because neither is visible on the
   signals the clu checker sees.
-- ``vote_hold_seen`` was added to the lane checker after these runs, and the
-  directed tests ``lost_mid``, ``misaligned_last1`` to ``_last3`` and the two
-  ``misaligned_before_bc0`` tests are newer than the design we ran. The cases
-  ``occupancy_p12``, ``occupancy_p24``, ``back_to_back_p12``, ``latency_p6``,
-  ``latency_p12``, ``rdo_full_copy_p24``, ``rdo_commit_lower``, ``rdo_resync``,
-  eight of the nine ``rdo_duty`` cases, ``trees_random`` and the directed
-  ``skew`` test were not run with coverage either, so their hits are not in the
-  table.
