@@ -429,6 +429,35 @@ Top level
      - the ``rdo_duty`` cases, ``test-top-rdo_loaded_p6``, ``make formal``
        and, outside CI, ``make soak-readout``
      - ``cover_throttle_rise``
+   * - lanes dropped from ``LANE_MASK`` and brought back at orbit boundaries,
+       with the vote over the remaining lanes, faults on inactive lanes that
+       count nothing, and a lost inactive lane that realigns on the BC0 slot
+       where it becomes active again
+     - ``test-top-lane_mask``
+     - none, the frames and the lane statistics are compared
+   * - ``OUT_THRESHOLD`` raised at an orbit boundary, with clusters at, just
+       below and above the threshold and the energy invariant in the header
+     - ``test-top-out_threshold``
+     - ``cover_below_threshold``
+   * - clusters of zero energy, one without cells and one whose cells have a
+       type weight of zero, scored by a tree on the layer span (feature 11)
+     - ``test-top-zero_energy``
+     - ``cover_zero_energy_cluster``
+   * - core reset whose first cycle has throttle low and a readout word
+       transferring, which the testbench requires
+     - ``test-top-rdo_reset_busy``
+     - ``cover_reset_during_packet``
+   * - an orbit of a whole number of slots (1026 crossings at P = 6), so the
+       vote pulse of a lane lost on a late TC word of the last slot meets the
+       BC0 slot: a lane one word ahead realigns on the BC0 header it read before
+       the pulse, lanes two and three words ahead realign on the same slot, and
+       a held BC0 header that fails its check (crossing tag or length) counts a
+       second alignment loss
+     - ``test-top-gapless-<name>`` on ``top_directed_gapless``, where the name
+       gives the lead in words, the skew, the judged word and the header fault
+       (``TOP_GAPLESS`` in ``dv/tb/tb.mk``)
+     - ``vote_hold_seen``, ``vote_redirect_seen``, ``vote_two_ahead_seen``,
+       ``vote_relost_seen``, ``vote_double_loss_seen``
 
 Cover point results
 -------------------

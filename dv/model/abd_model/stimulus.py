@@ -140,6 +140,11 @@ def tower_section(rng, cfg, count=100, fifth=True, per_row=1, partials=4, **_):
     return content
 
 
+def listed(rng, cfg, cells=(), **_):
+    """Cells given as [row, phi, layer, raw energy, type]."""
+    return Content([make_cell(row, phi, layer, e, kind) for row, phi, layer, e, kind in cells])
+
+
 def mixed(rng, cfg, **_):
     content = showers(rng, cfg, count=rng.randint(1, 6))
     content.cells += sparse(rng, cfg).cells
@@ -158,6 +163,7 @@ GENERATORS = {
     "equidistant": equidistant,
     "towers": tower_section,
     "mixed": mixed,
+    "listed": listed,
 }
 
 
@@ -400,6 +406,11 @@ def _apply_word_faults(faults, index, lane, words):
             words.append(0)
         elif kind == "header":
             words[0] ^= 1 << 60
+        # A bad tag or length keeps the marker and BC0 flag, so a hunting lane takes the header
+        elif kind == "tag":
+            words[0] ^= 1 << 36
+        elif kind == "length":
+            words[0] |= 0xFF << 8
         elif kind == "garbage":
             # Records of row 63 from this word on, outside the pair of a low-row event
             for j in range(fault["word"], min(len(words) - 1, fault["word"] + 8)):
