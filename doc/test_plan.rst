@@ -94,7 +94,8 @@ Tests
        commit and throttle outputs)
 
 The top-level cases of ``make test`` are ``occupancy_p6``, ``_p12`` and ``_p24``
-(2,000 events from empty to full), ``mode_change``, ``resets``, ``showers_p6``,
+(the first 3,100 crossings, three orbits, of their 2,000-event lists from empty
+to full), ``mode_change``, ``resets``, ``showers_p6``,
 ``back_to_back_p6`` and ``_p12``, ``latency_p6`` and ``_p12``, ``lane_errors``,
 ``lane_slip``, ``clustering``, ``l1a_resync``, the readout cases ``rdo_orbit_wrap``,
 ``rdo_burst``, ``rdo_node_events_p6``, ``rdo_full_copy_p24``, ``rdo_commit_lower``,
@@ -105,6 +106,12 @@ the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
 directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
 ``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``.
+
+``make soak`` runs the three occupancy cases whole (2,000 events each) and the
+readout soak runs, outside CI. On the data of one run of each, the three-orbit
+cases of ``make test`` hit exactly the same line, branch and cover points of
+the RTL and the checkers as the 2,000-event runs (2,495, 2,501 and 2,505 points
+at P = 6, 12 and 24), and every output word is compared in both.
 
 Lanes (lnk)
 -----------
@@ -417,7 +424,8 @@ Top level
      - cover point
    * - every output word on its fixed cycle, over 2,000 events from empty to
        full at P = 6, 12 and 24
-     - ``test-top-occupancy_p6``, ``_p12``, ``_p24``
+     - ``make soak`` (``soak-occupancy_p6``, ``_p12``, ``_p24``), and the first
+       three orbits of each in ``test-top-occupancy_p6``, ``_p12``, ``_p24``
      - none, every word is compared
    * - core reset in the middle of a frame and of a readout packet
      - ``test-top-rdo_resets``
@@ -859,18 +867,21 @@ These cases have no test, or their point was not hit in the runs above:
   fills a hunting lane's FIFO. It was hit at the top level only, by
   ``directed-late_bc0`` and by lanes that kept sending through the core reset of
   ``rdo_resets``.
-- ``vote_realigned_seen``, ``vote_hold_seen``, ``vote_rewind_seen``,
-  ``cover_spacing_error``, ``cover_end_beside_group`` and
-  ``cover_below_threshold`` were hit by their unit tests only. Every top-level
-  case keeps ``OUT_THRESHOLD`` at 0.
+- ``vote_rewind_seen``, ``cover_spacing_error`` and ``cover_end_beside_group``
+  were hit by their unit tests only. ``vote_realigned_seen`` and
+  ``vote_hold_seen`` are hit at the top level by the ``test-top-gapless-*``
+  tests, and ``cover_below_threshold`` by ``test-top-out_threshold``.
 - ``cover_short_overflow`` was hit only by ``test-top-rdo_ignore_throttle``.
   ``test-rdo-accept`` never gives a short record flagged overflow.
 - ``cover_event_handover`` was hit once in ``test-hst``. At the top level only
   the three occupancy cases reached it.
-- Every top-level case keeps ``LANE_MASK`` at ``0xFFFF``, so an inactive lane is
-  checked in ``test-lnk`` only. ``THROTTLE_DEPTH`` is 2 in every top-level case
-  except ``rdo_depth0`` and ``rdo_depth15``, and the depths between have no
-  test.
+- ``LANE_MASK`` changes in ``test-top-lane_mask`` only. ``THROTTLE_DEPTH`` is 2
+  in every top-level case except ``rdo_depth0`` and ``rdo_depth15``, and the
+  depths between are covered by the ``throttle`` proofs of ``make formal``
+  (depths 0, 1, 3 and 15 at reduced sizes) but by no simulation.
+- The cycle on which a ``LANE_STAT`` count or status changes after a loss is
+  checked by ``test-lnk`` only, because the core cycle that samples a register
+  read is not visible at the ports.
 - Ring retention has no cover point. ``rdo_l1a_latency1000`` holds events for
   the longest ``L1A_LATENCY`` (1000 crossings), and ``rdo_node_events_p6`` for
   512.
