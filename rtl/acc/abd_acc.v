@@ -271,8 +271,8 @@ module abd_acc (
 
   // CLUSTER STORE
   wire [BANKS-1:0] bank_send_valid;
-  wire [`ABD_ACC_TAG_WIDTH-1:0] bank_send_tag;
-  wire [1:0] bank_send_slot;
+  wire [BANKS*`ABD_ACC_TAG_WIDTH-1:0] bank_send_tag;
+  wire [BANKS*2-1:0] bank_send_slot;
   wire [BANKS*RAW_WIDTH-1:0] bank_held_raw;
   wire [BANKS*RAW_WIDTH-1:0] bank_store_raw;
 
@@ -286,8 +286,8 @@ module abd_acc (
           .s_slot(update_data[bank*ROUTE_WIDTH+INC_WIDTH+:2]),
           .s_increment(update_data[bank*ROUTE_WIDTH+:INC_WIDTH]),
           .send_valid(bank_send_valid[bank]),
-          .send_tag(bank_send_tag),
-          .send_slot(bank_send_slot),
+          .send_tag(bank_send_tag[bank*`ABD_ACC_TAG_WIDTH+:`ABD_ACC_TAG_WIDTH]),
+          .send_slot(bank_send_slot[bank*2+:2]),
           .send_held_raw(bank_held_raw[bank*RAW_WIDTH+:RAW_WIDTH]),
           .send_store_raw(bank_store_raw[bank*RAW_WIDTH+:RAW_WIDTH])
       );

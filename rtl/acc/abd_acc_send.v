@@ -28,8 +28,8 @@ module abd_acc_send (
     input  wire [                   `ABD_ROW_WIDTH-1:0] seed_read_row,
     // Bank read
     output wire [                   `ABD_ACC_BANKS-1:0] bank_send_valid,
-    output wire [               `ABD_ACC_TAG_WIDTH-1:0] bank_send_tag,
-    output wire [                                  1:0] bank_send_slot,
+    output wire [`ABD_ACC_BANKS*`ABD_ACC_TAG_WIDTH-1:0] bank_send_tag,        // one copy per bank
+    output wire [                 `ABD_ACC_BANKS*2-1:0] bank_send_slot,       // one copy per bank
     input  wire [`ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_held_raw,
     input  wire [`ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_store_raw,
     // Hand-off
@@ -203,8 +203,28 @@ module abd_acc_send (
     end
   endgenerate
 
-  assign bank_send_tag  = send_seq[TAG_WIDTH-1:0];
-  assign bank_send_slot = group_reg[4:3];
+  // Every bank gets its own register copy of the tag and slot, because one driver cannot reach
+  // the 32 banks in a cycle and no buffer tree can be built across the kept bank boundaries. The
+  // copies load the values that send_seq and group_reg will have, so they add no latency.
+  wire half_after = rst ? 1'b0 : half_next;
+  wire [1:0] ended_after = rst ? 2'b00 : ended_next;
+  wire [TAG_WIDTH-1:0] ended_tag_after = end_valid && end_half == half_after ?
+      end_seq[TAG_WIDTH-1:0] : ended_seq_reg[half_after][TAG_WIDTH-1:0];
+  wire [TAG_WIDTH-1:0] word_tag_after = word_valid && word_half == half_after ?
+      word_seq[TAG_WIDTH-1:0] : word_seq_reg[half_after][TAG_WIDTH-1:0];
+  wire [TAG_WIDTH-1:0] tag_after = ended_after[half_after] ? ended_tag_after : word_tag_after;
+  wire [1:0] slot_after = rst ? 2'b00 : group_next[4:3];
+
+  (* keep *) reg [BANKS*TAG_WIDTH-1:0] tag_copy_reg;
+  (* keep *) reg [BANKS*2-1:0] slot_copy_reg;
+
+  always @(posedge clk) begin
+    tag_copy_reg  <= {BANKS{tag_after}};
+    slot_copy_reg <= {BANKS{slot_after}};
+  end
+
+  assign bank_send_tag  = tag_copy_reg;
+  assign bank_send_slot = slot_copy_reg;
 
   // READ STAGE
   // Only the selected bank of each lane drives its raw sums, so each lane is an OR of eight banks
