@@ -207,6 +207,10 @@ crosses into the next field, so one node module serves every field.
      - 4
      - held carries added back for one output lane
 
+The hand-off keeps one register copy of the read tag and slot for every bank,
+loaded with the values of the next cycle, because a single driver cannot reach
+the 32 kept bank modules within the cycle.
+
 Note that yosys-slang elaborates one module per instance unless instance
 caching is on (``--disable-instance-caching=false``). Without it the slices are
 still mapped one small module at a time, but each instance is mapped again.
