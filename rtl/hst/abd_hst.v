@@ -41,7 +41,6 @@ module abd_hst (
   localparam ENTRIES = `ABD_RECORDS_PER_CYCLE;
   localparam BINS = `ABD_PHI_BINS;
   localparam HIST_WIDTH = `ABD_HIST_WIDTH;
-  localparam HIST_MAX = (1 << HIST_WIDTH) - 1;
   localparam KEY_WIDTH = 1 + `ABD_PHI_WIDTH;  // {upper row of the pair, phi}
   localparam TOTAL_WIDTH = `ABD_ENERGY_WIDTH + 5;  // 32 cells of one bin
   localparam ROW_BUS = BINS * HIST_WIDTH;
@@ -196,34 +195,27 @@ module abd_hst (
   assign {message_tc_end, message_open_next, message_pair, message_seq, message_epoch} =
       control_reg[(CONTROL_DELAY-1)*CONTROL_WIDTH+:CONTROL_WIDTH];
 
-  // SCATTER INTO THE PAIR ROWS
-  // Merged keys are distinct, so each bin takes at most one entry and an AND-OR select suffices.
-  wire [2*BINS*TOTAL_WIDTH-1:0] pair_add;
+  // BIN MATCHES
+  // Bit (2 b + u) ENTRIES + e is set when entry e ends phi bin b of the pair's lower (u = 0) or
+  // upper (u = 1) row.
+  wire [2*BINS*ENTRIES-1:0] bin_match;
   reg [1:0] rows_touched;
 
-  integer bin;
   integer index;
 
   genvar pair_lane;
   genvar pair_bin;
+  genvar match_entry;
 
   generate
-    for (pair_lane = 0; pair_lane < 2; pair_lane = pair_lane + 1) begin : g_pair_lane
-      for (pair_bin = 0; pair_bin < BINS; pair_bin = pair_bin + 1) begin : g_pair_bin
+    for (pair_bin = 0; pair_bin < BINS; pair_bin = pair_bin + 1) begin : g_match_bin
+      for (pair_lane = 0; pair_lane < 2; pair_lane = pair_lane + 1) begin : g_match_lane
         localparam [KEY_WIDTH-1:0] KEY = (pair_lane << `ABD_PHI_WIDTH) + pair_bin;
 
-        reg [TOTAL_WIDTH-1:0] selected;
-        integer entry_index;
-
-        always @(*) begin
-          selected = {TOTAL_WIDTH{1'b0}};
-          for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
-            if (merged_end[entry_index] && merged_key[entry_index*KEY_WIDTH+:KEY_WIDTH] == KEY)
-              selected = selected | merged_total[entry_index*TOTAL_WIDTH+:TOTAL_WIDTH];
-          end
+        for (match_entry = 0; match_entry < ENTRIES; match_entry = match_entry + 1) begin : g_entry
+          assign bin_match[(pair_bin*2+pair_lane)*ENTRIES+match_entry] =
+              merged_end[match_entry] && merged_key[match_entry*KEY_WIDTH+:KEY_WIDTH] == KEY;
         end
-
-        assign pair_add[(pair_lane*BINS+pair_bin)*TOTAL_WIDTH+:TOTAL_WIDTH] = selected;
       end
     end
   endgenerate
@@ -327,44 +319,39 @@ module abd_hst (
 
   // ROW ACCUMULATORS
   // Three accumulators by row mod 3: a pair {o+1, o+2} can arrive while row o is still open, so
-  // three rows can be open at once. A slot taken this cycle restarts from zero.
-  // The rows are kept in one packed vector because every row is written every cycle. Yosys would
-  // infer an unpacked array as a memory.
-  reg [SLOTS*ROW_BUS-1:0] accumulator_reg;  // slot s at bits s*ROW_BUS
-  reg [SLOTS*ROW_BUS-1:0] accumulator_next;
-
-  localparam [SLOTS*ROW_BUS-1:0] ZERO_ROWS = 0;
+  // three rows can be open at once. Every phi bin has its own slice holding that bin of the three.
+  wire [SLOTS*ROW_BUS-1:0] accumulator_rows;  // slot s at bits s*ROW_BUS
 
   wire [1:0] low_slot = modulo3(pair_row);
   wire [1:0] high_slot = next_slot(low_slot);
   wire accumulate = event_start || (event_message && engine_active_reg);
 
-  reg [TOTAL_WIDTH-1:0] addend;
-  reg [HIST_WIDTH+1:0] bin_sum;
-  reg [HIST_WIDTH-1:0] base;
+  genvar phi_bin;
+  genvar row_slot;
 
-  integer slot;
+  generate
+    for (phi_bin = 0; phi_bin < BINS; phi_bin = phi_bin + 1) begin : g_bin
+      wire [SLOTS*HIST_WIDTH-1:0] bin_accumulator;
 
-  always @(*) begin
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      for (bin = 0; bin < BINS; bin = bin + 1) begin
-        base = slot_taken[slot] ? {HIST_WIDTH{1'b0}} :
-            accumulator_reg[slot*ROW_BUS+bin*HIST_WIDTH+:HIST_WIDTH];
-        if (accumulate && slot[1:0] == low_slot) addend = pair_add[bin*TOTAL_WIDTH+:TOTAL_WIDTH];
-        else if (accumulate && slot[1:0] == high_slot)
-          addend = pair_add[(BINS+bin)*TOTAL_WIDTH+:TOTAL_WIDTH];
-        else addend = {TOTAL_WIDTH{1'b0}};
-        bin_sum = {2'b00, base} + {1'b0, addend};
-        accumulator_next[slot*ROW_BUS+bin*HIST_WIDTH+:HIST_WIDTH] =
-            bin_sum > HIST_MAX ? HIST_MAX[HIST_WIDTH-1:0] : bin_sum[HIST_WIDTH-1:0];
+      abd_hst_scatter_bin u_scatter (
+          .clk(clk),
+          .rst(rst),
+          .s_lower_match(bin_match[(phi_bin*2)*ENTRIES+:ENTRIES]),
+          .s_upper_match(bin_match[(phi_bin*2+1)*ENTRIES+:ENTRIES]),
+          .s_total(merged_total),
+          .s_accumulate(accumulate),
+          .s_low_slot(low_slot),
+          .s_high_slot(high_slot),
+          .s_slot_taken(slot_taken),
+          .m_accumulator(bin_accumulator)
+      );
+
+      for (row_slot = 0; row_slot < SLOTS; row_slot = row_slot + 1) begin : g_slot
+        assign accumulator_rows[row_slot*ROW_BUS+phi_bin*HIST_WIDTH+:HIST_WIDTH] =
+            bin_accumulator[row_slot*HIST_WIDTH+:HIST_WIDTH];
       end
     end
-  end
-
-  always @(posedge clk) begin
-    if (rst) accumulator_reg <= ZERO_ROWS;
-    else accumulator_reg <= accumulator_next;
-  end
+  endgenerate
 
   // HISTOGRAM STORE WRITE
   // Two banks by row parity, each holding both event halves, so the two rows taken in a cycle
@@ -374,7 +361,7 @@ module abd_hst (
     take_count == 2'd2 && !second_row[6], take_count != 2'd0 && !next_row_reg[6]
   };
   wire [2*ROW_BUS-1:0] write_lane_row = {
-    accumulator_reg[second_slot*ROW_BUS+:ROW_BUS], accumulator_reg[next_slot_reg*ROW_BUS+:ROW_BUS]
+    accumulator_rows[second_slot*ROW_BUS+:ROW_BUS], accumulator_rows[next_slot_reg*ROW_BUS+:ROW_BUS]
   };
   wire [2*`ABD_ROW_WIDTH-1:0] write_lane_address = {second_row[5:0], next_row_reg[5:0]};
 
