@@ -18,6 +18,8 @@ rtl/twr/abd_twr_slot.v
 rtl/twr/abd_twr.v
 rtl/hst/abd_hst_csa_tree.v
 rtl/hst/abd_hst_merge.v
+rtl/hst/abd_hst_scatter_bin.v
+rtl/hst/abd_hst_smooth_bin.v
 rtl/hst/abd_hst_smooth.v
 rtl/hst/abd_hst.v
 rtl/sed/abd_sed_peak.v
