@@ -111,10 +111,10 @@ We merge each cycle's 32 cells by {row of the pair, phi} without sorting them: o
 stage compares every pair of cells, the next forms each bin's total as a
 carry-save tree over its matching cells, and a third adds the two halves. The
 merged entries are scattered into three 192-bin row accumulators indexed by row
-mod 3. Three are
-needed because a pair {o+1, o+2} can arrive while row o is still open. A closed row, up to
-two per cycle, is written into the histogram store in the cycle after it
-closes, and the accumulator restarts from zero for the row three above.
+mod 3. Three are needed because a pair {o+1, o+2} can arrive while row o is
+still open. A closed row, up to two per cycle, is written into the histogram
+store in the cycle after it closes, and the accumulator restarts from zero for
+the row three above.
 
 * Phi smoothing is a Wallace tree over the 13 shifted neighbours kept in
   carry-save form, and the r/z kernel adds three carry-save rows with one
@@ -130,10 +130,29 @@ rows that close together always differ in parity, and the row engine reads a row
 in the cycle after its write, so each bank sees at most one write and one read per
 cycle, which the hst checker asserts. The row engine takes its rows only from the
 store. This adds two cycles, and S is 14, counted from the entry of a row's
-closing word into hst. sed uses no RAM. The three row accumulators are one
-packed register written every cycle, so synthesis keeps them as flops. sed clears
-its stored row below at reset and at each event end, rather than muxing the
-first message into the comparators, whose select would fan out to 8,448 inputs.
+closing word into hst. sed uses no RAM. sed clears its stored row below at
+reset and at each event end, rather than muxing the first message into the
+comparators, whose select would fan out to 8,448 inputs.
+
+The per-bin logic of hst sits in two slice modules. Neither has parameters, so
+every instance is the same module and a hierarchical synthesis maps each once:
+
+* ``abd_hst_scatter_bin`` has one instance per phi bin (192). It selects the
+  merged totals of its bin in the lower and upper row of the pair and holds that
+  bin of the three row accumulators with their saturating adds, as one packed
+  register written every cycle. The compare of the 32 merged keys with each bin
+  is decoded once in ``abd_hst``, and each slice receives 32 match bits per row.
+* ``abd_hst_smooth_bin`` has one instance per bin and row lane (2 x 192). It
+  receives the 13 bins centred on its own, with zeros past either end of the
+  row, the half-width of its row, whether its bin and row lie inside the
+  geometry, and the two rows above in carry-save form. It returns its own phi
+  sum in carry-save form for the rows below and registers its smoothed bin.
+
+The row window registers, the store, the merge and the row engine stay in
+``abd_hst`` and ``abd_hst_smooth``. Note that yosys-slang copies a module for
+every instance unless instance caching is enabled
+(``--disable-instance-caching=false``), so the flow needs that option for the
+slices to be shared.
 
 Clustering
 ----------
