@@ -205,17 +205,23 @@ module abd_hst (
 
   genvar pair_lane;
   genvar pair_bin;
-  genvar match_entry;
 
   generate
     for (pair_bin = 0; pair_bin < BINS; pair_bin = pair_bin + 1) begin : g_match_bin
       for (pair_lane = 0; pair_lane < 2; pair_lane = pair_lane + 1) begin : g_match_lane
         localparam [KEY_WIDTH-1:0] KEY = (pair_lane << `ABD_PHI_WIDTH) + pair_bin;
 
-        for (match_entry = 0; match_entry < ENTRIES; match_entry = match_entry + 1) begin : g_entry
-          assign bin_match[(pair_bin*2+pair_lane)*ENTRIES+match_entry] =
-              merged_end[match_entry] && merged_key[match_entry*KEY_WIDTH+:KEY_WIDTH] == KEY;
+        reg [ENTRIES-1:0] match;
+        integer entry_index;
+
+        always @(*) begin
+          for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+            match[entry_index] = merged_end[entry_index] &&
+                merged_key[entry_index*KEY_WIDTH+:KEY_WIDTH] == KEY;
+          end
         end
+
+        assign bin_match[(pair_bin*2+pair_lane)*ENTRIES+:ENTRIES] = match;
       end
     end
   endgenerate
