@@ -486,14 +486,16 @@ module abd_hst (
   };
 
   // SMOOTHING
-  wire [`ABD_CS_WIDTH-1:0] scalars = data_epoch_reg ? cfg_scalars1 : cfg_scalars0;
+  // The row controls are looked up in the read cycle, one cycle ahead of the data, and every bin
+  // slice registers its own copy to avoid one net driving more than a thousand loads. An event's
+  // configuration bank never changes while the event is in flight, so the early lookup is exact.
+  wire [`ABD_CS_WIDTH-1:0] scalars = read_epoch_reg ? cfg_scalars1 : cfg_scalars0;
   wire [6:0] geometry_rows = scalars[`ABD_CS_ROWS];
   wire [`ABD_PHI_WIDTH-1:0] geometry_phi_bins = scalars[`ABD_CS_PHI_BINS];
-  wire [HALF_WIDTHS-1:0] half_widths = half_width_reg[data_epoch_reg];
-  wire [5:0] data_second_row = data_row_reg[5:0] + 6'd1;
-  wire [2*`ABD_HALF_WIDTH_WIDTH-1:0] data_half_width = {
-    half_widths[data_second_row*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH],
-    half_widths[data_row_reg[5:0]*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH]
+  wire [HALF_WIDTHS-1:0] half_widths = half_width_reg[read_epoch_reg];
+  wire [2*`ABD_HALF_WIDTH_WIDTH-1:0] read_half_width = {
+    half_widths[read_second_row*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH],
+    half_widths[read_row_reg[5:0]*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH]
   };
 
   abd_hst_smooth u_smooth (
@@ -507,9 +509,10 @@ module abd_hst (
       .s_seq(data_seq_reg),
       .s_epoch(data_epoch_reg),
       .s_hist(data_hist),
-      .s_half_width(data_half_width),
-      .s_rows(geometry_rows),
-      .s_phi_bins(geometry_phi_bins),
+      .s_next_row(read_row_reg),
+      .s_next_half_width(read_half_width),
+      .s_next_rows(geometry_rows),
+      .s_next_phi_bins(geometry_phi_bins),
       .m_valid(m_hst_valid),
       .m_first(m_hst_first),
       .m_end(m_hst_event_end),

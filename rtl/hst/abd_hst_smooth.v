@@ -12,9 +12,10 @@ module abd_hst_smooth (
     input      [                   `ABD_SEQ_WIDTH-1:0] s_seq,
     input                                              s_epoch,
     input      [  2*`ABD_PHI_BINS*`ABD_HIST_WIDTH-1:0] s_hist,
-    input      [          2*`ABD_HALF_WIDTH_WIDTH-1:0] s_half_width,
-    input      [                                  6:0] s_rows,
-    input      [                   `ABD_PHI_WIDTH-1:0] s_phi_bins,
+    input      [                                  6:0] s_next_row,
+    input      [          2*`ABD_HALF_WIDTH_WIDTH-1:0] s_next_half_width,
+    input      [                                  6:0] s_next_rows,
+    input      [                   `ABD_PHI_WIDTH-1:0] s_next_phi_bins,
     output reg                                         m_valid,
     output reg                                         m_first,
     output reg                                         m_end,
@@ -58,10 +59,12 @@ module abd_hst_smooth (
 
   // BIN SLICES
   // Lane 0 yields row s_row - 1 and lane 1 row s_row; rows outside the geometry are zero. Every
-  // slice is the same module, and the bins near the ends see zero past the row.
+  // slice is the same module, and the bins near the ends see zero past the row. The row controls
+  // come one cycle ahead and are registered in the slices.
   wire [7:0] lane0_row = {1'b0, s_row} - 8'd1;
-  wire lane0_inside = s_row != 7'd0 && lane0_row[6:0] < s_rows;
-  wire lane1_inside = s_row < s_rows;
+  wire [6:0] next_lane0_row = s_next_row - 7'd1;
+  wire next_lane0_inside = s_next_row != 7'd0 && next_lane0_row < s_next_rows;
+  wire next_lane1_inside = s_next_row < s_next_rows;
 
   genvar lane;
   genvar bin;
@@ -69,9 +72,9 @@ module abd_hst_smooth (
 
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
-      wire [`ABD_HALF_WIDTH_WIDTH-1:0] half_width =
-          s_half_width[lane*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH];
-      wire row_inside = lane == 0 ? lane0_inside : lane1_inside;
+      wire [`ABD_HALF_WIDTH_WIDTH-1:0] next_half_width =
+          s_next_half_width[lane*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH];
+      wire next_row_inside = lane == 0 ? next_lane0_inside : next_lane1_inside;
       wire [BINS*PAIR_WIDTH-1:0] above = lane == 0 ? before_previous : previous;
       wire [BINS*PAIR_WIDTH-1:0] centre = lane == 0 ? previous : lane0_pair;
 
@@ -93,9 +96,9 @@ module abd_hst_smooth (
         abd_hst_smooth_bin u_bin (
             .clk(clk),
             .s_window(window),
-            .s_half_width(half_width),
-            .s_bin_inside(bin < s_phi_bins),
-            .s_row_inside(row_inside),
+            .s_next_half_width(next_half_width),
+            .s_next_bin_inside(bin < s_next_phi_bins),
+            .s_next_row_inside(next_row_inside),
             .s_above(above[bin*PAIR_WIDTH+:PAIR_WIDTH]),
             .s_centre(centre[bin*PAIR_WIDTH+:PAIR_WIDTH]),
             .m_pair(phi_pair[(lane*BINS+bin)*PAIR_WIDTH+:PAIR_WIDTH]),
