@@ -147,6 +147,10 @@ every instance is the same module and a hierarchical synthesis maps each once:
   row, the half-width of its row, whether its bin and row lie inside the
   geometry, and the two rows above in carry-save form. It returns its own phi
   sum in carry-save form for the rows below and registers its smoothed bin.
+  The half-width and the two inside flags are looked up in the store's read
+  cycle and registered in every slice, so each copy drives only its own bin
+  rather than one net driving 1,152 compares. This is exact because an event's
+  configuration bank does not change while the event is in flight.
 
 The row window registers, the store, the merge and the row engine stay in
 ``abd_hst`` and ``abd_hst_smooth``. Note that yosys-slang copies a module for
