@@ -24,6 +24,11 @@ module abd_hst_checker (
     input logic [6:0]                                        taken_end,
     input logic [1:0]                                        low_slot,
     input logic [1:0]                                        high_slot,
+    input logic [2:0]                                        slot_taken,
+    input logic                                              upcoming_accumulate,
+    input logic [1:0]                                        upcoming_low_slot,
+    input logic [1:0]                                        upcoming_high_slot,
+    input logic [2:0]                                        upcoming_taken,
     input logic [1:0]                                        write_lane_valid,
     input logic                                              store_half_reg,
     input logic [1:0]                                        read_lane_valid_reg,
@@ -102,6 +107,13 @@ module abd_hst_checker (
 
   no_cells_without_owner :
   assert property (@(posedge clk) disable iff (rst) message_valid && |rows_touched |-> accumulate);
+
+  // The scatter slices act on copies of the slot controls formed a cycle ahead
+  upcoming_controls_match :
+  assert property (@(posedge clk) disable iff (rst)
+    1'b1 |=> accumulate == $past(upcoming_accumulate) && slot_taken == $past(upcoming_taken) &&
+        (!accumulate || (low_slot == $past(upcoming_low_slot) &&
+                         high_slot == $past(upcoming_high_slot))));
 
   event_handover :
   assert property (@(posedge clk) disable iff (rst)
@@ -286,6 +298,11 @@ bind abd_hst abd_hst_checker u_abd_hst_checker (
     .taken_end(taken_end),
     .low_slot(low_slot),
     .high_slot(high_slot),
+    .slot_taken(slot_taken),
+    .upcoming_accumulate(upcoming_accumulate),
+    .upcoming_low_slot(upcoming_low_slot),
+    .upcoming_high_slot(upcoming_high_slot),
+    .upcoming_taken(upcoming_taken),
     .write_lane_valid(write_lane_valid),
     .store_half_reg(store_half_reg),
     .read_lane_valid_reg(read_lane_valid_reg),

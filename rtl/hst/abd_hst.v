@@ -332,6 +332,37 @@ module abd_hst (
   wire [1:0] high_slot = next_slot(low_slot);
   wire accumulate = event_start || (event_message && engine_active_reg);
 
+  // SLOT CONTROLS OF THE NEXT CYCLE
+  // Every scatter slice registers its own copy of the slot controls, to avoid one net driving
+  // thousands of loads, so the controls are formed here from the row engine's next state.
+  wire [`ABD_ROW_WIDTH-1:0] upcoming_pair =
+      control_reg[(CONTROL_DELAY-2)*CONTROL_WIDTH+1+`ABD_SEQ_WIDTH+:`ABD_ROW_WIDTH];
+  wire upcoming_valid = !rst && control_valid_reg[CONTROL_DELAY-2];
+  wire upcoming_open = !rst && (message_valid ? !message_tc_end : input_open_reg);
+  wire upcoming_active = !rst && (event_start || (!engine_end && engine_active_reg));
+  wire [6:0] upcoming_closed = rst ? 7'd0 : !event_message ? closed_reg :
+      message_tc_end ? ALL_ROWS : message_open_next;
+  wire [6:0] upcoming_row = rst || event_start ? 7'd0 : taken_end;
+  wire [1:0] upcoming_slot = rst || event_start ? 2'd0 : slot_after_take;
+  wire upcoming_start = upcoming_valid && !upcoming_open;
+  wire upcoming_accumulate = upcoming_start || (upcoming_valid && upcoming_active);
+  wire [6:0] upcoming_pending = upcoming_closed - upcoming_row;
+  wire [1:0] upcoming_take = !upcoming_active ? 2'd0 :
+      upcoming_closed == ALL_ROWS || upcoming_pending >= 7'd2 ? 2'd2 : upcoming_pending[1:0];
+  wire [1:0] upcoming_low_slot = modulo3({1'b0, upcoming_pair});
+  wire [1:0] upcoming_high_slot = next_slot(upcoming_low_slot);
+
+  reg [SLOTS-1:0] upcoming_taken;
+
+  always @(*) begin
+    upcoming_taken = {SLOTS{1'b0}};
+    if (upcoming_take != 2'd0) upcoming_taken[upcoming_slot] = 1'b1;
+    if (upcoming_take == 2'd2) upcoming_taken[next_slot(upcoming_slot)] = 1'b1;
+  end
+
+  // The controls of the current cycle are kept for the bound checker
+  wire unused_current_controls = &{1'b0, slot_taken, accumulate, high_slot};
+
   genvar phi_bin;
   genvar row_slot;
 
@@ -345,10 +376,10 @@ module abd_hst (
           .s_lower_match(bin_match[(phi_bin*2)*ENTRIES+:ENTRIES]),
           .s_upper_match(bin_match[(phi_bin*2+1)*ENTRIES+:ENTRIES]),
           .s_total(merged_total),
-          .s_accumulate(accumulate),
-          .s_low_slot(low_slot),
-          .s_high_slot(high_slot),
-          .s_slot_taken(slot_taken),
+          .s_next_accumulate(upcoming_accumulate),
+          .s_next_low_slot(upcoming_low_slot),
+          .s_next_high_slot(upcoming_high_slot),
+          .s_next_slot_taken(upcoming_taken),
           .m_accumulator(bin_accumulator)
       );
 
