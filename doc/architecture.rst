@@ -142,6 +142,9 @@ every instance is the same module and a hierarchical synthesis maps each once:
   bin of the three row accumulators with their saturating adds, as one packed
   register written every cycle. The compare of the 32 merged keys with each bin
   is decoded once in ``abd_hst``, and each slice receives 32 match bits per row.
+  The slot controls (accumulate, the slots of the two rows and the slots taken
+  this cycle) are formed from the row engine's next state and registered in
+  every slice, which the hst checker compares with the current-cycle controls.
 * ``abd_hst_smooth_bin`` has one instance per bin and row lane (2 x 192). It
   receives the 13 bins centred on its own, with zeros past either end of the
   row, the half-width of its row, whether its bin and row lie inside the
