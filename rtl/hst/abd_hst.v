@@ -352,12 +352,14 @@ module abd_hst (
   wire [1:0] upcoming_low_slot = modulo3({1'b0, upcoming_pair});
   wire [1:0] upcoming_high_slot = next_slot(upcoming_low_slot);
 
+  wire [1:0] upcoming_second_slot = next_slot(upcoming_slot);
+
   reg [SLOTS-1:0] upcoming_taken;
 
   always @(*) begin
     upcoming_taken = {SLOTS{1'b0}};
     if (upcoming_take != 2'd0) upcoming_taken[upcoming_slot] = 1'b1;
-    if (upcoming_take == 2'd2) upcoming_taken[next_slot(upcoming_slot)] = 1'b1;
+    if (upcoming_take == 2'd2) upcoming_taken[upcoming_second_slot] = 1'b1;
   end
 
   // The controls of the current cycle are kept for the bound checker
