@@ -11,8 +11,13 @@ export SDC_FILE = $(ABD_SYN_DIR)/constraint.sdc
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-# The bin loops of hst and the sorting networks unroll past slang's default limit of 4000
-export SYNTH_SLANG_ARGS = --unroll-limit 100000
+# The bin loops of hst and the sorting networks unroll past slang's default limit of 4000. slang
+# also makes one module per instance unless instance caching is on, so abc would map each of the
+# 128 bdt trees on its own.
+export SYNTH_SLANG_ARGS = --unroll-limit 100000 --disable-instance-caching=false
+# Modules over 1,000 gate equivalents keep their boundary and are mapped once however often they
+# are instantiated
+export SYNTH_HIERARCHICAL = 1
 # Adders are left to abc rather than the platform's full-adder map
 export ADDER_MAP_FILE :=
 

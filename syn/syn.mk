@@ -1,27 +1,55 @@
 # SYNTHESIS AND TIMING
-# make synth                  full chip, top abd_ctp from $(TOP_F)
-# make synth UNIT=clu         one unit, top abd_clu from rtl/clu/abd_clu.f and rtl/common/abd_common.f
-# make synth-timing UNIT=clu  timing report again on the netlist of the last synth run
+# make synth                   full chip, bottom-up: every unit, the top with the units as black boxes,
+#                              the netlists joined under abd_ctp and timed as one
+# make synth UNIT=clu          one unit, top abd_clu from rtl/clu/abd_clu.f and rtl/common/abd_common.f
+# make synth-timing [UNIT=clu] timing report again on the netlist of the last run
+SYN_UNITS := bdt twr hst acc prp clu sed lnk rdo unp out tfc  # longest first
+SYN_PARALLEL ?= 2
+# Command put in front of every synthesis and of the full-chip timing, such as a job-slot wrapper
+SYN_WRAP ?=
+SYN_TIMEOUT ?= 5400
+STA_TIMEOUT ?= $(if $(UNIT),1800,5400)
+
 SYN_NAME := $(or $(UNIT),ctp)
 SYN_TOP := abd_$(SYN_NAME)
 SYN_LISTS := $(if $(UNIT),rtl/common/abd_common.f rtl/$(UNIT)/abd_$(UNIT).f,$(TOP_F))
 SYN_WORK := $(BUILD)/syn/$(SYN_NAME)
 SYN_REPORT := $(SYN_WORK)/timing.rpt
-SYN_TIMEOUT ?= 5400
-STA_TIMEOUT ?= 1800
 
 # Sources and include folders from the file lists, in order and without repeats
-SYN_SOURCES = $(shell awk '!/^ *(\/\/|\#|\+|-)/ && NF && !seen[$$1]++ {print "$(CURDIR)/" $$1}' $(SYN_LISTS))
+syn_sources = $(shell awk '!/^ *(\/\/|\#|\+|-)/ && NF && !seen[$$1]++ {print "$(CURDIR)/" $$1}' $(1))
+SYN_SOURCES = $(call syn_sources,$(SYN_LISTS))
 SYN_INCLUDES = $(addprefix $(CURDIR)/,$(sort rtl $(shell sed -n 's|^+incdir+||p' $(SYN_LISTS))))
+syn_unit_lists = rtl/common/abd_common.f rtl/$(1)/abd_$(1).f
+syn_netlist = $(BUILD)/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
-SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYN_WORK) \
-  ABD_SYN_TOP=$(SYN_TOP) ABD_SYN_NAME=$(SYN_NAME) ABD_SYN_DIR=$(CURDIR)/syn \
-  ABD_SYN_SOURCES="$(SYN_SOURCES)" ABD_SYN_INCLUDES="$(SYN_INCLUDES)"
+# $(call syn_flow,NAME,TOP,SOURCES) runs the flow in $(BUILD)/syn/NAME
+syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/syn/$(1) \
+  ABD_SYN_TOP=$(2) ABD_SYN_NAME=$(1) ABD_SYN_DIR=$(CURDIR)/syn \
+  ABD_SYN_SOURCES="$(3)" ABD_SYN_INCLUDES="$(SYN_INCLUDES)"
+
+# $(call syn_run,NAME,TOP,SOURCES,FLOW VARIABLES) synthesizes into $(BUILD)/syn/NAME and keeps the
+# runtime and the peak memory of the flow's steps in synth.usage
+define syn_run
+work=$(BUILD)/syn/$(1); rm -rf $$work; mkdir -p $$work; \
+echo "SYNTH $(2) ($(1)), log in $$work/synth.log"; \
+start=$$(date +%s); status=0; \
+TMPDIR=/tmp timeout $(SYN_TIMEOUT) $(call syn_flow,$(1),$(2),$(3)) $(4) synth > $$work/synth.log 2>&1 || \
+  status=$$?; \
+peak=$$(cat $$work/logs/asap7/$(1)/base/*.log 2>/dev/null | sed -n 's/.*Peak memory: \([0-9]*\)KB.*/\1/p' | \
+  sort -n | tail -n 1); \
+echo "$$(( $$(date +%s) - start )) $${peak:-0}" > $$work/synth.usage; \
+if [ $$status -ne 0 ]; then \
+  tail -n 20 $$work/synth.log; \
+  if [ $$status -eq 124 ]; then result="timed out"; else result="failed with status $$status"; fi; \
+  echo "FAIL synth $(2): synthesis $$result after $$(cut -d' ' -f1 $$work/synth.usage) s"; exit 1; \
+fi
+endef
 
 # The report must hold every section, or the run counts as failed
 SYN_SECTIONS := '^design ' '^corner ' '^cells ' '^worst setup slack ' '^failing endpoints ' '^path 1 ' \
-  '^path classes'
+  '^path classes' $(if $(UNIT),,'^unit cells' '^failing endpoints by unit')
 
 # $(call syn_close,STEP,STATUS,START) adds the outcome to the report, prints it and sets the exit status
 define syn_close
@@ -36,12 +64,13 @@ for section in $(SYN_SECTIONS); do \
 done; \
 { echo "run         $$result"; echo "runtime     $$runtime s"; } >> $(SYN_REPORT); \
 if [ "$$result" != finished ]; then \
-  tail -n 20 $(SYN_WORK)/$$( [ $$step = synthesis ] && echo synth || echo sta ).log; \
+  tail -n 20 $(SYN_WORK)/sta.log; \
   echo "FAIL synth $(SYN_TOP): $$result after $$runtime s"; exit 1; \
 fi; \
 sed -n '/^design /,/^failing endpoints /p' $(SYN_REPORT); \
+sed -n '/^unit cells/,/^$$/p' $(SYN_REPORT); \
 sed -n '/^path classes/,/^  register to output/p' $(SYN_REPORT); \
-grep -E '^(run|runtime) ' $(SYN_REPORT); \
+grep -E '^(sta peak memory|run|runtime) ' $(SYN_REPORT); \
 echo "report in $(SYN_REPORT)"; \
 if grep -q '^failing endpoints 0$$' $(SYN_REPORT); then \
   echo "synth $(SYN_TOP): timing met at WC"; \
@@ -50,27 +79,68 @@ else \
 fi
 endef
 
-SYN_STA = TMPDIR=/tmp ABD_SYN_REPORT=$(CURDIR)/$(SYN_REPORT) ABD_SYN_UNIT="$(UNIT)" \
-  timeout $(STA_TIMEOUT) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl > $(SYN_WORK)/sta.log 2>&1
+SYN_STA = TMPDIR=/tmp ABD_SYN_REPORT=$(abspath $(SYN_REPORT)) ABD_SYN_UNIT="$(UNIT)" \
+  ABD_SYN_UNITS="$(if $(UNIT),,$(SYN_UNITS))" ABD_SYN_BUILD=$(abspath $(BUILD))/syn \
+  timeout $(STA_TIMEOUT) $(call syn_flow,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES)) run \
+  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl > $(SYN_WORK)/sta.log 2>&1
 
-.PHONY: synth synth-timing
+# BOTTOM-UP PARTS
+# Each unit keeps its hierarchy and is mapped on its own. Its modules then take the unit's name as
+# a prefix, because shared modules (abd_ram_1rw, abd_sync_bits, $paramod names) are defined in
+# several unit netlists and the joined netlist may hold each name once.
+SYN_GLUE := $(call syn_netlist,ctp_top)
+SYN_PREFIXED := $(foreach unit,$(SYN_UNITS),$(BUILD)/syn/prefixed/abd_$(unit).v)
 
+define syn_unit_rules
+$(call syn_netlist,$(1)): $(call syn_sources,$(call syn_unit_lists,$(1)))
+	@$(SYN_WRAP) $(MAKE) --no-print-directory syn-netlist UNIT=$(1)
+
+$(BUILD)/syn/prefixed/abd_$(1).v: $(call syn_netlist,$(1)) syn/prefix_modules.tcl
+	@mkdir -p $$(@D)
+	@TMPDIR=/tmp ABD_NETLIST=$$< ABD_TOP=abd_$(1) ABD_PREFIX=$(1)_ ABD_OUTPUT=$$@ \
+	  yosys -q -l $$@.log -c syn/prefix_modules.tcl || \
+	  { echo "FAIL synth: module prefix of abd_$(1), see $$@.log"; exit 1; }
+endef
+$(foreach unit,$(SYN_UNITS),$(eval $(call syn_unit_rules,$(unit))))
+
+# The top alone, every unit a black box
+$(SYN_GLUE): $(SYN_SOURCES)
+	@$(SYN_WRAP) $(MAKE) --no-print-directory syn-glue
+
+.PHONY: synth synth-timing syn-netlist syn-glue syn-parts syn-join
+
+syn-netlist:
+	@$(call syn_run,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES))
+
+syn-glue:
+	@$(call syn_run,ctp_top,abd_ctp,$(SYN_SOURCES),SYNTH_BLACKBOXES="$(addprefix abd_,$(SYN_UNITS))")
+
+syn-parts: $(SYN_GLUE) $(SYN_PREFIXED)
+
+# The flow concatenates SYNTH_NETLIST_FILES into its netlist and links it into the database
+syn-join:
+	@start=$$(date +%s); \
+	$(call syn_run,ctp,abd_ctp,$(SYN_SOURCES),SYNTH_NETLIST_FILES="$(SYN_GLUE) $(SYN_PREFIXED)"); \
+	echo "STA   abd_ctp at WC, log in $(SYN_WORK)/sta.log"; \
+	status=0; $(SYN_STA) || status=$$?; \
+	$(call syn_close,timing,$$status,$$start)
+
+# RUNNING
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
 	@for list in $(SYN_LISTS); do \
 	  test -e $$list || { echo "FAIL synth: $$list does not exist"; exit 1; }; \
 	done
-	@rm -rf $(SYN_WORK)
-	@mkdir -p $(SYN_WORK)
-	@echo "SYNTH $(SYN_TOP), log in $(SYN_WORK)/synth.log"
-	@start=$$(date +%s); status=0; step=synthesis; \
-	TMPDIR=/tmp timeout $(SYN_TIMEOUT) $(SYN_FLOW) synth > $(SYN_WORK)/synth.log 2>&1 || status=$$?; \
-	if [ $$status -eq 0 ]; then \
-	  echo "STA   $(SYN_TOP) at WC, log in $(SYN_WORK)/sta.log"; \
-	  step=timing; \
-	  $(SYN_STA) || status=$$?; \
-	fi; \
-	$(call syn_close,$$step,$$status,$$start)
+ifeq ($(UNIT),)
+	@$(MAKE) --no-print-directory -j$(SYN_PARALLEL) syn-parts
+	@$(SYN_WRAP) $(MAKE) --no-print-directory syn-join
+else
+	@start=$$(date +%s); \
+	$(call syn_run,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES)); \
+	echo "STA   $(SYN_TOP) at WC, log in $(SYN_WORK)/sta.log"; \
+	status=0; $(SYN_STA) || status=$$?; \
+	$(call syn_close,timing,$$status,$$start)
+endif
 
 synth-timing:
 	@test -e $(SYN_WORK)/results/asap7/$(SYN_NAME)/base/1_synth.odb || \

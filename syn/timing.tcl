@@ -11,6 +11,7 @@ foreach name {rst presetn} {
 
 set report_file $::env(ABD_SYN_REPORT)
 set unit $::env(ABD_SYN_UNIT)
+set units $::env(ABD_SYN_UNITS)
 set block [ord::get_db_block]
 set class_depth 500
 
@@ -31,14 +32,44 @@ proc worst_by_class {depth} {
   return $worst
 }
 
+# Unit of an instance or pin in the joined netlist, taken from its u_<unit> instance
+proc unit_of {name} {
+  set parts [split $name /]
+  if {[llength $parts] == 1} {
+    return port
+  }
+  set first [lindex $parts 0]
+  if {[string match u_* $first] && [lsearch -exact $::units [string range $first 2 end]] >= 0} {
+    return [string range $first 2 end]
+  }
+  return top
+}
+
+proc report_class {report_file classes class} {
+  if {[dict exists $classes $class]} {
+    lassign [dict get $classes $class] slack start end
+    set report [open $report_file a]
+    puts $report ""
+    puts $report "worst $class path"
+    close $report
+    report_checks -path_delay max -corner WC -from $start -to $end -fields {fanout cap slew} \
+      -digits 1 >> $report_file
+  }
+}
+
 # DESIGN AND CELLS
 set standard_cells 0
 set macros 0
+set unit_cells [dict create]
+set unit_macros [dict create]
 foreach inst [$block getInsts] {
+  set owner [expr {$units eq "" ? "" : [unit_of [$inst getName]]}]
   if {[[$inst getMaster] isBlock]} {
     incr macros
+    dict incr unit_macros $owner
   } else {
     incr standard_cells
+    dict incr unit_cells $owner
   }
 }
 
@@ -55,8 +86,73 @@ puts $report "cells       [expr {$standard_cells + $macros}] ($standard_cells st
 # SETUP SUMMARY
 puts $report [format "worst setup slack %.1f ps" [sta::worst_slack -max -corner WC]]
 puts $report [format "total negative slack %.1f ps" [sta::total_negative_slack -max -corner WC]]
-puts $report "failing endpoints [sta::endpoint_violation_count max]"
+set violations [sta::endpoint_violation_count max]
+puts $report "failing endpoints $violations"
 puts $report ""
+
+# UNITS
+# Synthesis time and peak memory come from the unit's own run (synth.usage)
+if {$units ne ""} {
+  puts $report "unit cells"
+  puts $report [format "  %-6s %10s %7s %12s %13s" unit cells macros "synth time" "synth memory"]
+  foreach name [concat $units top] {
+    set usage_file $::env(ABD_SYN_BUILD)/[expr {$name eq "top" ? "ctp_top" : $name}]/synth.usage
+    if {[file exists $usage_file]} {
+      set channel [open $usage_file]
+      lassign [read $channel] seconds peak
+      close $channel
+      set time [format "%d min" [expr {($seconds + 30) / 60}]]
+      set memory [format "%.1f GB" [expr {$peak / 1048576.0}]]
+    } else {
+      set time unknown
+      set memory unknown
+    }
+    set cells [expr {[dict exists $unit_cells $name] ? [dict get $unit_cells $name] : 0}]
+    set count [expr {[dict exists $unit_macros $name] ? [dict get $unit_macros $name] : 0}]
+    puts $report [format "  %-6s %10d %7d %12s %13s" $name [expr {$cells + $count}] $count $time \
+      $memory]
+  }
+  puts $report ""
+
+  # Every failing endpoint is counted under the unit of its end and of its start, and the worst
+  # 50 are listed
+  puts $report "failing endpoints by unit"
+  set limit 200000
+  set ends [dict create]
+  set starts [dict create]
+  set listed {}
+  if {$violations > 0} {
+    set failing [find_timing_paths -path_delay max -corner WC -group_path_count $limit \
+      -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
+    foreach path $failing {
+      set start [get_full_name [get_property $path startpoint]]
+      set end [get_full_name [get_property $path endpoint]]
+      dict incr ends [unit_of $end]
+      dict incr starts [unit_of $start]
+      if {[llength $listed] < 50} {
+        lappend listed [format "  %9.1f ps  %s -> %s" [get_property $path slack] $start $end]
+      }
+    }
+    if {$violations > $limit} {
+      puts $report "  counted over the worst $limit endpoints only"
+    }
+  }
+  puts $report [format "  %-6s %10s %10s" unit "ending in" "starting in"]
+  foreach name [concat $units top port] {
+    set in_end [expr {[dict exists $ends $name] ? [dict get $ends $name] : 0}]
+    set in_start [expr {[dict exists $starts $name] ? [dict get $starts $name] : 0}]
+    puts $report [format "  %-6s %10d %10d" $name $in_end $in_start]
+  }
+  puts $report ""
+  puts $report "worst failing endpoints"
+  foreach line $listed {
+    puts $report $line
+  }
+  if {$listed eq ""} {
+    puts $report "  none"
+  }
+  puts $report ""
+}
 
 # WORST PATHS
 set paths [find_timing_paths -path_delay max -corner WC -group_path_count 10 \
@@ -90,6 +186,8 @@ report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_cou
 # Port paths come from the constraints as given. Register paths are found once the inputs are
 # false paths, because the port budgets would otherwise hide them.
 set classes [worst_by_class $class_depth]
+report_class $report_file $classes "input to register"
+report_class $report_file $classes "input to output"
 set_false_path -from [all_inputs]
 set classes [dict merge $classes [dict filter [worst_by_class $class_depth] key "register to *"]]
 
@@ -98,7 +196,8 @@ puts $report ""
 puts $report "path classes"
 foreach class {"input to register" "input to output" "register to register" "register to output"} {
   if {[dict exists $classes $class]} {
-    set slack [format "%.1f ps" [lindex [dict get $classes $class] 0]]
+    lassign [dict get $classes $class] slack start end
+    set slack [format "%.1f ps  %s -> %s" $slack [get_full_name $start] [get_full_name $end]]
   } else {
     set slack "none among the $class_depth worst endpoints"
   }
@@ -106,8 +205,14 @@ foreach class {"input to register" "input to output" "register to register" "reg
 }
 close $report
 
-if {[dict exists $classes "register to register"]} {
-  lassign [dict get $classes "register to register"] slack start end
-  report_checks -path_delay max -corner WC -from $start -to $end -fields {fanout cap slew} \
-    -digits 1 >> $report_file
-}
+report_class $report_file $classes "register to register"
+report_class $report_file $classes "register to output"
+
+# Peak resident memory of this OpenROAD process
+set channel [open /proc/self/status]
+regexp {VmHWM:\s*(\d+)} [read $channel] match peak
+close $channel
+set report [open $report_file a]
+puts $report ""
+puts $report [format "sta peak memory %.1f GB" [expr {$peak / 1048576.0}]]
+close $report
