@@ -29,13 +29,13 @@ syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   ABD_SYN_TOP=$(2) ABD_SYN_NAME=$(1) ABD_SYN_DIR=$(CURDIR)/syn \
   ABD_SYN_SOURCES="$(3)" ABD_SYN_INCLUDES="$(SYN_INCLUDES)"
 
-# $(call syn_run,NAME,TOP,SOURCES,FLOW VARIABLES) synthesizes into $(BUILD)/syn/NAME and keeps the
-# runtime and the peak memory of the flow's steps in synth.usage
+# $(call syn_run,NAME,TOP,SOURCES,FLOW ARGUMENTS) runs the flow's synthesis in $(BUILD)/syn/NAME
+# and keeps the runtime and the peak memory of its steps in synth.usage
 define syn_run
 work=$(BUILD)/syn/$(1); rm -rf $$work; mkdir -p $$work; \
 echo "SYNTH $(2) ($(1)), log in $$work/synth.log"; \
 start=$$(date +%s); status=0; \
-TMPDIR=/tmp timeout $(SYN_TIMEOUT) $(call syn_flow,$(1),$(2),$(3)) $(4) synth > $$work/synth.log 2>&1 || \
+TMPDIR=/tmp timeout $(SYN_TIMEOUT) $(call syn_flow,$(1),$(2),$(3)) $(4) > $$work/synth.log 2>&1 || \
   status=$$?; \
 peak=$$(cat $$work/logs/asap7/$(1)/base/*.log 2>/dev/null | sed -n 's/.*Peak memory: \([0-9]*\)KB.*/\1/p' | \
   sort -n | tail -n 1); \
@@ -103,24 +103,34 @@ $(BUILD)/syn/prefixed/abd_$(1).v: $(call syn_netlist,$(1)) syn/prefix_modules.tc
 endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_unit_rules,$(unit))))
 
-# The top alone, every unit a black box
+# The top alone, every unit a black box. Its netlist gives each black box the unit's parameters,
+# which the OpenROAD reader refuses, so they are dropped before the join.
 $(SYN_GLUE): $(SYN_SOURCES)
 	@$(SYN_WRAP) $(MAKE) --no-print-directory syn-glue
+
+$(BUILD)/syn/prefixed/abd_ctp.v: $(SYN_GLUE)
+	@mkdir -p $(@D)
+	@awk '/^  abd_[a-z]+ #\($$/ {type = $$1; skip = 1; next} \
+	  skip && /^  \) [^ ]+ \($$/ {print "  " type " " $$2 " ("; skip = 0; next} !skip' $< > $@
 
 .PHONY: synth synth-timing syn-netlist syn-glue syn-parts syn-join
 
 syn-netlist:
-	@$(call syn_run,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES))
+	@$(call syn_run,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES),synth)
 
+# The hierarchical pass cannot weigh a black box, so the top is synthesized flat, and only up to
+# the netlist
 syn-glue:
-	@$(call syn_run,ctp_top,abd_ctp,$(SYN_SOURCES),SYNTH_BLACKBOXES="$(addprefix abd_,$(SYN_UNITS))")
+	@$(call syn_run,ctp_top,abd_ctp,$(SYN_SOURCES),SYNTH_HIERARCHICAL=0 \
+	  SYNTH_BLACKBOXES="$(addprefix abd_,$(SYN_UNITS))" $(abspath $(SYN_GLUE)))
 
-syn-parts: $(SYN_GLUE) $(SYN_PREFIXED)
+syn-parts: $(BUILD)/syn/prefixed/abd_ctp.v $(SYN_PREFIXED)
 
 # The flow concatenates SYNTH_NETLIST_FILES into its netlist and links it into the database
 syn-join:
 	@start=$$(date +%s); \
-	$(call syn_run,ctp,abd_ctp,$(SYN_SOURCES),SYNTH_NETLIST_FILES="$(SYN_GLUE) $(SYN_PREFIXED)"); \
+	$(call syn_run,ctp,abd_ctp,$(SYN_SOURCES), \
+	  SYNTH_NETLIST_FILES="$(abspath $(BUILD)/syn/prefixed/abd_ctp.v $(SYN_PREFIXED))" synth); \
 	echo "STA   abd_ctp at WC, log in $(SYN_WORK)/sta.log"; \
 	status=0; $(SYN_STA) || status=$$?; \
 	$(call syn_close,timing,$$status,$$start)
@@ -136,7 +146,7 @@ ifeq ($(UNIT),)
 	@$(SYN_WRAP) $(MAKE) --no-print-directory syn-join
 else
 	@start=$$(date +%s); \
-	$(call syn_run,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES)); \
+	$(call syn_run,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES),synth); \
 	echo "STA   $(SYN_TOP) at WC, log in $(SYN_WORK)/sta.log"; \
 	status=0; $(SYN_STA) || status=$$?; \
 	$(call syn_close,timing,$$status,$$start)
