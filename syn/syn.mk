@@ -11,7 +11,7 @@ SYN_TIMEOUT ?= 5400
 STA_TIMEOUT ?= $(if $(UNIT),1800,5400)
 
 SYN_NAME := $(or $(UNIT),ctp)
-SYN_TOP := abd_$(SYN_NAME)
+SYN_TOP := abd_$(or $(UNIT),ctp)
 SYN_LISTS := $(if $(UNIT),rtl/common/abd_common.f rtl/$(UNIT)/abd_$(UNIT).f,$(TOP_F))
 SYN_WORK := $(BUILD)/syn/$(SYN_NAME)
 SYN_REPORT := $(SYN_WORK)/timing.rpt
@@ -79,9 +79,10 @@ else \
 fi
 endef
 
+# Timing loads the WC libraries alone to save memory on the full chip
 SYN_STA = TMPDIR=/tmp ABD_SYN_REPORT=$(abspath $(SYN_REPORT)) ABD_SYN_UNIT="$(UNIT)" \
   ABD_SYN_UNITS="$(if $(UNIT),,$(SYN_UNITS))" ABD_SYN_BUILD=$(abspath $(BUILD))/syn \
-  timeout $(STA_TIMEOUT) $(call syn_flow,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES)) run \
+  timeout $(STA_TIMEOUT) $(call syn_flow,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES)) run CORNERS=WC \
   RUN_SCRIPT=$(CURDIR)/syn/timing.tcl > $(SYN_WORK)/sta.log 2>&1
 
 # BOTTOM-UP PARTS
@@ -129,8 +130,8 @@ syn-parts: $(BUILD)/syn/prefixed/abd_ctp.v $(SYN_PREFIXED)
 # The flow concatenates SYNTH_NETLIST_FILES into its netlist and links it into the database
 syn-join:
 	@start=$$(date +%s); \
-	$(call syn_run,ctp,abd_ctp,$(SYN_SOURCES), \
-	  SYNTH_NETLIST_FILES="$(abspath $(BUILD)/syn/prefixed/abd_ctp.v $(SYN_PREFIXED))" synth); \
+	$(call syn_run,$(SYN_NAME),abd_ctp,$(SYN_SOURCES), \
+	  SYNTH_NETLIST_FILES="$(abspath $(BUILD)/syn/prefixed/abd_ctp.v $(SYN_PREFIXED))" CORNERS=WC synth); \
 	echo "STA   abd_ctp at WC, log in $(SYN_WORK)/sta.log"; \
 	status=0; $(SYN_STA) || status=$$?; \
 	$(call syn_close,timing,$$status,$$start)

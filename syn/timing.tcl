@@ -32,17 +32,20 @@ proc worst_by_class {depth} {
   return $worst
 }
 
-# Unit of an instance or pin in the joined netlist, taken from its u_<unit> instance
-proc unit_of {name} {
-  set parts [split $name /]
-  if {[llength $parts] == 1} {
-    return port
-  }
-  set first [lindex $parts 0]
+# Unit of an instance in the joined netlist, taken from its u_<unit> instance, and of a pin
+proc inst_unit {name} {
+  set first [lindex [split $name /] 0]
   if {[string match u_* $first] && [lsearch -exact $::units [string range $first 2 end]] >= 0} {
     return [string range $first 2 end]
   }
   return top
+}
+
+proc pin_unit {name} {
+  if {[string first / $name] < 0} {
+    return port
+  }
+  return [inst_unit $name]
 }
 
 proc report_class {report_file classes class} {
@@ -63,7 +66,7 @@ set macros 0
 set unit_cells [dict create]
 set unit_macros [dict create]
 foreach inst [$block getInsts] {
-  set owner [expr {$units eq "" ? "" : [unit_of [$inst getName]]}]
+  set owner [expr {$units eq "" ? "" : [inst_unit [$inst getName]]}]
   if {[[$inst getMaster] isBlock]} {
     incr macros
     dict incr unit_macros $owner
@@ -127,8 +130,8 @@ if {$units ne ""} {
     foreach path $failing {
       set start [get_full_name [get_property $path startpoint]]
       set end [get_full_name [get_property $path endpoint]]
-      dict incr ends [unit_of $end]
-      dict incr starts [unit_of $start]
+      dict incr ends [pin_unit $end]
+      dict incr starts [pin_unit $start]
       if {[llength $listed] < 50} {
         lappend listed [format "  %9.1f ps  %s -> %s" [get_property $path slack] $start $end]
       }
