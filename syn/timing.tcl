@@ -120,7 +120,7 @@ if {$units ne ""} {
   # Every failing endpoint is counted under the unit of its end and of its start, and the worst
   # 50 are listed
   puts $report "failing endpoints by unit"
-  set limit 200000
+  set limit 50000
   set ends [dict create]
   set starts [dict create]
   set listed {}
