@@ -96,11 +96,10 @@ define syn_unit_rules
 $(call syn_netlist,$(1)): $(call syn_sources,$(call syn_unit_lists,$(1)))
 	@$(SYN_WRAP) $(MAKE) --no-print-directory syn-netlist UNIT=$(1)
 
-$(BUILD)/syn/prefixed/abd_$(1).v: $(call syn_netlist,$(1)) syn/prefix_modules.tcl
+$(BUILD)/syn/prefixed/abd_$(1).v: $(call syn_netlist,$(1)) syn/prefix_modules.awk
 	@mkdir -p $$(@D)
-	@TMPDIR=/tmp ABD_NETLIST=$$< ABD_TOP=abd_$(1) ABD_PREFIX=$(1)_ ABD_OUTPUT=$$@ \
-	  yosys -q -l $$@.log -c syn/prefix_modules.tcl || \
-	  { echo "FAIL synth: module prefix of abd_$(1), see $$@.log"; exit 1; }
+	@awk -v top=abd_$(1) -v prefix=$(1)_ -f syn/prefix_modules.awk $$< $$< > $$@ || \
+	  { rm -f $$@; echo "FAIL synth: module prefix of abd_$(1)"; exit 1; }
 endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_unit_rules,$(unit))))
 
