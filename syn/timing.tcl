@@ -61,19 +61,50 @@ proc report_class {report_file classes class} {
 }
 
 # DESIGN AND CELLS
-set standard_cells 0
-set macros 0
+# Counts come from the synthesis statistics, because a Tcl loop over millions of database objects
+# takes more memory than the timing itself. The linked netlist must hold exactly their sum.
+proc stat_counts {file} {
+  set channel [open $file]
+  set text [read $channel]
+  close $channel
+  # A hierarchical run ends with the totals of the whole hierarchy
+  set section [string first "=== design hierarchy ===" $text]
+  if {$section >= 0} {
+    set text [string range $text $section end]
+    regexp -line {^\s+(\d+)\s+\S+\s+\S+$} $text match cells
+  } else {
+    regexp -line {^\s+(\d+)\s+\S+\s+cells$} $text match cells
+  }
+  set macros 0
+  foreach {match count} [regexp -all -inline -line {^\s+(\d+)\s+\S+\s+fake\w+$} $text] {
+    incr macros $count
+  }
+  return [list $cells $macros]
+}
+
+proc stat_file {name} {
+  return $::env(ABD_SYN_BUILD)/$name/reports/asap7/$name/base/synth_stat.txt
+}
+
 set unit_cells [dict create]
 set unit_macros [dict create]
-foreach inst [$block getInsts] {
-  set owner [expr {$units eq "" ? "" : [inst_unit [$inst getName]]}]
-  if {[[$inst getMaster] isBlock]} {
-    incr macros
-    dict incr unit_macros $owner
-  } else {
-    incr standard_cells
-    dict incr unit_cells $owner
+if {$units eq ""} {
+  lassign [stat_counts $::env(REPORTS_DIR)/synth_stat.txt] cells macros
+} else {
+  set cells 0
+  set macros 0
+  foreach name [concat $units top] {
+    lassign [stat_counts [stat_file [expr {$name eq "top" ? "ctp_top" : $name}]]] count count_macros
+    dict set unit_cells $name [expr {$count - $count_macros}]
+    dict set unit_macros $name $count_macros
+    incr cells $count
+    incr macros $count_macros
   }
+}
+set standard_cells [expr {$cells - $macros}]
+set linked [sta::network_leaf_instance_count]
+if {$linked != $cells} {
+  error "the linked netlist holds $linked instances, the synthesis statistics $cells"
 }
 
 set report [open $report_file w]
