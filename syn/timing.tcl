@@ -79,6 +79,10 @@ proc stat_counts {file} {
   foreach {match count} [regexp -all -inline -line {^\s+(\d+)\s+\S+\s+fake\w+$} $text] {
     incr macros $count
   }
+  # The top's black boxes, which have no area, are the units and not cells of their own
+  foreach {match count} [regexp -all -inline -line {^\s+(\d+)\s+-\s+abd_\w+$} $text] {
+    incr cells -$count
+  }
   return [list $cells $macros]
 }
 
