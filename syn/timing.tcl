@@ -17,10 +17,10 @@ set class_depth 500
 
 # Worst slack and pins of each path class among the worst endpoints. Path ends do not outlive
 # the next search, so only the slack and the pins are kept.
-proc worst_by_class {depth} {
+proc worst_by_class {depth args} {
   set worst [dict create]
   foreach path [find_timing_paths -path_delay max -corner WC -group_path_count $depth \
-      -endpoint_path_count 1 -sort_by_slack] {
+      -endpoint_path_count 1 -sort_by_slack {*}$args] {
     set start [get_property $path startpoint]
     set end [get_property $path endpoint]
     set from [expr {[get_property $start is_port] ? "input" : "register"}]
@@ -221,13 +221,16 @@ report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_cou
   -fields {fanout cap slew} -digits 1 >> $report_file
 
 # PATH CLASSES
-# Port paths come from the constraints as given. Register paths are found once the inputs are
-# false paths, because the port budgets would otherwise hide them.
-set classes [worst_by_class $class_depth]
+# Each class has its own search, because failing paths of one class can fill the worst endpoints
+# of the design. Port paths come from the constraints as given. Register paths are found once the
+# inputs are false paths, because the port budgets would otherwise hide them.
+set classes [dict filter [worst_by_class $class_depth -from [all_inputs -no_clocks]] key "input to *"]
+set to_output [worst_by_class $class_depth -to [all_outputs]]
+set classes [dict merge $classes [dict filter $to_output key "register to output"]]
 report_class $report_file $classes "input to register"
 report_class $report_file $classes "input to output"
 set_false_path -from [all_inputs]
-set classes [dict merge $classes [dict filter [worst_by_class $class_depth] key "register to *"]]
+set classes [dict merge $classes [dict filter [worst_by_class $class_depth] key "register to register"]]
 
 set report [open $report_file a]
 puts $report ""
@@ -237,7 +240,7 @@ foreach class {"input to register" "input to output" "register to register" "reg
     lassign [dict get $classes $class] slack start end
     set slack [format "%.1f ps  %s -> %s" $slack [get_full_name $start] [get_full_name $end]]
   } else {
-    set slack "none among the $class_depth worst endpoints"
+    set slack "none among the $class_depth worst endpoints of its search"
   }
   puts $report [format "  %-22s%s" $class $slack]
 }
