@@ -111,6 +111,14 @@ if {$linked != $cells} {
   error "the linked netlist holds $linked instances, the synthesis statistics $cells"
 }
 
+# REPAIR
+# Before placement no net has a buffer tree, and abc cannot buffer a net whose loads sit in other
+# kept modules. The nets are repaired for slew, capacitance and fanout as the flow does after
+# placement, and the slack before the repair is kept for the report.
+set unrepaired [sta::worst_slack -max -corner WC]
+repair_design
+set buffers [expr {[sta::network_leaf_instance_count] - $linked}]
+
 set report [open $report_file w]
 if {$unit eq ""} {
   puts $report "design      $::env(DESIGN_NAME) (full chip)"
@@ -120,6 +128,8 @@ if {$unit eq ""} {
 puts $report [format "corner      WC, clk period %.0f ps" [get_property [get_clocks clk] period]]
 puts $report "stage       synthesized netlist before placement, reset ports untimed"
 puts $report "cells       [expr {$standard_cells + $macros}] ($standard_cells standard cells, $macros RAM macros)"
+puts $report [format "unrepaired worst setup slack %.1f ps" $unrepaired]
+puts $report "repair      repair_design inserted $buffers buffers and resized drivers, every figure below after it"
 
 # SETUP SUMMARY
 puts $report [format "worst setup slack %.1f ps" [sta::worst_slack -max -corner WC]]
