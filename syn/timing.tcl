@@ -11,15 +11,16 @@ foreach name {rst presetn} {
 
 set report_file $::env(ABD_SYN_REPORT)
 set unit $::env(ABD_SYN_UNIT)
+set units $::env(ABD_SYN_UNITS)
 set block [ord::get_db_block]
 set class_depth 500
 
 # Worst slack and pins of each path class among the worst endpoints. Path ends do not outlive
 # the next search, so only the slack and the pins are kept.
-proc worst_by_class {depth} {
+proc worst_by_class {depth args} {
   set worst [dict create]
   foreach path [find_timing_paths -path_delay max -corner WC -group_path_count $depth \
-      -endpoint_path_count 1 -sort_by_slack] {
+      -endpoint_path_count 1 -sort_by_slack {*}$args] {
     set start [get_property $path startpoint]
     set end [get_property $path endpoint]
     set from [expr {[get_property $start is_port] ? "input" : "register"}]
@@ -31,16 +32,92 @@ proc worst_by_class {depth} {
   return $worst
 }
 
-# DESIGN AND CELLS
-set standard_cells 0
-set macros 0
-foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
-    incr macros
-  } else {
-    incr standard_cells
+# Unit of an instance in the joined netlist, taken from its u_<unit> instance, and of a pin
+proc inst_unit {name} {
+  set first [lindex [split $name /] 0]
+  if {[string match u_* $first] && [lsearch -exact $::units [string range $first 2 end]] >= 0} {
+    return [string range $first 2 end]
+  }
+  return top
+}
+
+proc pin_unit {name} {
+  if {[string first / $name] < 0} {
+    return port
+  }
+  return [inst_unit $name]
+}
+
+proc report_class {report_file classes class} {
+  if {[dict exists $classes $class]} {
+    lassign [dict get $classes $class] slack start end
+    set report [open $report_file a]
+    puts $report ""
+    puts $report "worst $class path"
+    close $report
+    report_checks -path_delay max -corner WC -from $start -to $end -fields {fanout cap slew} \
+      -digits 1 >> $report_file
   }
 }
+
+# DESIGN AND CELLS
+# Counts come from the synthesis statistics, because a Tcl loop over millions of database objects
+# takes more memory than the timing itself. The linked netlist must hold exactly their sum.
+proc stat_counts {file} {
+  set channel [open $file]
+  set text [read $channel]
+  close $channel
+  # A hierarchical run ends with the totals of the whole hierarchy
+  set section [string first "=== design hierarchy ===" $text]
+  if {$section >= 0} {
+    set text [string range $text $section end]
+    regexp -line {^\s+(\d+)\s+\S+\s+\S+$} $text match cells
+  } else {
+    regexp -line {^\s+(\d+)\s+\S+\s+cells$} $text match cells
+  }
+  set macros 0
+  foreach {match count} [regexp -all -inline -line {^\s+(\d+)\s+\S+\s+fake\w+$} $text] {
+    incr macros $count
+  }
+  # The top's black boxes, which have no area, are the units and not cells of their own
+  foreach {match count} [regexp -all -inline -line {^\s+(\d+)\s+-\s+abd_\w+$} $text] {
+    incr cells -$count
+  }
+  return [list $cells $macros]
+}
+
+proc stat_file {name} {
+  return $::env(ABD_SYN_BUILD)/$name/reports/asap7/$name/base/synth_stat.txt
+}
+
+set unit_cells [dict create]
+set unit_macros [dict create]
+if {$units eq ""} {
+  lassign [stat_counts $::env(REPORTS_DIR)/synth_stat.txt] cells macros
+} else {
+  set cells 0
+  set macros 0
+  foreach name [concat $units top] {
+    lassign [stat_counts [stat_file [expr {$name eq "top" ? "ctp_top" : $name}]]] count count_macros
+    dict set unit_cells $name [expr {$count - $count_macros}]
+    dict set unit_macros $name $count_macros
+    incr cells $count
+    incr macros $count_macros
+  }
+}
+set standard_cells [expr {$cells - $macros}]
+set linked [sta::network_leaf_instance_count]
+if {$linked != $cells} {
+  error "the linked netlist holds $linked instances, the synthesis statistics $cells"
+}
+
+# REPAIR
+# Before placement no net has a buffer tree, and abc cannot buffer a net whose loads sit in other
+# kept modules. The nets are repaired for slew, capacitance and fanout as the flow does after
+# placement, and the slack before the repair is kept for the report.
+set unrepaired [sta::worst_slack -max -corner WC]
+repair_design
+set buffers [expr {[sta::network_leaf_instance_count] - $linked}]
 
 set report [open $report_file w]
 if {$unit eq ""} {
@@ -51,12 +128,79 @@ if {$unit eq ""} {
 puts $report [format "corner      WC, clk period %.0f ps" [get_property [get_clocks clk] period]]
 puts $report "stage       synthesized netlist before placement, reset ports untimed"
 puts $report "cells       [expr {$standard_cells + $macros}] ($standard_cells standard cells, $macros RAM macros)"
+puts $report [format "unrepaired worst setup slack %.1f ps" $unrepaired]
+puts $report "repair      repair_design inserted $buffers buffers and resized drivers, every figure below after it"
 
 # SETUP SUMMARY
 puts $report [format "worst setup slack %.1f ps" [sta::worst_slack -max -corner WC]]
 puts $report [format "total negative slack %.1f ps" [sta::total_negative_slack -max -corner WC]]
-puts $report "failing endpoints [sta::endpoint_violation_count max]"
+set violations [sta::endpoint_violation_count max]
+puts $report "failing endpoints $violations"
 puts $report ""
+
+# UNITS
+# Synthesis time and peak memory come from the unit's own run (synth.usage)
+if {$units ne ""} {
+  puts $report "unit cells"
+  puts $report [format "  %-6s %10s %7s %12s %13s" unit cells macros "synth time" "synth memory"]
+  foreach name [concat $units top] {
+    set usage_file $::env(ABD_SYN_BUILD)/[expr {$name eq "top" ? "ctp_top" : $name}]/synth.usage
+    if {[file exists $usage_file]} {
+      set channel [open $usage_file]
+      lassign [read $channel] seconds peak
+      close $channel
+      set time [format "%d min" [expr {($seconds + 30) / 60}]]
+      set memory [format "%.1f GB" [expr {$peak / 1048576.0}]]
+    } else {
+      set time unknown
+      set memory unknown
+    }
+    set cells [expr {[dict exists $unit_cells $name] ? [dict get $unit_cells $name] : 0}]
+    set count [expr {[dict exists $unit_macros $name] ? [dict get $unit_macros $name] : 0}]
+    puts $report [format "  %-6s %10d %7d %12s %13s" $name [expr {$cells + $count}] $count $time \
+      $memory]
+  }
+  puts $report ""
+
+  # Every failing endpoint is counted under the unit of its end and of its start, and the worst
+  # 50 are listed
+  puts $report "failing endpoints by unit"
+  set limit 50000
+  set ends [dict create]
+  set starts [dict create]
+  set listed {}
+  if {$violations > 0} {
+    set failing [find_timing_paths -path_delay max -corner WC -group_path_count $limit \
+      -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
+    foreach path $failing {
+      set start [get_full_name [get_property $path startpoint]]
+      set end [get_full_name [get_property $path endpoint]]
+      dict incr ends [pin_unit $end]
+      dict incr starts [pin_unit $start]
+      if {[llength $listed] < 50} {
+        lappend listed [format "  %9.1f ps  %s -> %s" [get_property $path slack] $start $end]
+      }
+    }
+    if {$violations > $limit} {
+      puts $report "  counted over the worst $limit endpoints only"
+    }
+  }
+  puts $report [format "  %-6s %10s %10s" unit "ending in" "starting in"]
+  foreach name [concat $units top port] {
+    set in_end [expr {[dict exists $ends $name] ? [dict get $ends $name] : 0}]
+    set in_start [expr {[dict exists $starts $name] ? [dict get $starts $name] : 0}]
+    puts $report [format "  %-6s %10d %10d" $name $in_end $in_start]
+  }
+  puts $report ""
+  puts $report "worst failing endpoints"
+  foreach line $listed {
+    puts $report $line
+  }
+  if {$listed eq ""} {
+    puts $report "  none"
+  }
+  puts $report ""
+}
 
 # WORST PATHS
 set paths [find_timing_paths -path_delay max -corner WC -group_path_count 10 \
@@ -87,27 +231,39 @@ report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_cou
   -fields {fanout cap slew} -digits 1 >> $report_file
 
 # PATH CLASSES
-# Port paths come from the constraints as given. Register paths are found once the inputs are
-# false paths, because the port budgets would otherwise hide them.
-set classes [worst_by_class $class_depth]
+# Each class has its own search, because failing paths of one class can fill the worst endpoints
+# of the design. Port paths come from the constraints as given. Register paths are found once the
+# inputs are false paths, because the port budgets would otherwise hide them.
+set classes [dict filter [worst_by_class $class_depth -from [all_inputs -no_clocks]] key "input to *"]
+set to_output [worst_by_class $class_depth -to [all_outputs]]
+set classes [dict merge $classes [dict filter $to_output key "register to output"]]
+report_class $report_file $classes "input to register"
+report_class $report_file $classes "input to output"
 set_false_path -from [all_inputs]
-set classes [dict merge $classes [dict filter [worst_by_class $class_depth] key "register to *"]]
+set classes [dict merge $classes [dict filter [worst_by_class $class_depth] key "register to register"]]
 
 set report [open $report_file a]
 puts $report ""
 puts $report "path classes"
 foreach class {"input to register" "input to output" "register to register" "register to output"} {
   if {[dict exists $classes $class]} {
-    set slack [format "%.1f ps" [lindex [dict get $classes $class] 0]]
+    lassign [dict get $classes $class] slack start end
+    set slack [format "%.1f ps  %s -> %s" $slack [get_full_name $start] [get_full_name $end]]
   } else {
-    set slack "none among the $class_depth worst endpoints"
+    set slack "none among the $class_depth worst endpoints of its search"
   }
   puts $report [format "  %-22s%s" $class $slack]
 }
 close $report
 
-if {[dict exists $classes "register to register"]} {
-  lassign [dict get $classes "register to register"] slack start end
-  report_checks -path_delay max -corner WC -from $start -to $end -fields {fanout cap slew} \
-    -digits 1 >> $report_file
-}
+report_class $report_file $classes "register to register"
+report_class $report_file $classes "register to output"
+
+# Peak resident memory of this OpenROAD process
+set channel [open /proc/self/status]
+regexp {VmHWM:\s*(\d+)} [read $channel] match peak
+close $channel
+set report [open $report_file a]
+puts $report ""
+puts $report [format "sta peak memory %.1f GB" [expr {$peak / 1048576.0}]]
+close $report
