@@ -7,12 +7,11 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Features not built
 ------------------
 
-- ``make formal`` proves the derandomizer with the packetizer (every word sent
-  once and in order, one CRC word per packet) at a reduced size, and the APB
-  handshake (every access gets PREADY within 16 APB cycles across both clocks
-  and both resets). That throttle rises before the derandomizer overflows is
-  asserted in the rdo checker in simulation, but no SymbiYosys proof of it
-  exists.
+- Layout (``make pnr``) has not been run on any unit, so no unit has a routed
+  figure, DRC count or hold slack at the fast corner.
+- The synthesized netlist of the full chip has not passed a whole-chip case in
+  a gate-level simulation. ``make gate-reset`` checks unit netlists from X in
+  Icarus instead (below).
 
 Failing tests and missed coverage
 ---------------------------------
@@ -39,9 +38,19 @@ Deviations and weaknesses
   constant passed. With the constant in the chip, a LATENCY below it is refused,
   so the bisection can no longer find a smaller passing value. It runs on the two
   design review 11 cases only.
-- hst's scatter and row accumulate stage holds a 32-way select and a 22-bit
-  saturating add, and its smoothing stage holds the 13-term phi sum, the r/z
-  kernel and one add after the store's read port. Neither was split.
+- hst's scatter and row accumulate stage (a 32-way select and a 22-bit
+  saturating add) and its smoothing stage (the 13-term phi sum and the r/z
+  kernel after the store's read port) are not split. Each sits in a slice module
+  (``abd_hst_scatter_bin``, ``abd_hst_smooth_bin``) that met 360 MHz alone at WC
+  before placement (+1,074.3 ps and +363.1 ps), measured before the registered
+  slice controls were added and not run again.
+- Hierarchical synthesis maps a repeated slice once only because read_slang
+  runs with ``--disable-instance-caching=false``, which its authors mark as
+  experimental. Its known failure is an elaboration error, not a wrong netlist,
+  and no gate-level simulation of a unit with shared modules has been run.
+- ``merged_total`` (672 bits from hst's merge output register, each bit into
+  all 192 scatter slices) is still a wide net that abc cannot buffer across the
+  slice boundaries.
 - With S = 14 we count one spare cycle when three rows are open at the TC end
   and at least two for every other close, from the stage counts of hst and
   sed. These margins are not measured.
@@ -51,23 +60,17 @@ Deviations and weaknesses
   32 IDs above it has one) and on event spacing for its seed and end state,
   which holds two events; an assertion fires if either is broken, and there is
   no fallback path.
-- lnk hears the vote's misalignment pulse five cycles after it read the judged
-  word. A lane one word ahead that has already read its BC0 header when the
-  pulse comes holds its read for one cycle and realigns on that header, as the
-  specification says. A lane two or more words ahead still realigns one orbit
-  later than the model. When the held header is itself bad, the lane counts one
-  alignment loss where the model counts two, and a deferred header error moves
-  the lane state and its loss count one cycle later than the model, which only a
-  ``LANE_STAT`` read on that cycle would see. Neither is exercised by a test.
-- The held realign is covered by ``test-lnk`` only. The top-level tests
-  ``test-top-directed-misaligned_before_bc0`` and ``_last4`` pass with and
-  without it, because ``top_directed`` has a tail gap of four crossings before
-  the BC0 slot, so the pulse always comes before the BC0 read. A case with
-  ``ORBIT_LENGTH`` a multiple of P is needed to reach it at the top level.
+- A lane that loses alignment by itself (an empty read or a FIFO overflow)
+  between the judged word and the vote pulse counts that loss when it happens
+  and hunts from there. A BC0 header that arrived in between is dropped, so the
+  lane realigns one orbit later than the model. No test reaches this.
+- The cycle on which a ``LANE_STAT`` count or status changes after a loss is
+  checked by ``test-lnk`` only, because the core cycle that samples a register
+  read is not visible at the ports. The held realign, lanes two and three words
+  ahead and failing held headers are covered at the top level by the
+  ``test-top-gapless-*`` tests on ``top_directed_gapless``.
 - bdt reads each event's epoch from a four-entry table by seq, which is enough
   for slots at least 54 cycles apart with L up to 126 but has no margin check.
-  Feature 11 (last layer minus first layer) is a 6-bit difference taken modulo
-  64, which the specification does not define for a last layer below the first.
 - twr keeps its 86,016-bit store in flops (128 RAM wrappers of 32 x 21 bits,
   each under the macro limit). out adds twr's tower flag only to an entry that
   already holds its event, and no assertion checks that order.
@@ -75,13 +78,25 @@ Deviations and weaknesses
   four, because 8,192 partials exceed the 6,848 record slots of a packet even at
   P = 24. Four partials on every tower are covered by ``test-twr`` as a unit
   stress beyond the packet capacity.
-- The ring write queues of rdo hold four rows per bank. Rows are written in
-  address order and the copy engine reads at most one row per cycle, so we
-  expect at most two in a queue, but no bound proves it. The rdo checker
-  asserts that no queue overflows and that no count exceeds the depth.
+- The ring write queues of rdo hold four rows per bank. ``ring:prove`` shows
+  that one is enough when no bank is written, or read, on two cycles in a row.
+  ``abd_rdo_checker`` asserts that rule for both rings in every test and
+  ``records:bmc`` proves it for the copy engine's reads. The queues were left at
+  four rows.
+- The record proof (``records:bmc``) is bounded at 20 cycles and ends at the
+  derandomizer writes, with one tower row per event and 0, 1, 9 or 16 non-zero
+  towers per group of 16. Order at the port follows from the word proof
+  (``derand:prove``), so no single proof follows a record from the queue to the
+  port.
+- The throttle-reserve assertions of ``abd_rdo_checker`` apply only while the
+  L1A sender obeys throttle ``THROTTLE_DEPTH`` crossings late. ``test-rdo-accept``
+  ignores throttle, so there they stop after its first such L1A, and the
+  top-level cases run them with ``THROTTLE_DEPTH`` 0, 2 and 15 only. The depths
+  between are proved at reduced sizes (``throttle:depth1`` and ``depth3``).
 - The expired outcome of an L1A cannot occur with ``L1A_LATENCY`` up to 1000
   and ``R = 12288``, and an overflow caused by the copy backlog alone is not
-  reached by any test.
+  reached by any test. ``throttle:decision`` proves every acceptance outcome
+  against the specified rules at reduced sizes, where both occur.
 - The copy engine is paced by each record's copy time, not by its data; a wrong
   copy time would cut a copy short. The rdo checker asserts that the engine takes
   every record on the cycle the specification gives.
@@ -116,29 +131,39 @@ Deviations and weaknesses
   assumes an APB cycle of three to six core cycles and a core reset of at least
   eight cycles. The specification only says that ``pclk`` must not be faster
   than ``clk``.
-- Some settings never change in a top-level case: ``THROTTLE_DEPTH`` stays 2,
-  ``LANE_MASK`` keeps every lane, ``OUT_THRESHOLD`` stays 0, and the longest
-  ``L1A_LATENCY`` is 512 (the limit is 1000). No case has throttle low on the
-  first cycle of a core reset together with a readout word on that cycle.
-  ``doc/test_plan.rst`` lists these and the other gaps.
+- The whole-chip loaded readout case (``test-top-rdo_loaded_p6``) sends 153
+  L1As, 35 of them full records. The runs of 2,000 L1As per case are the
+  rdo-alone soak runs of ``make soak-readout``, outside CI. Their testbench takes
+  the cycles on which rdo receives the L1A, the crossing phase and the schedule
+  strobes from the architecture notes, because the specification gives only the
+  chip's ports.
+- Three branch arms are reached by no test: the unp dropped-record counter held
+  at ``0xFFFFFFFF`` (it needs 2^32 dropped records), and out's late-frame qualify
+  and count, which a ``LATENCY`` at or above ``ABD_LATENCY_MIN`` cannot reach.
+- ``make gate-reset`` ran on the netlists of tfc, unp, twr, prp, sed, lnk and rdo
+  (all pass) and of clu, which failed because ``m_clu_cell_valid`` came from the
+  word FIFO without a reset. The RTL now resets and qualifies those bits, but the
+  clu netlist was not synthesized again, so the check has not passed on clu.
+  hst, acc, bdt and out have not been checked.
+- hst forms the slot controls of its scatter slices and the row controls of its
+  smoothing slices one cycle early, so that every slice registers its own copy.
+  The early logic repeats the row engine's next-state equations, and the hst
+  checker asserts on every cycle that the registered copies equal the controls.
 
 Missed targets
 --------------
 
-- Timing: after two attempts the full chip has no synthesis figure, so its cell
-  count, worst slack and ten worst paths are not known, and hst and acc have
-  none either.
-  The best reached: a hierarchical ``make synth SYNTH_HIERARCHICAL=1`` of the
-  chip was still in its coarse passes after 32 minutes at 2.4 GB and was
-  stopped; ``make synth UNIT=hst`` reached abc with abd_hst as one module of
-  1.8 million gates (the phi smoothing of 2 x 192 bins with 13 terms each, and
-  the scatter into 384 bins) and hit the 5,400 s time-out there; ``make synth
-  UNIT=acc SYNTH_HIERARCHICAL=1`` had mapped the 32 banks and the merge when it
-  hit the same time-out. Every run shared the machine with testbench builds,
-  and two earlier runs were killed when it ran out of memory. The units with
-  figures meet 360 MHz at the slow corner before placement, lnk now at
-  +607.7 ps after its TC maximum became a balanced tree (it was at -1,908.6 ps
-  after the vote-loss handling). ``syn/README.rst`` has the runs.
+- Timing: the full chip is synthesized bottom-up (``make synth``) with 5,789,808
+  cells and 724 macros, but it has no passing timing figure. Its one finished
+  full-chip timing, on hst and acc RTL older than main's and before
+  ``repair_design`` was added, gave -5,291.5 ps worst setup slack with 38,862
+  failing endpoints, 35,322 of them in hst and 3,540 in acc, and none between
+  units. Both units were changed after that run: hst now registers a copy of
+  its row and slot controls in every slice, which removes its worst path (one
+  net of 1,152 loads), and acc registers per-bank copies of its hand-off tag and
+  slot. acc alone meets 360 MHz after ``repair_design`` (+176.1 ps). The joined
+  chip with the current hst has not been timed to the end, and the current acc
+  has not been synthesized. ``syn/README.rst`` has every run.
 - CI time: after two attempts, lint, test and elab do not fit in ten minutes.
   One ``.ci/run`` from a clean clone with an empty HOME took 2,076 s
   (34.6 minutes) on this machine with eight jobs, against the aim of half an
