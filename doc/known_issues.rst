@@ -46,8 +46,9 @@ Deviations and weaknesses
   slice controls were added and not run again.
 - Hierarchical synthesis maps a repeated slice once only because read_slang
   runs with ``--disable-instance-caching=false``, which its authors mark as
-  experimental. Its known failure is an elaboration error, not a wrong netlist,
-  and no gate-level simulation of a unit with shared modules has been run.
+  experimental. Its known failure is an elaboration error, not a wrong netlist.
+  The only gate-level runs of such netlists are the reset checks of
+  ``make gate-reset``, which pass no data.
 - ``merged_total`` (672 bits from hst's merge output register, each bit into
   all 192 scatter slices) is still a wide net that abc cannot buffer across the
   slice boundaries.
