@@ -163,8 +163,13 @@ Missed targets
   its row and slot controls in every slice, which removes its worst path (one
   net of 1,152 loads), and acc registers per-bank copies of its hand-off tag and
   slot. acc alone meets 360 MHz after ``repair_design`` (+176.1 ps). The joined
-  chip with the current hst has not been timed to the end, and the current acc
-  has not been synthesized. ``syn/README.rst`` has every run.
+  chip with hst's first fix was linked (3.7 minutes, 12.9 GB), and its timing
+  with ``repair_design`` was stopped after 27 minutes at 16.3 GB without a
+  figure, to make room for CI. hst's second fix and acc's fix have not been
+  synthesized. Unit timing against the port budgets was run with this flow for
+  lnk (+453.8 ps), acc and tfc (+1,234.8 ps) only. Full-chip timing needs
+  17 to 18 GB and a machine without testbench builds, and ``repair_design`` on
+  the chip should be given an hour. ``syn/README.rst`` has every run.
 - CI time: after two attempts, lint, test and elab do not fit in ten minutes.
   One ``.ci/run`` from a clean clone with an empty HOME took 2,076 s
   (34.6 minutes) on this machine with eight jobs, against the aim of half an
