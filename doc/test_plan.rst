@@ -809,7 +809,9 @@ second is ``make coverage`` with the counting rule above on the same data
 files. The third row is a merge, not a run of ``make test``: the top-level data
 files of that run with the points of the new exclusion ranges removed, and a new
 run of every unit test, summarized by ``make coverage``. The RTL was the same in
-all three.
+all three. The last row is a full run of the present design and tests, with
+the new lane, readout and whole-chip cases, and every cover point of the
+checkers (68 of 68) is hit in it.
 
 .. list-table::
    :header-rows: 1
@@ -830,6 +832,11 @@ all three.
      - 100.00% (3,693 of 3,693)
      - 99.79% (1,935 of 1,939)
      - 96.82% (10,743 of 11,096)
+   * - ``.ci/run`` at commit ``4b228af``, ``make test`` (83 tests) and
+       ``make coverage``
+     - 100.00% (3,763 of 3,763)
+     - 99.85% (2,000 of 2,003)
+     - 97.12% (10,975 of 11,300)
 
 Of the 531 arms missed in the second row, 517 sat in the constant functions and
 4 in the seed table's default arm, the width clamp and the seed row
@@ -841,7 +848,7 @@ functions, the seed table's default line and 6 lines of the unp bank-0 paths.
 Branches still missed
 ~~~~~~~~~~~~~~~~~~~~~
 
-These four arms were reached by no run of the merge:
+These three arms were reached by no run of ``make test`` in the CI run above:
 
 - ``abd_unp_tables.v`` line 114, the dropped-record counter held at
   ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.
@@ -850,19 +857,12 @@ These four arms were reached by no run of the merge:
   a ``LATENCY`` below ``ABD_LATENCY_MIN``, so no whole-chip case can make a late
   frame, and the specification does not give the header of such a frame, so a
   unit test would have no expected value to compare against.
-- ``abd_lnk_lane.v``, a flush by a header error on the cycle in which a word
-  that looks like a BC0 header is on hand, which keeps that word. A directed
-  case of ``test-lnk`` written since then reaches it.
 
 Known gaps
 ----------
 
 These cases have no test, or their point was not hit in the runs above:
 
-- ``cover_zero_energy_cluster`` was never hit. ``test-prp`` sends clusters with
-  ``E = 0`` and compares their properties, but the point sits in the bdt
-  checker, which ``test-prp`` does not build, and no event of ``test-bdt`` or of
-  the top-level runs gave a cluster without cells.
 - ``cover_fifo_overflow`` was not hit by ``test-lnk``, which has no case that
   fills a hunting lane's FIFO. It was hit at the top level only, by
   ``directed-late_bc0`` and by lanes that kept sending through the core reset of

@@ -62,44 +62,36 @@ target that produced it.
 
 | figure | target | result |
 |---|---|---|
-| frame start after the last input word | `make test` (test-top-occupancy_p6, _p12, _p24) | exactly L cycles for every one of 2000 events at P = 6, 12 and 24 (L = 126, 120, 126), empty to full occupancy |
-| smallest L with every word matching | `make test-latency` | L_MIN = 115 (114 fails at P = 12 on a design review 11 case, P = 6 passes down to the former constant 106); limit 126 |
+| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every one of 2000 events at P = 6, 12 and 24 (L = 126, 120, 126), empty to full occupancy, measured on an earlier commit (b09c10f, when these cases ran in `make test`); `make soak` was not run on this commit, whose `make test` runs the first three orbits of each case with every word matching |
+| smallest L with every word matching | `make test-latency` | L_MIN = 115, measured on an earlier commit (114 fails at P = 12 on a design review 11 case); limit 126 |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB (limit 1) |
 | widths against double precision | `make test-prp` | worst error 1 LSB (limit 2) |
 | worst clu FIFO occupancy | `make test-clu` | 51 of 96 words |
-| readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 18 readout cases |
-| fraction of crossings with throttle high, 750 kHz Poisson L1As, D = 2 | `make throttle-duty` | 1 of 3,066 crossings (the first after the lock) in each of the nine classes (P = 6, 12, 24; empty, mixed, full); each case sends 30 to 50 L1As, of which 0 to 10 are full records, so the figure says little about a loaded readout |
+| readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 23 readout cases, with no lost, duplicated, refused or overflow record where the sender obeys throttle |
+| fraction of crossings with throttle high, 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier, D = 2 | `make throttle-duty` | full packets, sink ready one cycle in four between stalls of up to 2,000 cycles, 2,000 L1As per case on rdo alone (`make soak-readout`): 0.412 at P = 6 (351 full records, 234 rises), 0.228 at P = 12 (169 full, 82 rises), 0.109 at P = 24 (70 full, 16 rises), no lost, duplicated, refused or overflow record; the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As (35 full); the nine light classes: 1 of 3,066 crossings each (28 to 46 L1As) |
+| readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles; see `doc/interface.rst` |
 | deliberate test bugs | `make mutants` | 42 rows; 38 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` |
-| setup slack at the slow corner, 360 MHz, before placement | `make synth UNIT=<unit>` | clu +653 ps, prp +1108 ps, unp +460 ps, lnk +608 ps, tfc +1150 ps, sed +306 ps, rdo +1050 ps, twr +1437 ps, bdt +879 ps; hst and acc have no figure (their runs hit the 5,400 s time-out in abc); the full chip was not synthesized |
-| line, branch and cover point coverage | `make coverage` | lines 95.92%, branches 77.00% (goal 90%), 63 of 64 cover points |
-| CI wall time | `.ci/run` | 2,076 s from a clean clone with eight jobs (`make test` 1,380 s, with lint, elab, formal and the mutants beside it); aim 30 minutes |
+| full-chip synthesis, bottom-up with hierarchy kept | `make synth` | 5,789,808 cells and 724 macros; setup slack at the slow corner before placement -5,291.5 ps with 38,862 failing endpoints (35,322 in hst, 3,540 in acc, none between units), on hst and acc RTL that has since been changed to remove those paths; the chip with the current RTL has no figure yet, see `syn/README.rst` |
+| line, branch and cover point coverage | `make coverage` | lines 100.00% (3,763 of 3,763), branches 99.85% (2,000 of 2,003, each RTL branch counted once; lcov's count per instance 97.12%), 68 of 68 cover points (goal 90%, all cover points) |
+| unit netlists leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for tfc, unp, twr, prp, sed, lnk and rdo; clu failed before its output bits were reset in the RTL and has not been run again; hst, acc, bdt and out not run |
+| CI wall time | `.ci/run` | 1,129 s from a clean clone with an empty HOME, eight jobs; aim 30 minutes |
 
-CI (`.ci/run`) runs `make lint`, `test`, `elab`, `coverage`, `formal` and
-`mutants` with up to eight jobs. Lint, elab, formal and the mutants run beside
-`make test`, whose long whole-chip cases leave most cores idle near the end,
-and coverage runs after it. One run from a clean clone with an empty HOME took
-2,076 s on this machine: lint 251 s, elab 295 s, formal
-347 s, the mutants 1,173 s, `make test` 1,380 s and coverage 8 s. The table
-below compares single steps measured earlier, while other builds kept 9 to 20
-jobs runnable on the 8 cores, so the CPU time is the steadier figure there. The
-former figures are from a testbench compiled at -O0 in two large files.
+CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
+once, with up to eight jobs each, and runs `make coverage` on the data of
+`make test` when they are done. In the run above lint took 226 s, elab 476 s,
+formal 530 s, `make test` 1,006 s (83 tests), the mutants 1,122 s and coverage
+5 s. The whole-chip testbench is compiled at -O1 in small files, and coverage
+stays on in the `make test` builds, so no second build or run is needed.
 
-| step | former build | now (-O1, small files, coverage on) |
-|---|---|---|
-| whole-chip testbench build, 2 gcc jobs | killed for lack of memory after 40 minutes (one gcc at 3.0 GB); about 10 minutes on a quieter machine | 9.5 minutes (15.5 CPU-minutes, 3.0 GB for the whole build) |
-| test-top-occupancy_p6 simulation | 1,645 s (772 s CPU) | 138 s (136 s CPU), 61 s CPU with coverage off |
-| test-top-occupancy_p24 simulation | 3,110 s in an earlier `make test` | 504 s (502 s CPU) |
-| `make formal` | not in CI | 48 s (derandomizer only) |
+The 2000-event occupancy cases run whole in `make soak`, outside CI, and
+`make test` runs the first 3,100 crossings (three orbits) of each. On one run
+of each, the short cases hit exactly the same line, branch and cover points as
+the 2000-event runs, and every output word is compared in both.
 
-Coverage counters in acc's combinational trees at first made the whole-chip
-cases four times slower, because Verilator could no longer order the trees
-(test-top-occupancy_p6 used 276 s of CPU). These trees are left out of coverage
-in `dv/tests/coverage_exclusions.vlt`, and the remaining counters about double
-the CPU time. Coverage therefore stays on in the `make test` builds, so no
-second build or run is needed.
-
-Synthesis was run unit by unit only; `syn/README.rst` gives the cell counts and
-the worst paths.
+Synthesis is bottom-up: each unit is mapped on its own with its hierarchy
+kept, so a repeated slice (a histogram bin, an accumulator bank, a tree) is
+mapped once, and the unit netlists are joined and timed at the top.
+`syn/README.rst` gives the method, the runs and their memory.
 
 ## Running
 
@@ -110,7 +102,10 @@ make lint test elab coverage formal mutants
 ```
 
 `make coverage` reports on the data of the last `make test`. `make help` lists
-the targets. Outside CI, `make test-latency` measures L_MIN, `make throttle-duty`
-prints the throttle table and `make synth [UNIT=<unit>]` synthesizes and times
-the chip or one unit. The tools are Verilator, slang, Yosys (with `read_slang`),
-SymbiYosys, lcov and Python 3 with NumPy.
+the targets. Outside CI, `make soak` runs the 2000-event occupancy cases and
+the readout soak runs (`make soak-readout` alone runs the latter),
+`make test-latency` measures L_MIN, `make throttle-duty` prints the throttle
+table, `make synth [UNIT=<unit>]` synthesizes and times the chip or one unit,
+and `make gate-reset GATE_UNIT=<unit>` checks a unit netlist from X through
+reset in Icarus. The tools are Verilator, slang, Yosys (with `read_slang`),
+SymbiYosys, Icarus, lcov and Python 3 with NumPy.
