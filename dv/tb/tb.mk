@@ -82,23 +82,33 @@ $(addprefix soak-,$(OCCUPANCY_SOAKS)): soak-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES
 	$(call readout_check,$(TB_CASES)/soak_$*)
 	$(call test_pass)
 
-# A plan run lists the test's skews and faults, so the model sees what the testbench will apply
-$(TB_CASES)/directed_%/case.txt: $(BUILD)/tb/obj/tb_ctp dv/tests/cases/top_directed.json \
-  dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
-	@echo "MODEL directed $*"
+# A plan run lists the test's skews and faults, so the model sees what the testbench will apply.
+# $(call plan_case,KIND,CASE) writes the plan and the model case of test-top-KIND-$* on CASE, and
+# $(call plan_test,KIND) runs that test.
+define plan_case
+	@echo "MODEL $(1) $*"
 	@mkdir -p $(@D)
 	@mkdir -p $(COVERAGE_DIR)
-	@echo "test-top-directed-$* $(@D)/plan.coverage.dat" >> $(COVERAGE_RUNS)
+	@echo "test-top-$(1)-$* $(@D)/plan.coverage.dat" >> $(COVERAGE_RUNS)
 	@$(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +verilator+coverage+file+$(@D)/plan.coverage.dat +test=$* \
 	  +plan=$(@D)/plan.txt > $(@D)/plan.log 2>&1 || { cat $(@D)/plan.log; exit 1; }
-	@$(PYTHON) dv/tb/top_case.py --plan $(@D)/plan.txt dv/tests/cases/top_directed.json $(@D) \
-	  > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
+	@$(PYTHON) dv/tb/top_case.py --plan $(@D)/plan.txt $(2) $(@D) > $(@D).log 2>&1 || \
+	  { cat $(@D).log; exit 1; }
+endef
+
+define plan_test
+$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/$(1)_$* +test=$*,$(1)_$*)
+$(call readout_check,$(TB_CASES)/$(1)_$*,--plan $(TB_CASES)/$(1)_$*/plan.txt)
+$(call test_pass)
+endef
+
+$(TB_CASES)/directed_%/case.txt: $(BUILD)/tb/obj/tb_ctp dv/tests/cases/top_directed.json \
+  dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
+	$(call plan_case,directed,dv/tests/cases/top_directed.json)
 
 $(addprefix test-top-directed-,$(TOP_DIRECTED)): test-top-directed-%: $(BUILD)/tb/obj/tb_ctp \
   $(TB_CASES)/directed_%/case.txt
-	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/directed_$* +test=$*,directed_$*)
-	$(call readout_check,$(TB_CASES)/directed_$*,--plan $(TB_CASES)/directed_$*/plan.txt)
-	$(call test_pass)
+	$(call plan_test,directed)
 
 # The smallest passing L is found by bisection between 1 and 126, assuming that a larger L never
 # fails where a smaller one passes; both L_MIN and L_MIN - 1 are run, so the edge itself is measured
@@ -136,17 +146,8 @@ TESTS := $(addprefix test-top-gapless-,$(TOP_GAPLESS)) $(TESTS)
 
 $(TB_CASES)/gapless_%/case.txt: $(BUILD)/tb/obj/tb_ctp dv/tests/cases/top_directed_gapless.json \
   dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
-	@echo "MODEL gapless $*"
-	@mkdir -p $(@D)
-	@mkdir -p $(COVERAGE_DIR)
-	@echo "test-top-gapless-$* $(@D)/plan.coverage.dat" >> $(COVERAGE_RUNS)
-	@$(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +verilator+coverage+file+$(@D)/plan.coverage.dat +test=$* \
-	  +plan=$(@D)/plan.txt > $(@D)/plan.log 2>&1 || { cat $(@D)/plan.log; exit 1; }
-	@$(PYTHON) dv/tb/top_case.py --plan $(@D)/plan.txt dv/tests/cases/top_directed_gapless.json \
-	  $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
+	$(call plan_case,gapless,dv/tests/cases/top_directed_gapless.json)
 
 $(addprefix test-top-gapless-,$(TOP_GAPLESS)): test-top-gapless-%: $(BUILD)/tb/obj/tb_ctp \
   $(TB_CASES)/gapless_%/case.txt
-	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/gapless_$* +test=$*,gapless_$*)
-	$(call readout_check,$(TB_CASES)/gapless_$*,--plan $(TB_CASES)/gapless_$*/plan.txt)
-	$(call test_pass)
+	$(call plan_test,gapless)
