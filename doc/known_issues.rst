@@ -140,8 +140,9 @@ Deviations and weaknesses
   hst, acc, bdt and out have not been checked.
 - hst forms the slot controls of its scatter slices and the row controls of its
   smoothing slices one cycle early, so that every slice registers its own copy.
-  The early logic repeats the row engine's next-state equations, and the hst
-  checker asserts on every cycle that the registered copies equal the controls.
+  The early controls are taken from the row engine's next-state wires, and the
+  hst checker asserts on every cycle that the registered copies equal the
+  controls.
 
 Missed targets
 --------------

@@ -258,10 +258,19 @@ module abd_hst (
   // the store. Once every row is closed, the rows past the last touched one are zero, and the take
   // stops two rows past the touched rows: the smoothed row just above them never exceeds the row
   // below it, so it can hold no seed. Rows past 63 are taken but never written.
+  function [1:0] take_of;
+    input active;
+    input [6:0] closed;
+    input [6:0] row;
+    reg [6:0] pending;
+    begin
+      pending = closed - row;
+      take_of = !active ? 2'd0 : closed == ALL_ROWS || pending >= 7'd2 ? 2'd2 : pending[1:0];
+    end
+  endfunction
+
   wire all_closed = closed_reg == ALL_ROWS;
-  wire [6:0] pending_rows = closed_reg - next_row_reg;
-  wire [1:0] take_count = !engine_active_reg ? 2'd0 :
-      all_closed || pending_rows >= 7'd2 ? 2'd2 : pending_rows[1:0];
+  wire [1:0] take_count = take_of(engine_active_reg, closed_reg, next_row_reg);
   wire [6:0] taken_end = next_row_reg + {5'd0, take_count};
   wire engine_end = engine_active_reg && all_closed && taken_end >= touched_end_reg + 7'd2;
   wire engine_first = next_row_reg == 7'd0;
@@ -286,6 +295,14 @@ module abd_hst (
     if (take_count == 2'd2) slot_taken[second_slot] = 1'b1;
   end
 
+  // The scatter slices take their slot controls from this next state a cycle early
+  wire input_open_next = message_valid ? !message_tc_end : input_open_reg;
+  wire engine_active_next = event_start || (engine_active_reg && !engine_end);
+  wire [6:0] closed_next = !event_message ? closed_reg :
+      message_tc_end ? ALL_ROWS : message_open_next;
+  wire [6:0] next_row_next = event_start ? 7'd0 : taken_end;
+  wire [1:0] next_slot_next = event_start ? 2'd0 : slot_after_take;
+
   always @(posedge clk) begin
     if (rst) begin
       input_open_reg <= 1'b0;
@@ -296,23 +313,18 @@ module abd_hst (
       touched_end_reg <= 7'd0;
       store_half_reg <= 1'b0;
     end else begin
-      if (message_valid) input_open_reg <= !message_tc_end;
+      input_open_reg <= input_open_next;
+      engine_active_reg <= engine_active_next;
+      closed_reg <= closed_next;
+      next_row_reg <= next_row_next;
+      next_slot_reg <= next_slot_next;
 
       if (event_start) begin
-        engine_active_reg <= 1'b1;
-        next_row_reg <= 7'd0;
-        next_slot_reg <= 2'd0;
         touched_end_reg <= message_touched_end;
-        store_half_reg <= !store_half_reg;
-      end else begin
-        if (engine_end) engine_active_reg <= 1'b0;
-        next_row_reg  <= taken_end;
-        next_slot_reg <= slot_after_take;
-        if (event_message && message_touched_end > touched_end_reg)
-          touched_end_reg <= message_touched_end;
+        store_half_reg  <= !store_half_reg;
+      end else if (event_message && message_touched_end > touched_end_reg) begin
+        touched_end_reg <= message_touched_end;
       end
-
-      if (event_message) closed_reg <= message_tc_end ? ALL_ROWS : message_open_next;
     end
   end
 
@@ -338,17 +350,14 @@ module abd_hst (
   wire [`ABD_ROW_WIDTH-1:0] upcoming_pair =
       control_reg[(CONTROL_DELAY-2)*CONTROL_WIDTH+1+`ABD_SEQ_WIDTH+:`ABD_ROW_WIDTH];
   wire upcoming_valid = !rst && control_valid_reg[CONTROL_DELAY-2];
-  wire upcoming_open = !rst && (message_valid ? !message_tc_end : input_open_reg);
-  wire upcoming_active = !rst && (event_start || (!engine_end && engine_active_reg));
-  wire [6:0] upcoming_closed = rst ? 7'd0 : !event_message ? closed_reg :
-      message_tc_end ? ALL_ROWS : message_open_next;
-  wire [6:0] upcoming_row = rst || event_start ? 7'd0 : taken_end;
-  wire [1:0] upcoming_slot = rst || event_start ? 2'd0 : slot_after_take;
+  wire upcoming_open = !rst && input_open_next;
+  wire upcoming_active = !rst && engine_active_next;
+  wire [6:0] upcoming_closed = rst ? 7'd0 : closed_next;
+  wire [6:0] upcoming_row = rst ? 7'd0 : next_row_next;
+  wire [1:0] upcoming_slot = rst ? 2'd0 : next_slot_next;
   wire upcoming_start = upcoming_valid && !upcoming_open;
   wire upcoming_accumulate = upcoming_start || (upcoming_valid && upcoming_active);
-  wire [6:0] upcoming_pending = upcoming_closed - upcoming_row;
-  wire [1:0] upcoming_take = !upcoming_active ? 2'd0 :
-      upcoming_closed == ALL_ROWS || upcoming_pending >= 7'd2 ? 2'd2 : upcoming_pending[1:0];
+  wire [1:0] upcoming_take = take_of(upcoming_active, upcoming_closed, upcoming_row);
   wire [1:0] upcoming_low_slot = modulo3({1'b0, upcoming_pair});
   wire [1:0] upcoming_high_slot = next_slot(upcoming_low_slot);
 
