@@ -104,6 +104,7 @@ endef
 -include dv/model/model.mk
 -include dv/formal/formal.mk
 -include syn/syn.mk
+-include syn/pnr.mk
 -include dv/gate/gate.mk
 
 # TARGETS

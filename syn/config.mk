@@ -35,3 +35,12 @@ export ADDITIONAL_LEFS = $(foreach macro,$(ABD_SYN_MACROS),$(PLATFORM_DIR)/lef/$
 export ADDITIONAL_LIBS = $(foreach macro,$(ABD_SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# LAYOUT (make pnr)
+# Placement leaves room for the buffers and hold cells that timing repair adds
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.20
+# Timing repair works on every failing endpoint, not only the worst part
+export TNS_END_PERCENT = 100

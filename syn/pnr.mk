@@ -1,0 +1,40 @@
+# LAYOUT
+# make pnr UNIT=<unit>   the unit through the stock flow to a routed block, at the layout size
+#                        of the table below, in $(BUILD)/pnr/<unit>
+# make pnr-report        one row per finished or failed run in $(BUILD)/pnr
+# Units past 40,000 cells are laid out at a reduced size of the same RTL, set through the unit's
+# parameters (the flow's VERILOG_TOP_PARAMS, a list of name and value). syn/README.rst gives each
+# size and why it was chosen.
+PNR_PARAMS_tfc :=
+PNR_TIMEOUT ?= 10800
+PNR_WORK = $(BUILD)/pnr/$(UNIT)
+PNR_PARAMS = $(PNR_PARAMS_$(UNIT))
+
+.PHONY: pnr pnr-report
+
+# Synthesis is flat, because a reduced unit is small enough for abc to map as one module, and
+# the reset ports are timed like every other input.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(UNIT)" || { echo "FAIL pnr: give the unit, make pnr UNIT=<unit>"; exit 1; }
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "FAIL pnr: no unit $(UNIT)"; exit 1; }
+	@test "$(origin PNR_PARAMS_$(UNIT))" != undefined || \
+	  { echo "FAIL pnr: no layout size for $(UNIT) in syn/pnr.mk"; exit 1; }
+	@rm -rf $(PNR_WORK); mkdir -p $(PNR_WORK)
+	@echo "PNR   abd_$(UNIT) ($(if $(PNR_PARAMS),$(PNR_PARAMS),full size)), log in $(PNR_WORK)/flow.log"
+	@start=$$(date +%s); status=0; \
+	echo "$(PNR_PARAMS)" > $(PNR_WORK)/params; \
+	TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(call syn_flow,$(UNIT),$(SYN_TOP),$(SYN_SOURCES)) \
+	  WORK_HOME=$(abspath $(PNR_WORK)) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=0 \
+	  finish > $(PNR_WORK)/flow.log 2>&1 || status=$$?; \
+	echo "$$(( $$(date +%s) - start )) $$status" > $(PNR_WORK)/flow.status; \
+	if [ $$status -eq 0 ]; then \
+	  TMPDIR=/tmp ABD_PNR_REPORT=$(abspath $(PNR_WORK))/corners.rpt timeout 1800 \
+	    $(call syn_flow,$(UNIT),$(SYN_TOP),$(SYN_SOURCES)) WORK_HOME=$(abspath $(PNR_WORK)) \
+	    run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl > $(PNR_WORK)/corners.log 2>&1 || status=$$?; \
+	fi; \
+	python3 syn/pnr_report.py $(PNR_WORK) || status=1; \
+	if [ $$status -ne 0 ]; then echo "FAIL pnr abd_$(UNIT): see $(PNR_WORK)/flow.log"; exit 1; fi
+
+pnr-report:
+	@python3 syn/pnr_report.py $(wildcard $(BUILD)/pnr/*)
