@@ -8,15 +8,22 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set block [ord::get_db_block]
 set cells 0
 set macros 0
+set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock]} {
     incr macros
   } elseif {[$master getType] eq "CORE"} {
     incr cells
+  } else {
+    continue
   }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight]}]
 }
+set dbu [$block getDbUnitsPerMicron]
+set area [expr {$area / $dbu / $dbu}]
 
+# UNROUTED NETS
 # A signal net with two or more pins and no wire is unrouted
 set unrouted 0
 foreach net [$block getNets] {
@@ -44,7 +51,7 @@ set report [open $::env(ABD_PNR_REPORT) w]
 puts $report "design $::env(DESIGN_NAME)"
 puts $report "cells $cells"
 puts $report "macros $macros"
-puts $report [format "area %.1f" [rsz::design_area]]
+puts $report [format "area %.1f" $area]
 puts $report "unrouted $unrouted"
 foreach scene $::env(CORNERS) {
   puts $report "setup_$scene [worst max $scene]"
