@@ -7,6 +7,9 @@
 # size and why it was chosen.
 PNR_PARAMS_tfc :=
 PNR_TIMEOUT ?= 10800
+# Command put in front of the detailed routing, the step that needs the most memory, such as a
+# job-slot wrapper on a shared machine
+PNR_ROUTE_WRAP ?=
 PNR_WORK = $(BUILD)/pnr/$(UNIT)
 PNR_PARAMS = $(PNR_PARAMS_$(UNIT))
 
@@ -24,9 +27,12 @@ pnr:
 	@echo "PNR   abd_$(UNIT) ($(if $(PNR_PARAMS),$(PNR_PARAMS),full size)), log in $(PNR_WORK)/flow.log"
 	@start=$$(date +%s); status=0; \
 	echo "$(PNR_PARAMS)" > $(PNR_WORK)/params; \
-	TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(call syn_flow,$(UNIT),$(SYN_TOP),$(SYN_SOURCES)) \
-	  WORK_HOME=$(abspath $(PNR_WORK)) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=0 \
-	  finish > $(PNR_WORK)/flow.log 2>&1 || status=$$?; \
+	for stage in grt finish; do \
+	  wrap=; if [ $$stage = finish ]; then wrap="$(PNR_ROUTE_WRAP)"; fi; \
+	  TMPDIR=/tmp timeout $(PNR_TIMEOUT) $$wrap $(call syn_flow,$(UNIT),$(SYN_TOP),$(SYN_SOURCES)) \
+	    WORK_HOME=$(abspath $(PNR_WORK)) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=0 \
+	    $$stage >> $(PNR_WORK)/flow.log 2>&1 || { status=$$?; break; }; \
+	done; \
 	echo "$$(( $$(date +%s) - start )) $$status" > $(PNR_WORK)/flow.status; \
 	if [ $$status -eq 0 ]; then \
 	  TMPDIR=/tmp ABD_PNR_REPORT=$(abspath $(PNR_WORK))/corners.rpt timeout 1800 \
