@@ -1,6 +1,9 @@
 # LAYOUT
 # make pnr UNIT=<unit>   the unit through the stock flow to a routed block, at the layout size
 #                        of the table below, in $(BUILD)/pnr/<unit>
+# make pnr UNIT=<unit> PART=<module>
+#                        one submodule of the unit (abd_<unit>_<module>) whole, in
+#                        $(BUILD)/pnr/<unit>_<module>
 # make pnr-report        one row per finished or failed run in $(BUILD)/pnr
 # Units past 40,000 cells are laid out at a reduced size of the same RTL, set through the unit's
 # parameters (the flow's VERILOG_TOP_PARAMS, a list of name and value). syn/README.rst gives each
@@ -10,8 +13,10 @@ PNR_TIMEOUT ?= 10800
 # Command put in front of the detailed routing, the step that needs the most memory, such as a
 # job-slot wrapper on a shared machine
 PNR_ROUTE_WRAP ?=
-PNR_WORK = $(BUILD)/pnr/$(UNIT)
-PNR_PARAMS = $(PNR_PARAMS_$(UNIT))
+PNR_NAME = $(UNIT)$(if $(PART),_$(PART))
+PNR_TOP = abd_$(PNR_NAME)
+PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)
+PNR_PARAMS = $(PNR_PARAMS_$(PNR_NAME))
 
 .PHONY: pnr pnr-report
 
@@ -21,26 +26,26 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(UNIT)" || { echo "FAIL pnr: give the unit, make pnr UNIT=<unit>"; exit 1; }
 	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "FAIL pnr: no unit $(UNIT)"; exit 1; }
-	@test "$(origin PNR_PARAMS_$(UNIT))" != undefined || \
-	  { echo "FAIL pnr: no layout size for $(UNIT) in syn/pnr.mk"; exit 1; }
+	@test "$(origin PNR_PARAMS_$(PNR_NAME))" != undefined || \
+	  { echo "FAIL pnr: no layout size for $(PNR_NAME) in syn/pnr.mk"; exit 1; }
 	@rm -rf $(PNR_WORK); mkdir -p $(PNR_WORK)
-	@echo "PNR   abd_$(UNIT) ($(if $(PNR_PARAMS),$(PNR_PARAMS),full size)), log in $(PNR_WORK)/flow.log"
+	@echo "PNR   $(PNR_TOP) ($(if $(PNR_PARAMS),$(PNR_PARAMS),full size)), log in $(PNR_WORK)/flow.log"
 	@start=$$(date +%s); status=0; \
 	echo "$(PNR_PARAMS)" > $(PNR_WORK)/params; \
 	for stage in grt finish; do \
 	  wrap=; if [ $$stage = finish ]; then wrap="$(PNR_ROUTE_WRAP)"; fi; \
-	  TMPDIR=/tmp timeout $(PNR_TIMEOUT) $$wrap $(call syn_flow,$(UNIT),$(SYN_TOP),$(SYN_SOURCES)) \
+	  TMPDIR=/tmp timeout $(PNR_TIMEOUT) $$wrap $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) \
 	    WORK_HOME=$(abspath $(PNR_WORK)) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=0 \
 	    $$stage >> $(PNR_WORK)/flow.log 2>&1 || { status=$$?; break; }; \
 	done; \
 	echo "$$(( $$(date +%s) - start )) $$status" > $(PNR_WORK)/flow.status; \
 	if [ $$status -eq 0 ]; then \
 	  TMPDIR=/tmp ABD_PNR_REPORT=$(abspath $(PNR_WORK))/corners.rpt timeout 1800 \
-	    $(call syn_flow,$(UNIT),$(SYN_TOP),$(SYN_SOURCES)) WORK_HOME=$(abspath $(PNR_WORK)) \
+	    $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) WORK_HOME=$(abspath $(PNR_WORK)) \
 	    run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl > $(PNR_WORK)/corners.log 2>&1 || status=$$?; \
 	fi; \
 	python3 syn/pnr_report.py $(PNR_WORK) || status=1; \
-	if [ $$status -ne 0 ]; then echo "FAIL pnr abd_$(UNIT): see $(PNR_WORK)/flow.log"; exit 1; fi
+	if [ $$status -ne 0 ]; then echo "FAIL pnr $(PNR_TOP): see $(PNR_WORK)/flow.log"; exit 1; fi
 
 pnr-report:
 	@python3 syn/pnr_report.py $(wildcard $(BUILD)/pnr/*)
