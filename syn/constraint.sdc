@@ -3,12 +3,22 @@
 set clk_period 2778
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# The flop that drives a core input sits in a neighbouring unit on the same balanced clock tree, so
+# its clock arrives with about the insertion delay of our own tree. Core inputs are therefore
+# timed from a virtual clock with that delay as source latency, and the same delay stands in for
+# our tree until it is built. Without it, every registered input fails hold by the whole insertion
+# delay once the tree exists.
+set tree_latency 200
+set_clock_latency $tree_latency [get_clocks clk]
+create_clock -name clk_io -period $clk_period
+set_clock_latency -source $tree_latency [get_clocks clk_io]
+
 # APB clock at 100 MHz, asynchronous to the core. Only the two-flop synchronizers cross, so no
 # path between the two clocks is timed.
 set pclk_period 10000
 if {[llength [get_ports -quiet pclk]]} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  set_clock_groups -asynchronous -group [get_clocks {clk clk_io}] -group [get_clocks pclk]
 }
 
 # PLL jitter plus the skew allowance of a clock tree that is not built yet
@@ -48,9 +58,9 @@ foreach port [all_outputs] {
 # CORE PORTS
 # A core input comes from a flop in the PHY or in a neighbouring unit, and 0.8 ns covers its
 # clock-to-output and the top-level wire
-set_input_delay -max 800 -clock clk $core_inputs
+set_input_delay -max 800 -clock clk_io $core_inputs
 # The fastest driver is a flop with nothing but a short wire after it
-set_input_delay -min 25 -clock clk $core_inputs
+set_input_delay -min 25 -clock clk_io $core_inputs
 # A core output goes to a flop behind the same kind of top-level wire
 set_output_delay -max 800 -clock clk $core_outputs
 # The top-level wire covers the receiving flop's hold time
