@@ -2,70 +2,96 @@
 `include "abd_ctp_defs.vh"
 `include "acc/abd_acc_defs.vh"
 
-module abd_acc (
-    input  wire                                                 clk,
-    input  wire                                                 rst,
+module abd_acc #(
+    parameter CELLS = `ABD_RECORDS_PER_CYCLE,
+    parameter BANKS = `ABD_ACC_BANKS,
+    parameter SEED_LANES = `ABD_SEED_WINDOW,
+    parameter SEND_LANES = `ABD_ACC_SEND_LANES
+) (
+    input  wire                                      clk,
+    input  wire                                      rst,
     // Released words
-    input  wire                                                 s_clu_valid,
-    input  wire [                           `ABD_SEQ_WIDTH-1:0] s_clu_seq,
-    input  wire [                   `ABD_RECORDS_PER_CYCLE-1:0] s_clu_cell_valid,
-    input  wire [   `ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_clu_cell,
-    input  wire [                   `ABD_RECORDS_PER_CYCLE-1:0] s_clu_cell_clustered,
-    input  wire [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] s_clu_cell_id,
-    input  wire [                                          6:0] s_clu_floor,
-    input  wire                                                 s_clu_event_end,
-    input  wire [                           `ABD_SEQ_WIDTH-1:0] s_clu_event_seq,
-    input  wire [                       `ABD_EVENT_E_WIDTH-1:0] s_clu_dropped_energy,
-    input  wire                                                 s_clu_q_cap,
+    input  wire                                      s_clu_valid,
+    input  wire [                `ABD_SEQ_WIDTH-1:0] s_clu_seq,
+    input  wire [                         CELLS-1:0] s_clu_cell_valid,
+    input  wire [         CELLS*`ABD_CELL_WIDTH-1:0] s_clu_cell,
+    input  wire [                         CELLS-1:0] s_clu_cell_clustered,
+    input  wire [      CELLS*`ABD_SEED_ID_WIDTH-1:0] s_clu_cell_id,
+    input  wire [                               6:0] s_clu_floor,
+    input  wire                                      s_clu_event_end,
+    input  wire [                `ABD_SEQ_WIDTH-1:0] s_clu_event_seq,
+    input  wire [            `ABD_EVENT_E_WIDTH-1:0] s_clu_dropped_energy,
+    input  wire                                      s_clu_q_cap,
     // Seeds
-    input  wire                                                 s_sed_valid,
-    input  wire [                           `ABD_SEQ_WIDTH-1:0] s_sed_seq,
-    input  wire [                         `ABD_SEED_WINDOW-1:0] s_sed_seed_valid,
-    input  wire [     `ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
-    input  wire [                                          7:0] s_sed_first_id,
-    input  wire [                                          6:0] s_sed_rows_done,
-    input  wire                                                 s_sed_event_end,
-    input  wire [                                          7:0] s_sed_seed_count,
-    input  wire                                                 s_sed_seed_cap,
-    input  wire                                                 s_sed_window_cap,
+    input  wire                                      s_sed_valid,
+    input  wire [                `ABD_SEQ_WIDTH-1:0] s_sed_seq,
+    input  wire [                    SEED_LANES-1:0] s_sed_seed_valid,
+    input  wire [SEED_LANES*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input  wire [                               7:0] s_sed_first_id,
+    input  wire [                               6:0] s_sed_rows_done,
+    input  wire                                      s_sed_event_end,
+    input  wire [                               7:0] s_sed_seed_count,
+    input  wire                                      s_sed_seed_cap,
+    input  wire                                      s_sed_window_cap,
     // Clusters
-    output wire                                                 m_acc_valid,
-    output wire [                           `ABD_SEQ_WIDTH-1:0] m_acc_seq,
-    output wire [                       `ABD_SEED_ID_WIDTH-1:0] m_acc_base_id,
-    output wire [                                          3:0] m_acc_lane_valid,
-    output wire [                        4*`ABD_CSUM_WIDTH-1:0] m_acc_csum,
-    output wire                                                 m_acc_event_end,
-    output wire [                           `ABD_SEQ_WIDTH-1:0] m_acc_event_seq,
-    output wire [                                          7:0] m_acc_cluster_count,
-    output wire [                       `ABD_EVENT_E_WIDTH-1:0] m_acc_unclustered,
-    output wire [                          `ABD_FLAG_WIDTH-1:0] m_acc_event_flags
+    output wire                                      m_acc_valid,
+    output wire [                `ABD_SEQ_WIDTH-1:0] m_acc_seq,
+    output wire [            `ABD_SEED_ID_WIDTH-1:0] m_acc_base_id,
+    output wire [                    SEND_LANES-1:0] m_acc_lane_valid,
+    output wire [    SEND_LANES*`ABD_CSUM_WIDTH-1:0] m_acc_csum,
+    output wire                                      m_acc_event_end,
+    output wire [                `ABD_SEQ_WIDTH-1:0] m_acc_event_seq,
+    output wire [                               7:0] m_acc_cluster_count,
+    output wire [            `ABD_EVENT_E_WIDTH-1:0] m_acc_unclustered,
+    output wire [               `ABD_FLAG_WIDTH-1:0] m_acc_event_flags
 );
 
-  localparam CELLS = `ABD_RECORDS_PER_CYCLE;
-  localparam BANKS = `ABD_ACC_BANKS;
-  localparam KEY_WIDTH = `ABD_ACC_BANK_WIDTH;
-  localparam CELL_WIDTH = `ABD_ACC_CELL_WIDTH;
+  localparam KEY_WIDTH = $clog2(BANKS);
+  localparam SEED_ORDER = $clog2(SEED_LANES);
+  localparam SEND_ORDER = $clog2(SEND_LANES);
   localparam ID_WIDTH = `ABD_SEED_ID_WIDTH;
+  localparam SLOT_WIDTH = ID_WIDTH - KEY_WIDTH;
+  localparam CELL_WIDTH = `ABD_ACC_CELL_SLOT_LOW + SLOT_WIDTH;
   localparam INC_WIDTH = `ABD_ACC_INC_WIDTH;
   localparam RAW_WIDTH = `ABD_ACC_RAW_WIDTH;
   localparam SEQ_WIDTH = `ABD_SEQ_WIDTH;
   localparam E_WIDTH = `ABD_EVENT_E_WIDTH;
   localparam ENERGY_WIDTH = `ABD_ENERGY_WIDTH;
-  localparam ROUTE_WIDTH = 2 + INC_WIDTH;  // slot and increment
+  localparam ROUTE_WIDTH = SLOT_WIDTH + INC_WIDTH;  // slot and increment
 
   // A 5-bit key lets five compare-exchange levels share one cycle
   localparam SORT_LEVELS_PER_STAGE = 5;
-  localparam SORT_LATENCY = (15 + SORT_LEVELS_PER_STAGE - 1) / SORT_LEVELS_PER_STAGE;
+  localparam TREE_LEVELS = $clog2(CELLS);
+  localparam SORT_LEVELS = TREE_LEVELS * (TREE_LEVELS + 1) / 2;
+  localparam SORT_LATENCY = (SORT_LEVELS + SORT_LEVELS_PER_STAGE - 1) / SORT_LEVELS_PER_STAGE;
   localparam MERGE_LATENCY = 4;
   localparam ROUTE_LATENCY = 1;
   localparam UPDATE_DELAY = SORT_LATENCY + MERGE_LATENCY + ROUTE_LATENCY;
-  localparam TREE_LEVELS = 5;
 
   genvar position;
   genvar bank;
 
+  // SIZE CHECK
+  // A size the RTL cannot take instantiates a module that does not exist, which stops elaboration
+  // in every tool. The route network maps the cells of a word one to one onto the banks, and a
+  // hand-off group reads one bank per lane.
+  generate
+    if (BANKS < 2 || BANKS > 32 || BANKS != 1 << KEY_WIDTH) begin : g_bank_check
+      abd_acc_banks_not_a_power_of_two_from_2_to_32 u_stop ();
+    end
+    if (CELLS != BANKS) begin : g_cell_check
+      abd_acc_cells_differ_from_banks u_stop ();
+    end
+    if (SEED_LANES < 2 || SEED_LANES > 32 || SEED_LANES != 1 << SEED_ORDER) begin : g_seed_check
+      abd_acc_seed_lanes_not_a_power_of_two_from_2_to_32 u_stop ();
+    end
+    if (SEND_LANES < 2 || SEND_LANES > BANKS || SEND_LANES != 1 << SEND_ORDER) begin : g_send_check
+      abd_acc_send_lanes_not_a_power_of_two_from_2_to_banks u_stop ();
+    end
+  endgenerate
+
   // SORT BY BANK
-  // The clu window holds at most 32 consecutive IDs, so ID bits 4:0 alone tell clusters apart
+  // The clu window holds at most BANKS consecutive IDs, so the bank key alone tells clusters apart
   wire [CELLS-1:0] sort_valid = {CELLS{s_clu_valid}} & s_clu_cell_valid & s_clu_cell_clustered;
   wire [CELLS*KEY_WIDTH-1:0] sort_key;
   wire [CELLS*CELL_WIDTH-1:0] sort_cell;
@@ -84,13 +110,14 @@ module abd_acc (
       assign packed_cell[`ABD_ACC_CELL_ENERGY] = record[`ABD_CELL_ENERGY];
       assign packed_cell[`ABD_ACC_CELL_LAYER] = record[`ABD_CELL_LAYER];
       assign packed_cell[`ABD_ACC_CELL_REGION] = record[`ABD_CELL_REGION];
-      assign packed_cell[`ABD_ACC_CELL_SLOT] = id[ID_WIDTH-1:KEY_WIDTH];
+      assign packed_cell[CELL_WIDTH-1:`ABD_ACC_CELL_SLOT_LOW] = id[ID_WIDTH-1:KEY_WIDTH];
       assign sort_key[position*KEY_WIDTH+:KEY_WIDTH] = id[KEY_WIDTH-1:0];
       assign sort_cell[position*CELL_WIDTH+:CELL_WIDTH] = packed_cell;
     end
   endgenerate
 
   abd_sort_network #(
+      .ENTRIES(CELLS),
       .KEY_WIDTH(KEY_WIDTH),
       .DATA_WIDTH(CELL_WIDTH),
       .LEVELS_PER_STAGE(SORT_LEVELS_PER_STAGE)
@@ -107,12 +134,16 @@ module abd_acc (
 
   // MOMENTS AND MERGE
   wire [BANKS-1:0] merged_valid;
-  wire [BANKS*2-1:0] merged_slot;
+  wire [BANKS*SLOT_WIDTH-1:0] merged_slot;
   wire [BANKS*KEY_WIDTH-1:0] merged_compact_shift;
   wire [BANKS*KEY_WIDTH-1:0] merged_expand_shift;
   wire [BANKS*INC_WIDTH-1:0] merged_increment;
 
-  abd_acc_merge u_merge (
+  abd_acc_merge #(
+      .ENTRIES(CELLS),
+      .KEY_WIDTH(KEY_WIDTH),
+      .SLOT_WIDTH(SLOT_WIDTH)
+  ) u_merge (
       .clk(clk),
       .rst(rst),
       .s_valid(sorted_valid),
@@ -133,12 +164,13 @@ module abd_acc (
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_route_input
       assign route_data[bank*ROUTE_WIDTH+:ROUTE_WIDTH] = {
-        merged_slot[bank*2+:2], merged_increment[bank*INC_WIDTH+:INC_WIDTH]
+        merged_slot[bank*SLOT_WIDTH+:SLOT_WIDTH], merged_increment[bank*INC_WIDTH+:INC_WIDTH]
       };
     end
   endgenerate
 
   abd_acc_route #(
+      .ENTRIES(BANKS),
       .DATA_WIDTH(ROUTE_WIDTH)
   ) u_route (
       .clk(clk),
@@ -244,7 +276,9 @@ module abd_acc (
   wire [ID_WIDTH-1:0] seed_read_id;
   wire [`ABD_ROW_WIDTH-1:0] seed_read_row;
 
-  abd_acc_seeds u_seeds (
+  abd_acc_seeds #(
+      .LANES(SEED_LANES)
+  ) u_seeds (
       .clk(clk),
       .rst(rst),
       .s_sed_valid(s_sed_valid),
@@ -272,22 +306,24 @@ module abd_acc (
   // CLUSTER STORE
   wire [BANKS-1:0] bank_send_valid;
   wire [BANKS*`ABD_ACC_TAG_WIDTH-1:0] bank_send_tag;
-  wire [BANKS*2-1:0] bank_send_slot;
+  wire [BANKS*SLOT_WIDTH-1:0] bank_send_slot;
   wire [BANKS*RAW_WIDTH-1:0] bank_held_raw;
   wire [BANKS*RAW_WIDTH-1:0] bank_store_raw;
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      abd_acc_bank u_bank (
+      abd_acc_bank #(
+          .SLOT_WIDTH(SLOT_WIDTH)
+      ) u_bank (
           .clk(clk),
           .rst(rst),
           .s_valid(update_valid[bank]),
           .s_tag(word_seq[`ABD_ACC_TAG_WIDTH-1:0]),
-          .s_slot(update_data[bank*ROUTE_WIDTH+INC_WIDTH+:2]),
+          .s_slot(update_data[bank*ROUTE_WIDTH+INC_WIDTH+:SLOT_WIDTH]),
           .s_increment(update_data[bank*ROUTE_WIDTH+:INC_WIDTH]),
           .send_valid(bank_send_valid[bank]),
           .send_tag(bank_send_tag[bank*`ABD_ACC_TAG_WIDTH+:`ABD_ACC_TAG_WIDTH]),
-          .send_slot(bank_send_slot[bank*2+:2]),
+          .send_slot(bank_send_slot[bank*SLOT_WIDTH+:SLOT_WIDTH]),
           .send_held_raw(bank_held_raw[bank*RAW_WIDTH+:RAW_WIDTH]),
           .send_store_raw(bank_store_raw[bank*RAW_WIDTH+:RAW_WIDTH])
       );
@@ -295,7 +331,11 @@ module abd_acc (
   endgenerate
 
   // CLOSE AND HAND-OFF
-  abd_acc_send u_send (
+  abd_acc_send #(
+      .BANKS(BANKS),
+      .LANES(SEND_LANES),
+      .SLOT_WIDTH(SLOT_WIDTH)
+  ) u_send (
       .clk(clk),
       .rst(rst),
       .word_valid(word_valid),

@@ -2,16 +2,18 @@
 `include "abd_ctp_defs.vh"
 `include "acc/abd_acc_defs.vh"
 
-module abd_acc_bank (
+module abd_acc_bank #(
+    parameter SLOT_WIDTH = `ABD_ACC_SLOT_WIDTH
+) (
     input  wire                          clk,
     input  wire                          rst,
     input  wire                          s_valid,
     input  wire [`ABD_ACC_TAG_WIDTH-1:0] s_tag,          // seq bits of the word's event
-    input  wire [                   1:0] s_slot,         // cluster ID bits 6:5
+    input  wire [        SLOT_WIDTH-1:0] s_slot,         // cluster ID above the bank key
     input  wire [`ABD_ACC_INC_WIDTH-1:0] s_increment,
     input  wire                          send_valid,
     input  wire [`ABD_ACC_TAG_WIDTH-1:0] send_tag,
-    input  wire [                   1:0] send_slot,
+    input  wire [        SLOT_WIDTH-1:0] send_slot,
     output wire [`ABD_ACC_RAW_WIDTH-1:0] send_held_raw,  // zero unless sent
     output wire [`ABD_ACC_RAW_WIDTH-1:0] send_store_raw  // one cycle after send_valid
 );
@@ -19,16 +21,16 @@ module abd_acc_bank (
   localparam TAG_WIDTH = `ABD_ACC_TAG_WIDTH;
   localparam RAW_WIDTH = `ABD_ACC_RAW_WIDTH;
   localparam LAYER_WIDTH = `ABD_LAYER_WIDTH;
-  localparam ADDRESS_WIDTH = TAG_WIDTH + 2;
+  localparam ADDRESS_WIDTH = TAG_WIDTH + SLOT_WIDTH;
   localparam WORDS = 1 << ADDRESS_WIDTH;
 
   // HELD CLUSTER
-  // A cluster gets no more cells once the cluster 32 IDs above it has some, because the seed cap
-  // allows 32 seeds in 8 rows. The held register therefore stands in for the read of the
-  // read-modify-write, and the RAM read port belongs to the hand-off alone.
+  // A cluster gets no more cells once the next cluster of its bank has some, because the seed cap
+  // allows no more seeds in 8 rows than there are banks. The held register therefore stands in
+  // for the read of the read-modify-write, and the RAM read port belongs to the hand-off alone.
   reg held_valid_reg;
   reg [TAG_WIDTH-1:0] held_tag_reg;
-  reg [1:0] held_slot_reg;
+  reg [SLOT_WIDTH-1:0] held_slot_reg;
   reg [RAW_WIDTH-1:0] held_raw_reg;
   reg [WORDS-1:0] stored_reg;  // per tag and slot: the RAM word belongs to an unsent cluster
   reg read_stored_reg;
@@ -200,8 +202,8 @@ module abd_acc_bank (
   end
 
   // BANK RAM
-  // Two tag bits address the RAM, so four events fit. The macro behind it is 32 words deep, so
-  // this costs no area, and a write-back never meets the read of the word it replaces.
+  // Two tag bits address the RAM, so four events fit. At 32 banks the macro behind it is 32 words
+  // deep, so this costs no area, and a write-back never meets the read of the word it replaces.
   wire [RAW_WIDTH-1:0] read_raw;
 
   abd_ram_1r1w #(

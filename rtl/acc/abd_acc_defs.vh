@@ -51,16 +51,20 @@
 `define ABD_ACC_RAW_WIDTH 381
 
 // SORTED CELL, the data that travels with the bank key through the sort
+// The slot (cluster ID above the bank key) sits on top, and its width follows the bank count
 `define ABD_ACC_CELL_ROW 5:0
 `define ABD_ACC_CELL_PHI 13:6
 `define ABD_ACC_CELL_ENERGY 29:14
 `define ABD_ACC_CELL_LAYER 35:30
 `define ABD_ACC_CELL_REGION 37:36
-`define ABD_ACC_CELL_SLOT 39:38
-`define ABD_ACC_CELL_WIDTH 40
+`define ABD_ACC_CELL_SLOT_LOW 38
 
+// DEFAULT SIZE
 `define ABD_ACC_BANKS 32
 `define ABD_ACC_BANK_WIDTH 5
+`define ABD_ACC_SLOT_WIDTH 2
+`define ABD_ACC_CELL_WIDTH 40
+`define ABD_ACC_SEND_LANES 4
 `define ABD_ACC_TAG_WIDTH 2                 // seq bits that tell apart the events sharing a half
 
 `endif

@@ -2,23 +2,25 @@
 `include "abd_ctp_defs.vh"
 `include "acc/abd_acc_defs.vh"
 
-module abd_acc_merge (
-    input  wire                              clk,
-    input  wire                              rst,
-    input  wire [                      31:0] s_valid,
-    input  wire [32*`ABD_ACC_BANK_WIDTH-1:0] s_key,
-    input  wire [32*`ABD_ACC_CELL_WIDTH-1:0] s_cell,
-    output wire [                      31:0] m_valid,          // run ends, one per cluster
-    output wire [                  32*2-1:0] m_slot,
-    output wire [32*`ABD_ACC_BANK_WIDTH-1:0] m_compact_shift,
-    output wire [32*`ABD_ACC_BANK_WIDTH-1:0] m_expand_shift,
-    output wire [ 32*`ABD_ACC_INC_WIDTH-1:0] m_increment
+module abd_acc_merge #(
+    parameter ENTRIES = 32,
+    parameter KEY_WIDTH = `ABD_ACC_BANK_WIDTH,
+    parameter SLOT_WIDTH = `ABD_ACC_SLOT_WIDTH
+) (
+    input wire clk,
+    input wire rst,
+    input wire [ENTRIES-1:0] s_valid,
+    input wire [ENTRIES*KEY_WIDTH-1:0] s_key,
+    input wire [ENTRIES*(`ABD_ACC_CELL_SLOT_LOW+SLOT_WIDTH)-1:0] s_cell,
+    output wire [ENTRIES-1:0] m_valid,  // run ends, one per cluster
+    output wire [ENTRIES*SLOT_WIDTH-1:0] m_slot,
+    output wire [ENTRIES*KEY_WIDTH-1:0] m_compact_shift,
+    output wire [ENTRIES*KEY_WIDTH-1:0] m_expand_shift,
+    output wire [ENTRIES*`ABD_ACC_INC_WIDTH-1:0] m_increment
 );
 
-  localparam ENTRIES = 32;
-  localparam LEVELS = 5;
-  localparam KEY_WIDTH = `ABD_ACC_BANK_WIDTH;
-  localparam CELL_WIDTH = `ABD_ACC_CELL_WIDTH;
+  localparam LEVELS = $clog2(ENTRIES);
+  localparam CELL_WIDTH = `ABD_ACC_CELL_SLOT_LOW + SLOT_WIDTH;
   localparam INC_WIDTH = `ABD_ACC_INC_WIDTH;
   localparam CSA_WIDTH = `ABD_ACC_CSA_WIDTH;
   localparam LAYER_WIDTH = `ABD_LAYER_WIDTH;
@@ -34,7 +36,7 @@ module abd_acc_merge (
   reg [ENTRIES-1:0] run_end_a_reg;
   reg [LEVELS*ENTRIES-1:0] join_a_reg;
   reg [ENTRIES*KEY_WIDTH-1:0] key_a_reg;
-  reg [ENTRIES*2-1:0] slot_a_reg;
+  reg [ENTRIES*SLOT_WIDTH-1:0] slot_a_reg;
 
   generate
     for (level = 0; level < LEVELS; level = level + 1) begin : g_join
@@ -77,7 +79,7 @@ module abd_acc_merge (
       wire [CELL_WIDTH-1:0] record = s_cell[entry*CELL_WIDTH+:CELL_WIDTH];
 
       always @(posedge clk) begin
-        slot_a_reg[entry*2+:2] <= record[`ABD_ACC_CELL_SLOT];
+        slot_a_reg[entry*SLOT_WIDTH+:SLOT_WIDTH] <= record[CELL_WIDTH-1:`ABD_ACC_CELL_SLOT_LOW];
       end
 
       abd_acc_moments u_moments (
@@ -94,7 +96,7 @@ module abd_acc_merge (
   endgenerate
 
   // STAGE B: ROUTE SHIFTS
-  // Run ends before each entry, as a log-depth prefix count that never exceeds 31
+  // Run ends before each entry, as a log-depth prefix count that never exceeds ENTRIES - 1
   wire [(LEVELS+1)*ENTRIES*KEY_WIDTH-1:0] ends_chain;
 
   generate
@@ -125,7 +127,7 @@ module abd_acc_merge (
   reg [ENTRIES-1:0] valid_b_reg;
   reg [ENTRIES-1:0] run_end_b_reg;
   reg [LEVELS*ENTRIES-1:0] join_b_reg;
-  reg [ENTRIES*2-1:0] slot_b_reg;
+  reg [ENTRIES*SLOT_WIDTH-1:0] slot_b_reg;
   reg [ENTRIES*KEY_WIDTH-1:0] compact_shift_b_reg;
   reg [ENTRIES*KEY_WIDTH-1:0] expand_shift_b_reg;
 
@@ -161,6 +163,7 @@ module abd_acc_merge (
   wire [  ENTRIES*INC_WIDTH-1:0] increment;
 
   abd_acc_segment_extreme #(
+      .ENTRIES(ENTRIES),
       .WIDTH  (LAYER_WIDTH),
       .MAXIMUM(0)
   ) u_first (
@@ -170,6 +173,7 @@ module abd_acc_merge (
   );
 
   abd_acc_segment_extreme #(
+      .ENTRIES(ENTRIES),
       .WIDTH  (LAYER_WIDTH),
       .MAXIMUM(1)
   ) u_last (
@@ -178,7 +182,9 @@ module abd_acc_merge (
       .extreme(last_layer)
   );
 
-  abd_acc_segment_sum u_sum (
+  abd_acc_segment_sum #(
+      .ENTRIES(ENTRIES)
+  ) u_sum (
       .clk(clk),
       .value(moment),
       .join_left(join_b_reg),
@@ -189,7 +195,7 @@ module abd_acc_merge (
 
   // STAGE C REGISTERS
   reg [ENTRIES-1:0] valid_c_reg;
-  reg [ENTRIES*2-1:0] slot_c_reg;
+  reg [ENTRIES*SLOT_WIDTH-1:0] slot_c_reg;
   reg [ENTRIES*KEY_WIDTH-1:0] compact_shift_c_reg;
   reg [ENTRIES*KEY_WIDTH-1:0] expand_shift_c_reg;
 
@@ -206,7 +212,7 @@ module abd_acc_merge (
 
   // OUTPUT REGISTERS
   reg [ENTRIES-1:0] valid_d_reg;
-  reg [ENTRIES*2-1:0] slot_d_reg;
+  reg [ENTRIES*SLOT_WIDTH-1:0] slot_d_reg;
   reg [ENTRIES*KEY_WIDTH-1:0] compact_shift_d_reg;
   reg [ENTRIES*KEY_WIDTH-1:0] expand_shift_d_reg;
   reg [ENTRIES*INC_WIDTH-1:0] increment_d_reg;

@@ -1,25 +1,29 @@
 // Compaction and expansion network that moves each merged cluster to its bank position.
 module abd_acc_route #(
+    parameter ENTRIES = 32,
     parameter DATA_WIDTH = 8
 ) (
-    input  wire                     clk,
-    input  wire                     rst,
-    input  wire [             31:0] s_valid,
-    input  wire [         32*5-1:0] s_compact_shift,  // entries left of it that are not run ends
-    input  wire [         32*5-1:0] s_expand_shift,   // bank minus its rank among the run ends
-    input  wire [32*DATA_WIDTH-1:0] s_data,
-    output wire [             31:0] m_valid,
-    output wire [32*DATA_WIDTH-1:0] m_data
+    input wire clk,
+    input wire rst,
+    input wire [ENTRIES-1:0] s_valid,
+    input wire [ENTRIES*$clog2(
+ENTRIES
+)-1:0] s_compact_shift,  // entries left of it that are not run ends
+    input wire [ENTRIES*$clog2(
+ENTRIES
+)-1:0] s_expand_shift,  // bank minus its rank among the run ends
+    input wire [ENTRIES*DATA_WIDTH-1:0] s_data,
+    output wire [ENTRIES-1:0] m_valid,
+    output wire [ENTRIES*DATA_WIDTH-1:0] m_data
 );
 
-  localparam ENTRIES = 32;
-  localparam LEVELS = 5;
-  localparam WIDTH = DATA_WIDTH + 5;  // data with the expansion shift
+  localparam LEVELS = $clog2(ENTRIES);
+  localparam WIDTH = DATA_WIDTH + LEVELS;  // data with the expansion shift
 
   // Compaction resolves shift bits from the bottom and expansion from the top, so that no two
   // entries ever meet on one position.
   wire [(LEVELS+1)*ENTRIES-1:0] compact_valid;
-  wire [(LEVELS+1)*ENTRIES*5-1:0] compact_shift;
+  wire [(LEVELS+1)*ENTRIES*LEVELS-1:0] compact_shift;
   wire [(LEVELS+1)*ENTRIES*WIDTH-1:0] compact_data;
   wire [(LEVELS+1)*ENTRIES-1:0] expand_valid;
   wire [(LEVELS+1)*ENTRIES*WIDTH-1:0] expand_data;
@@ -35,9 +39,9 @@ module abd_acc_route #(
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_input
       assign compact_valid[entry] = s_valid[entry];
-      assign compact_shift[entry*5+:5] = s_compact_shift[entry*5+:5];
+      assign compact_shift[entry*LEVELS+:LEVELS] = s_compact_shift[entry*LEVELS+:LEVELS];
       assign compact_data[entry*WIDTH+:WIDTH] = {
-        s_expand_shift[entry*5+:5], s_data[entry*DATA_WIDTH+:DATA_WIDTH]
+        s_expand_shift[entry*LEVELS+:LEVELS], s_data[entry*DATA_WIDTH+:DATA_WIDTH]
       };
     end
 
@@ -45,19 +49,19 @@ module abd_acc_route #(
       localparam DISTANCE = 1 << level;
 
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
-        wire stay = compact_valid[level*ENTRIES+entry] && !compact_shift[(level*ENTRIES+entry)*5+level];
+        wire stay = compact_valid[level*ENTRIES+entry] && !compact_shift[(level*ENTRIES+entry)*LEVELS+level];
         wire arrive;
 
         if (entry + DISTANCE < ENTRIES) begin : g_source
           assign arrive = compact_valid[level*ENTRIES+entry+DISTANCE] &&
-              compact_shift[(level*ENTRIES+entry+DISTANCE)*5+level];
-          assign compact_shift[((level+1)*ENTRIES+entry)*5+:5] = arrive ?
-              compact_shift[(level*ENTRIES+entry+DISTANCE)*5+:5] : compact_shift[(level*ENTRIES+entry)*5+:5];
+              compact_shift[(level*ENTRIES+entry+DISTANCE)*LEVELS+level];
+          assign compact_shift[((level+1)*ENTRIES+entry)*LEVELS+:LEVELS] = arrive ?
+              compact_shift[(level*ENTRIES+entry+DISTANCE)*LEVELS+:LEVELS] : compact_shift[(level*ENTRIES+entry)*LEVELS+:LEVELS];
           assign compact_source[(level*ENTRIES+entry)*WIDTH+:WIDTH] =
               compact_data[(level*ENTRIES+entry+DISTANCE)*WIDTH+:WIDTH];
         end else begin : g_edge
           assign arrive = 1'b0;
-          assign compact_shift[((level+1)*ENTRIES+entry)*5+:5] = compact_shift[(level*ENTRIES+entry)*5+:5];
+          assign compact_shift[((level+1)*ENTRIES+entry)*LEVELS+:LEVELS] = compact_shift[(level*ENTRIES+entry)*LEVELS+:LEVELS];
           assign compact_source[(level*ENTRIES+entry)*WIDTH+:WIDTH] =
               compact_data[(level*ENTRIES+entry)*WIDTH+:WIDTH];
         end
@@ -67,7 +71,8 @@ module abd_acc_route #(
       end
 
       abd_acc_route_mux #(
-          .WIDTH(WIDTH)
+          .ENTRIES(ENTRIES),
+          .WIDTH  (WIDTH)
       ) u_mux (
           .arrive(compact_arrive[level*ENTRIES+:ENTRIES]),
           .own(compact_data[level*ENTRIES*WIDTH+:ENTRIES*WIDTH]),
@@ -107,7 +112,8 @@ module abd_acc_route #(
       end
 
       abd_acc_route_mux #(
-          .WIDTH(WIDTH)
+          .ENTRIES(ENTRIES),
+          .WIDTH  (WIDTH)
       ) u_mux (
           .arrive(expand_arrive[level*ENTRIES+:ENTRIES]),
           .own(expand_data[level*ENTRIES*WIDTH+:ENTRIES*WIDTH]),

@@ -2,13 +2,15 @@
 `include "abd_ctp_defs.vh"
 `include "acc/abd_acc_defs.vh"
 
-module abd_acc_seeds (
+module abd_acc_seeds #(
+    parameter LANES = `ABD_SEED_WINDOW
+) (
     input wire clk,
     input wire rst,
     input wire s_sed_valid,
     input wire [`ABD_SEQ_WIDTH-1:0] s_sed_seq,
-    input wire [`ABD_SEED_WINDOW-1:0] s_sed_seed_valid,
-    input wire [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input wire [LANES-1:0] s_sed_seed_valid,
+    input wire [LANES*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
     input wire [7:0] s_sed_first_id,
     input wire s_sed_event_end,
     input wire [7:0] s_sed_seed_count,
@@ -28,7 +30,8 @@ module abd_acc_seeds (
 );
 
   localparam SEQ_WIDTH = `ABD_SEQ_WIDTH;
-  localparam LANES = `ABD_SEED_WINDOW;
+  localparam LANE_BITS = $clog2(LANES);
+  localparam ROWS_PER_COLUMN = 2 * (`ABD_SEEDS_MAX / LANES);  // both halves
   localparam POS_WIDTH = `ABD_SEED_POS_WIDTH;
   localparam ROW_WIDTH = `ABD_ROW_WIDTH;
 
@@ -100,7 +103,7 @@ module abd_acc_seeds (
 
   always @(*) begin
     valid_lanes = 7'd0;
-    for (bit_index = 0; bit_index < 6; bit_index = bit_index + 1) begin
+    for (bit_index = 0; bit_index <= LANE_BITS; bit_index = bit_index + 1) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         if ((lane + 1) % (1 << bit_index) == 0)
           valid_lanes[bit_index] = valid_lanes[bit_index] ^ seed_valid_reg[lane];
@@ -149,27 +152,28 @@ module abd_acc_seeds (
   end
 
   // SEED ROW TABLE
-  // Column c holds IDs c, c+32, c+64 and c+96 of both halves. Lane k carries ID first_id + k, so
-  // rotating the lanes by first_id lines every seed up with its column.
+  // Column c holds IDs c, c+LANES, c+2*LANES and so on of both halves. Lane k carries ID
+  // first_id + k, so rotating the lanes by first_id lines every seed up with its column.
   wire [LANES*ROW_WIDTH-1:0] column_row;
 
   genvar column;
 
   generate
     for (column = 0; column < LANES; column = column + 1) begin : g_column
-      localparam [4:0] COLUMN = column;
+      localparam [LANE_BITS-1:0] COLUMN = column;
 
-      reg [ROW_WIDTH-1:0] row_reg[0:7];
+      reg [ROW_WIDTH-1:0] row_reg[0:ROWS_PER_COLUMN-1];
 
-      wire [4:0] source_lane = COLUMN - first_id_reg[4:0];
-      wire [7:0] id = first_id_reg + {3'd0, source_lane};
+      wire [LANE_BITS-1:0] source_lane = COLUMN - first_id_reg[LANE_BITS-1:0];
+      wire [7:0] id = first_id_reg + {{(8 - LANE_BITS) {1'b0}}, source_lane};
       wire write = valid_reg && seed_valid_reg[source_lane] && !id[7];
 
       always @(posedge clk) begin
-        if (write) row_reg[{half, id[6:5]}] <= seed_row_reg[source_lane*ROW_WIDTH+:ROW_WIDTH];
+        if (write)
+          row_reg[{half, id[6:LANE_BITS]}] <= seed_row_reg[source_lane*ROW_WIDTH+:ROW_WIDTH];
       end
 
-      assign column_row[column*ROW_WIDTH+:ROW_WIDTH] = row_reg[{read_half, read_id[6:5]}];
+      assign column_row[column*ROW_WIDTH+:ROW_WIDTH] = row_reg[{read_half, read_id[6:LANE_BITS]}];
     end
   endgenerate
 
@@ -181,6 +185,6 @@ module abd_acc_seeds (
   assign count = {count_reg[1], count_reg[0]};
   assign seed_cap = seed_cap_state_reg;
   assign window_cap = window_cap_state_reg;
-  assign read_row = column_row[read_id[4:0]*ROW_WIDTH+:ROW_WIDTH];
+  assign read_row = column_row[read_id[LANE_BITS-1:0]*ROW_WIDTH+:ROW_WIDTH];
 
 endmodule

@@ -1,15 +1,17 @@
-// Segmented prefix minimum or maximum over 32 sorted entries.
+// Segmented prefix minimum or maximum over the sorted entries.
 module abd_acc_segment_extreme #(
+    parameter ENTRIES = 32,
     parameter WIDTH   = 6,
     parameter MAXIMUM = 0
 ) (
-    input  wire [32*WIDTH-1:0] value,
-    input  wire [    5*32-1:0] join_left,  // bit 32*level+i: entry i takes entry i-2^level
-    output wire [32*WIDTH-1:0] extreme
+    input wire [ENTRIES*WIDTH-1:0] value,
+    input wire [$clog2(
+ENTRIES
+)*ENTRIES-1:0] join_left,  // bit ENTRIES*level+i: entry i takes entry i-2^level
+    output wire [ENTRIES*WIDTH-1:0] extreme
 );
 
-  localparam ENTRIES = 32;
-  localparam LEVELS = 5;
+  localparam LEVELS = $clog2(ENTRIES);
 
   wire [(LEVELS+1)*ENTRIES*WIDTH-1:0] chain;
 

@@ -1,18 +1,19 @@
-// Segmented prefix sums of the moments over 32 sorted entries, with the final adds a cycle later.
+// Segmented prefix sums of the moments over the sorted entries, with the final adds a cycle later.
 `include "abd_ctp_defs.vh"
 `include "acc/abd_acc_defs.vh"
 
-module abd_acc_segment_sum (
-    input  wire                             clk,
-    input  wire [32*`ABD_ACC_CSA_WIDTH-1:0] value,
-    input  wire [                 5*32-1:0] join_left,    // bit 32*level+i: i takes i-2^level
-    input  wire [  32*`ABD_LAYER_WIDTH-1:0] first_layer,
-    input  wire [  32*`ABD_LAYER_WIDTH-1:0] last_layer,
-    output wire [32*`ABD_ACC_INC_WIDTH-1:0] increment     // one cycle after value
+module abd_acc_segment_sum #(
+    parameter ENTRIES = 32
+) (
+    input wire clk,
+    input wire [ENTRIES*`ABD_ACC_CSA_WIDTH-1:0] value,
+    input wire [$clog2(ENTRIES)*ENTRIES-1:0] join_left,  // bit ENTRIES*level+i: i takes i-2^level
+    input wire [ENTRIES*`ABD_LAYER_WIDTH-1:0] first_layer,
+    input wire [ENTRIES*`ABD_LAYER_WIDTH-1:0] last_layer,
+    output wire [ENTRIES*`ABD_ACC_INC_WIDTH-1:0] increment  // one cycle after value
 );
 
-  localparam ENTRIES = 32;
-  localparam LEVELS = 5;
+  localparam LEVELS = $clog2(ENTRIES);
   localparam WIDTH = `ABD_ACC_CSA_WIDTH;
   localparam LAYER_WIDTH = `ABD_LAYER_WIDTH;
   localparam INC_WIDTH = `ABD_ACC_INC_WIDTH;

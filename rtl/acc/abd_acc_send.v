@@ -2,47 +2,51 @@
 `include "abd_ctp_defs.vh"
 `include "acc/abd_acc_defs.vh"
 
-module abd_acc_send (
-    input  wire                                         clk,
-    input  wire                                         rst,
+module abd_acc_send #(
+    parameter BANKS = `ABD_ACC_BANKS,
+    parameter LANES = `ABD_ACC_SEND_LANES,
+    parameter SLOT_WIDTH = `ABD_ACC_SLOT_WIDTH
+) (
+    input  wire                                clk,
+    input  wire                                rst,
     // Word and event end at the bank update
-    input  wire                                         word_valid,
-    input  wire [                   `ABD_SEQ_WIDTH-1:0] word_seq,
-    input  wire [                                  6:0] word_floor,
-    input  wire [                `ABD_ENERGY_WIDTH+4:0] word_unclustered,
-    input  wire                                         end_valid,
-    input  wire [                   `ABD_SEQ_WIDTH-1:0] end_seq,
-    input  wire [               `ABD_EVENT_E_WIDTH-1:0] end_dropped_energy,
-    input  wire                                         end_q_cap,
+    input  wire                                word_valid,
+    input  wire [          `ABD_SEQ_WIDTH-1:0] word_seq,
+    input  wire [                         6:0] word_floor,
+    input  wire [       `ABD_ENERGY_WIDTH+4:0] word_unclustered,
+    input  wire                                end_valid,
+    input  wire [          `ABD_SEQ_WIDTH-1:0] end_seq,
+    input  wire [      `ABD_EVENT_E_WIDTH-1:0] end_dropped_energy,
+    input  wire                                end_q_cap,
     // Seed state
-    input  wire [                                  1:0] seed_live,
-    input  wire [                 2*`ABD_SEQ_WIDTH-1:0] seed_seq,
-    input  wire [                              2*8-1:0] seed_known_count,
-    input  wire [                                  1:0] seed_count_final,
-    input  wire [                              2*8-1:0] seed_count,
-    input  wire [                                  1:0] seed_cap,
-    input  wire [                                  1:0] seed_window_cap,
-    output wire [                                  1:0] seed_release,
-    output wire                                         seed_read_half,
-    output wire [               `ABD_SEED_ID_WIDTH-1:0] seed_read_id,
-    input  wire [                   `ABD_ROW_WIDTH-1:0] seed_read_row,
+    input  wire [                         1:0] seed_live,
+    input  wire [        2*`ABD_SEQ_WIDTH-1:0] seed_seq,
+    input  wire [                     2*8-1:0] seed_known_count,
+    input  wire [                         1:0] seed_count_final,
+    input  wire [                     2*8-1:0] seed_count,
+    input  wire [                         1:0] seed_cap,
+    input  wire [                         1:0] seed_window_cap,
+    output wire [                         1:0] seed_release,
+    output wire                                seed_read_half,
+    output wire [      `ABD_SEED_ID_WIDTH-1:0] seed_read_id,
+    input  wire [          `ABD_ROW_WIDTH-1:0] seed_read_row,
     // Bank read
-    output wire [                   `ABD_ACC_BANKS-1:0] bank_send_valid,
-    output wire [`ABD_ACC_BANKS*`ABD_ACC_TAG_WIDTH-1:0] bank_send_tag,        // one copy per bank
-    output wire [                 `ABD_ACC_BANKS*2-1:0] bank_send_slot,       // one copy per bank
-    input  wire [`ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_held_raw,
-    input  wire [`ABD_ACC_BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_store_raw,
+    output wire [                   BANKS-1:0] bank_send_valid,
+    output wire [BANKS*`ABD_ACC_TAG_WIDTH-1:0] bank_send_tag,        // one copy per bank
+    output wire [        BANKS*SLOT_WIDTH-1:0] bank_send_slot,       // one copy per bank
+    input  wire [BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_held_raw,
+    input  wire [BANKS*`ABD_ACC_RAW_WIDTH-1:0] bank_store_raw,
     // Hand-off
-    output wire                                         m_acc_valid,
-    output wire [                   `ABD_SEQ_WIDTH-1:0] m_acc_seq,
-    output wire [               `ABD_SEED_ID_WIDTH-1:0] m_acc_base_id,
-    output wire [                                  3:0] m_acc_lane_valid,
-    output wire [                4*`ABD_CSUM_WIDTH-1:0] m_acc_csum,
-    output wire                                         m_acc_event_end,
-    output wire [                   `ABD_SEQ_WIDTH-1:0] m_acc_event_seq,
-    output wire [                                  7:0] m_acc_cluster_count,
-    output wire [               `ABD_EVENT_E_WIDTH-1:0] m_acc_unclustered,
-    output wire [                  `ABD_FLAG_WIDTH-1:0] m_acc_event_flags
+    output wire                                m_acc_valid,
+    output wire [          `ABD_SEQ_WIDTH-1:0] m_acc_seq,
+    output wire [      `ABD_SEED_ID_WIDTH-1:0] m_acc_base_id,
+    output wire [                   LANES-1:0] m_acc_lane_valid,
+    output wire [   LANES*`ABD_CSUM_WIDTH-1:0] m_acc_csum,
+    output wire                                m_acc_event_end,
+    output wire [          `ABD_SEQ_WIDTH-1:0] m_acc_event_seq,
+    output wire [                         7:0] m_acc_cluster_count,
+    output wire [      `ABD_EVENT_E_WIDTH-1:0] m_acc_unclustered,
+    output wire [         `ABD_FLAG_WIDTH-1:0] m_acc_event_flags
 );
 
   localparam SEQ_WIDTH = `ABD_SEQ_WIDTH;
@@ -50,7 +54,13 @@ module abd_acc_send (
   localparam RAW_WIDTH = `ABD_ACC_RAW_WIDTH;
   localparam CSUM_WIDTH = `ABD_CSUM_WIDTH;
   localparam TAG_WIDTH = `ABD_ACC_TAG_WIDTH;
-  localparam BANKS = `ABD_ACC_BANKS;
+  localparam ID_WIDTH = `ABD_SEED_ID_WIDTH;
+  localparam LANE_BITS = $clog2(LANES);
+  localparam COLUMNS = BANKS / LANES;  // banks read by one lane
+  localparam COLUMN_BITS = $clog2(COLUMNS);
+  localparam GROUP_WIDTH = ID_WIDTH + 1 - LANE_BITS;  // counts up to the group after the last
+  localparam [7:0] LANES_COUNT = 8'd1 << LANE_BITS;
+  localparam [GROUP_WIDTH-1:0] GROUP_ONE = 1;
 
   // CLOSE STATE PER HALF
   // The word side of a half follows the clu stream. At the event end its totals are copied into
@@ -81,25 +91,33 @@ module abd_acc_send (
   // HAND-OFF STATE
   reg armed_reg;
   reg half_reg;
-  reg [5:0] group_reg;
+  reg [GROUP_WIDTH-1:0] group_reg;
 
   wire half = half_reg;
-  wire [7:0] base = {group_reg, 2'b00};
+  wire [7:0] base = {group_reg, {LANE_BITS{1'b0}}};
   wire [7:0] known = seed_known_count[half*8+:8];
   wire final_count = seed_count_final[half];
   wire [SEQ_WIDTH-1:0] live_seq = word_seq_reg[half];
   wire [7:0] ended_count = ended_count_reg[half];
 
   wire [7:0] remaining = (ended_reg[half] ? ended_count : known) - base;
-  wire tail = final_count && remaining < 8'd4;
+  wire tail = final_count && remaining < LANES_COUNT;
   reg closed_reg;  // the current group is closed by the floor
 
   wire send_ended = armed_reg && ended_reg[half] && base < ended_count;
   wire send_open = armed_reg && !ended_reg[half] && closed_reg;
   wire send_group = send_ended || send_open;
   wire send_end = armed_reg && ended_reg[half] && !(base < ended_count);
-  wire [3:0] lane_valid = (ended_reg[half] || tail) ?
-      {remaining > 8'd3, remaining > 8'd2, remaining > 8'd1, remaining > 8'd0} : 4'b1111;
+  reg [LANES-1:0] lane_valid;
+
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_valid[lane] = !(ended_reg[half] || tail) || remaining > lane[7:0];
+    end
+  end
+
   wire [SEQ_WIDTH-1:0] send_seq = ended_reg[half] ? ended_seq_reg[half] : live_seq;
 
   // STATE UPDATE
@@ -107,7 +125,7 @@ module abd_acc_send (
   reg [1:0] ended_next;
   reg armed_next;
   reg half_next;
-  reg [5:0] group_next;
+  reg [GROUP_WIDTH-1:0] group_next;
 
   always @(*) begin
     word_live_next = word_live_reg;
@@ -116,11 +134,11 @@ module abd_acc_send (
     half_next = half_reg;
     group_next = group_reg;
 
-    if (send_group) group_next = group_reg + 6'd1;
+    if (send_group) group_next = group_reg + GROUP_ONE;
     if (send_end) begin
       ended_next[half] = 1'b0;
       half_next = !half;
-      group_next = 6'd0;
+      group_next = {GROUP_WIDTH{1'b0}};
     end
 
     if (word_valid) word_live_next[word_half] = 1'b1;
@@ -140,15 +158,16 @@ module abd_acc_send (
   // Groups close in ID order, so only the highest existing ID of a group is compared. The test is
   // made for the group of the next cycle and registered, to keep the row table off the bank read
   // path. Its inputs are then one cycle old, which can only delay a close.
-  wire [7:0] next_base = {group_next, 2'b00};
+  wire [7:0] next_base = {group_next, {LANE_BITS{1'b0}}};
   wire [7:0] next_known = seed_known_count[half_next*8+:8];
   wire next_final = seed_count_final[half_next];
   wire [7:0] next_remaining = next_known - next_base;
-  wire next_tail = next_final && next_remaining < 8'd4;
-  wire [6:0] next_last_id = next_tail ? next_known[6:0] - 7'd1 : next_base[6:0] + 7'd3;
+  wire next_tail = next_final && next_remaining < LANES_COUNT;
+  wire [6:0] next_last_id = next_tail ? next_known[6:0] - 7'd1 : next_base[6:0] + LANES_COUNT[6:0] - 7'd1;
   wire next_same_event = word_live_reg[half_next] && seed_live[half_next] &&
       seed_seq[half_next*SEQ_WIDTH+:SEQ_WIDTH] == word_seq_reg[half_next];
-  wire next_enough = next_final ? next_base < next_known : {1'b0, next_base} + 9'd4 <= {1'b0, next_known};
+  wire next_enough = next_final ? next_base < next_known :
+      {1'b0, next_base} + {1'b0, LANES_COUNT} <= {1'b0, next_known};
   wire next_floor_passed = floor_reg[half_next] > {1'b0, seed_read_row} + 7'd3;
 
   assign seed_read_half = half_next;
@@ -160,7 +179,7 @@ module abd_acc_send (
       ended_reg <= 2'b00;
       armed_reg <= 1'b0;
       half_reg <= 1'b0;
-      group_reg <= 6'd0;
+      group_reg <= {GROUP_WIDTH{1'b0}};
       closed_reg <= 1'b0;
     end else begin
       word_live_reg <= word_live_next;
@@ -192,19 +211,24 @@ module abd_acc_send (
   assign seed_release = end_valid ? (end_half ? 2'b10 : 2'b01) : 2'b00;
 
   // BANK READ
-  // Lane i of group g is cluster 4g+i in bank {g[2:0], i} and slot g[4:3]
+  // Lane i of group g is cluster LANES*g+i, in bank LANES*(g mod COLUMNS)+i and slot g/COLUMNS
   genvar bank;
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank_select
-      localparam integer COLUMN = bank / 4;
+      localparam integer COLUMN = bank / LANES;
 
-      assign bank_send_valid[bank] = send_group && group_reg[2:0] == COLUMN[2:0] && lane_valid[bank%4];
+      if (COLUMNS > 1) begin : g_columns
+        assign bank_send_valid[bank] = send_group &&
+            group_reg[COLUMN_BITS-1:0] == COLUMN[COLUMN_BITS-1:0] && lane_valid[bank%LANES];
+      end else begin : g_one_column
+        assign bank_send_valid[bank] = send_group && lane_valid[bank];
+      end
     end
   endgenerate
 
   // Every bank gets its own register copy of the tag and slot, because one driver cannot reach
-  // the 32 banks in a cycle and no buffer tree can be built across the kept bank boundaries. The
+  // the 32 banks of the full size in a cycle and no buffer tree can be built across the kept bank boundaries. The
   // copies load the values that send_seq and group_reg will have, so they add no latency.
   wire half_after = rst ? 1'b0 : half_next;
   wire [1:0] ended_after = rst ? 2'b00 : ended_next;
@@ -213,10 +237,10 @@ module abd_acc_send (
   wire [TAG_WIDTH-1:0] word_tag_after = word_valid && word_half == half_after ?
       word_seq[TAG_WIDTH-1:0] : word_seq_reg[half_after][TAG_WIDTH-1:0];
   wire [TAG_WIDTH-1:0] tag_after = ended_after[half_after] ? ended_tag_after : word_tag_after;
-  wire [1:0] slot_after = rst ? 2'b00 : group_next[4:3];
+  wire [SLOT_WIDTH-1:0] slot_after = rst ? {SLOT_WIDTH{1'b0}} : group_next[COLUMN_BITS+:SLOT_WIDTH];
 
   (* keep *) reg [BANKS*TAG_WIDTH-1:0] tag_copy_reg;
-  (* keep *) reg [BANKS*2-1:0] slot_copy_reg;
+  (* keep *) reg [BANKS*SLOT_WIDTH-1:0] slot_copy_reg;
 
   always @(posedge clk) begin
     tag_copy_reg  <= {BANKS{tag_after}};
@@ -227,20 +251,20 @@ module abd_acc_send (
   assign bank_send_slot = slot_copy_reg;
 
   // READ STAGE
-  // Only the selected bank of each lane drives its raw sums, so each lane is an OR of eight banks
-  wire [4*RAW_WIDTH-1:0] lane_held_raw;
-  wire [4*RAW_WIDTH-1:0] lane_store_raw;
+  // Only the selected bank of each lane drives its raw sums, so each lane is an OR of its banks
+  wire [LANES*RAW_WIDTH-1:0] lane_held_raw;
+  wire [LANES*RAW_WIDTH-1:0] lane_store_raw;
 
   genvar lane_index;
   genvar column;
 
   generate
-    for (lane_index = 0; lane_index < 4; lane_index = lane_index + 1) begin : g_lane_or
-      wire [8*RAW_WIDTH-1:0] held_chain;
-      wire [8*RAW_WIDTH-1:0] store_chain;
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane_or
+      wire [COLUMNS*RAW_WIDTH-1:0] held_chain;
+      wire [COLUMNS*RAW_WIDTH-1:0] store_chain;
 
-      for (column = 0; column < 8; column = column + 1) begin : g_column
-        localparam BANK = column * 4 + lane_index;
+      for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+        localparam BANK = column * LANES + lane_index;
 
         if (column == 0) begin : g_first
           assign held_chain[0+:RAW_WIDTH]  = bank_held_raw[BANK*RAW_WIDTH+:RAW_WIDTH];
@@ -253,8 +277,10 @@ module abd_acc_send (
         end
       end
 
-      assign lane_held_raw[lane_index*RAW_WIDTH+:RAW_WIDTH]  = held_chain[7*RAW_WIDTH+:RAW_WIDTH];
-      assign lane_store_raw[lane_index*RAW_WIDTH+:RAW_WIDTH] = store_chain[7*RAW_WIDTH+:RAW_WIDTH];
+      assign lane_held_raw[lane_index*RAW_WIDTH+:RAW_WIDTH] =
+          held_chain[(COLUMNS-1)*RAW_WIDTH+:RAW_WIDTH];
+      assign lane_store_raw[lane_index*RAW_WIDTH+:RAW_WIDTH] =
+          store_chain[(COLUMNS-1)*RAW_WIDTH+:RAW_WIDTH];
     end
   endgenerate
 
@@ -262,8 +288,8 @@ module abd_acc_send (
   reg request_end_reg;
   reg [SEQ_WIDTH-1:0] request_seq_reg;
   reg [6:0] request_base_reg;
-  reg [3:0] request_lane_valid_reg;
-  reg [4*RAW_WIDTH-1:0] request_held_raw_reg;
+  reg [LANES-1:0] request_lane_valid_reg;
+  reg [LANES*RAW_WIDTH-1:0] request_held_raw_reg;
   reg [7:0] request_count_reg;
   reg [`ABD_FLAG_WIDTH-1:0] request_flags_reg;
   reg [E_WIDTH-1:0] request_unclustered_reg;
@@ -301,10 +327,10 @@ module abd_acc_send (
 
   // SELECT AND RESOLVE
   // A lane that is not valid reads no bank, so both of its sources are zero
-  wire [4*CSUM_WIDTH-1:0] lane_csum;
+  wire [LANES*CSUM_WIDTH-1:0] lane_csum;
 
   generate
-    for (lane_index = 0; lane_index < 4; lane_index = lane_index + 1) begin : g_lane
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
       wire [RAW_WIDTH-1:0] raw = request_held_raw_reg[lane_index*RAW_WIDTH+:RAW_WIDTH] |
           lane_store_raw[lane_index*RAW_WIDTH+:RAW_WIDTH];
 
@@ -320,8 +346,8 @@ module abd_acc_send (
   reg out_end_reg;
   reg [SEQ_WIDTH-1:0] out_seq_reg;
   reg [6:0] out_base_reg;
-  reg [3:0] out_lane_valid_reg;
-  reg [4*CSUM_WIDTH-1:0] out_csum_reg;
+  reg [LANES-1:0] out_lane_valid_reg;
+  reg [LANES*CSUM_WIDTH-1:0] out_csum_reg;
   reg [7:0] out_count_reg;
   reg [E_WIDTH-1:0] out_unclustered_reg;
   reg [`ABD_FLAG_WIDTH-1:0] out_flags_reg;
@@ -339,7 +365,7 @@ module abd_acc_send (
   always @(posedge clk) begin
     out_seq_reg <= request_seq_reg;
     out_base_reg <= request_base_reg;
-    out_lane_valid_reg <= request_valid_reg ? request_lane_valid_reg : 4'd0;
+    out_lane_valid_reg <= request_valid_reg ? request_lane_valid_reg : {LANES{1'b0}};
     out_csum_reg <= lane_csum;
     out_count_reg <= request_count_reg;
     out_unclustered_reg <= request_unclustered_reg + request_dropped_reg;

@@ -1,28 +1,37 @@
-// Pipelined 32-input odd-even merge sort, ascending by key with invalid entries last, LATENCY = ceil(15 / LEVELS_PER_STAGE) cycles.
+// Pipelined odd-even merge sort, ascending by key with invalid entries last, LATENCY = ceil(LEVELS / LEVELS_PER_STAGE) cycles.
 module abd_sort_network #(
+    parameter ENTRIES = 32,
     parameter KEY_WIDTH = 16,
     parameter DATA_WIDTH = 16,
     parameter LEVELS_PER_STAGE = 3
 ) (
     input clk,
     input rst,
-    input [31:0] s_valid,
-    input [32*KEY_WIDTH-1:0] s_key,
-    input [32*DATA_WIDTH-1:0] s_data,
-    output [31:0] m_valid,
-    output [32*KEY_WIDTH-1:0] m_key,
-    output [32*DATA_WIDTH-1:0] m_data
+    input [ENTRIES-1:0] s_valid,
+    input [ENTRIES*KEY_WIDTH-1:0] s_key,
+    input [ENTRIES*DATA_WIDTH-1:0] s_data,
+    output [ENTRIES-1:0] m_valid,
+    output [ENTRIES*KEY_WIDTH-1:0] m_key,
+    output [ENTRIES*DATA_WIDTH-1:0] m_data
 );
 
-  localparam ENTRIES = 32;
-  localparam LEVELS = 15;
+  localparam ORDER = $clog2(ENTRIES);
+  localparam LEVELS = ORDER * (ORDER + 1) / 2;
   localparam LATENCY = (LEVELS + LEVELS_PER_STAGE - 1) / LEVELS_PER_STAGE;
   localparam PAYLOAD_WIDTH = KEY_WIDTH + DATA_WIDTH;
   localparam VALID_BUS = ENTRIES;
   localparam PAYLOAD_BUS = ENTRIES * PAYLOAD_WIDTH;
 
+  // SIZE CHECK
+  // An unsupported size instantiates a module that does not exist, to stop elaboration
+  generate
+    if (ENTRIES < 2 || ENTRIES != 1 << ORDER) begin : g_size_check
+      abd_sort_network_entries_not_a_power_of_two u_stop ();
+    end
+  endgenerate
+
   // LEVEL SCHEDULE
-  // Levels run through merge spans 1 to 16, each with distances from the span down to 1
+  // Levels run through merge spans 1 to ENTRIES/2, each with distances from the span down to 1
   function integer merge_span;
     input integer level_index;
     integer span;
