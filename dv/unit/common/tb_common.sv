@@ -1,7 +1,7 @@
 module tb_common;
 
   localparam int WATCHDOG_CYCLES = 100000;
-  localparam int SORTS = 2;
+  localparam int SORTS = 4;
   localparam int RAMS = 10;
 
   logic clk;
@@ -39,6 +39,30 @@ module tb_common;
       .done(sort_done[1]),
       .errors(sort_errors[1]),
       .checks(sort_checks[1])
+  );
+
+  tb_sort_driver #(
+      .ENTRIES(2),
+      .KEY_WIDTH(1),
+      .DATA_WIDTH(39),
+      .LEVELS_PER_STAGE(5)
+  ) u_sort_pair (
+      .clk(clk),
+      .done(sort_done[2]),
+      .errors(sort_errors[2]),
+      .checks(sort_checks[2])
+  );
+
+  tb_sort_driver #(
+      .ENTRIES(8),
+      .KEY_WIDTH(3),
+      .DATA_WIDTH(12),
+      .LEVELS_PER_STAGE(2)
+  ) u_sort_eight (
+      .clk(clk),
+      .done(sort_done[3]),
+      .errors(sort_errors[3]),
+      .checks(sort_checks[3])
   );
 
   // SINGLE-PORT RAMS

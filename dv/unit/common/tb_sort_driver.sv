@@ -1,4 +1,5 @@
 module tb_sort_driver #(
+    parameter int ENTRIES = 32,
     parameter int KEY_WIDTH = 16,
     parameter int DATA_WIDTH = 16,
     parameter int LEVELS_PER_STAGE = 3,
@@ -10,22 +11,24 @@ module tb_sort_driver #(
     output int   checks
 );
 
-  localparam int ENTRIES = 32;
-  localparam int LATENCY = (15 + LEVELS_PER_STAGE - 1) / LEVELS_PER_STAGE;
+  localparam int ORDER = $clog2(ENTRIES);
+  localparam int LEVELS = ORDER * (ORDER + 1) / 2;
+  localparam int LATENCY = (LEVELS + LEVELS_PER_STAGE - 1) / LEVELS_PER_STAGE;
   localparam int HISTORY = 64;
   localparam int ENTRY_WIDTH = 1 + KEY_WIDTH + DATA_WIDTH;
 
   typedef logic [ENTRY_WIDTH-1:0] entry_t;  // {invalid, key, data}
 
   logic rst;
-  logic [31:0] s_valid;
-  logic [32*KEY_WIDTH-1:0] s_key;
-  logic [32*DATA_WIDTH-1:0] s_data;
-  logic [31:0] m_valid;
-  logic [32*KEY_WIDTH-1:0] m_key;
-  logic [32*DATA_WIDTH-1:0] m_data;
+  logic [ENTRIES-1:0] s_valid;
+  logic [ENTRIES*KEY_WIDTH-1:0] s_key;
+  logic [ENTRIES*DATA_WIDTH-1:0] s_data;
+  logic [ENTRIES-1:0] m_valid;
+  logic [ENTRIES*KEY_WIDTH-1:0] m_key;
+  logic [ENTRIES*DATA_WIDTH-1:0] m_data;
 
   abd_sort_network #(
+      .ENTRIES(ENTRIES),
       .KEY_WIDTH(KEY_WIDTH),
       .DATA_WIDTH(DATA_WIDTH),
       .LEVELS_PER_STAGE(LEVELS_PER_STAGE)
@@ -75,10 +78,10 @@ module tb_sort_driver #(
     checks++;
 
     if (cleared) begin
-      if (m_valid !== 32'd0) begin
+      if (m_valid !== '0) begin
         errors++;
-        $display("FAIL abd_sort_network %0d/%0d/%0d: m_valid 0x%h after reset", KEY_WIDTH,
-                 DATA_WIDTH, LEVELS_PER_STAGE, m_valid);
+        $display("FAIL abd_sort_network %0d/%0d/%0d/%0d: m_valid 0x%h after reset", ENTRIES,
+                 KEY_WIDTH, DATA_WIDTH, LEVELS_PER_STAGE, m_valid);
       end
       return;
     end
@@ -101,8 +104,8 @@ module tb_sort_driver #(
           actual_sorted[position] !== expected[position]) begin
         errors++;
         $display(
-            "FAIL abd_sort_network %0d/%0d/%0d: set of cycle %0d, position %0d is 0x%h, expected 0x%h",
-            KEY_WIDTH, DATA_WIDTH, LEVELS_PER_STAGE, first, position, actual[position],
+            "FAIL abd_sort_network %0d/%0d/%0d/%0d: set of cycle %0d, position %0d is 0x%h, expected 0x%h",
+            ENTRIES, KEY_WIDTH, DATA_WIDTH, LEVELS_PER_STAGE, first, position, actual[position],
             expected[position]);
         break;
       end
