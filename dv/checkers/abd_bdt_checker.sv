@@ -1,13 +1,14 @@
 module abd_bdt_checker #(
-    parameter int LATENCY = 6
+    parameter int LATENCY = 6,
+    parameter int LANES = 4
 ) (
     input logic                           clk,
     input logic                           rst,
     input logic                           s_prp_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]      s_prp_seq,
     input logic [`ABD_SEED_ID_WIDTH-1:0]  s_prp_base_id,
-    input logic [3:0]                     s_prp_lane_valid,
-    input logic [4*`ABD_OUT_WIDTH-1:0]    s_prp_record,
+    input logic [LANES-1:0]               s_prp_lane_valid,
+    input logic [LANES*`ABD_OUT_WIDTH-1:0] s_prp_record,
     input logic                           s_prp_event_end,
     input logic [`ABD_SEQ_WIDTH-1:0]      s_prp_event_seq,
     input logic [7:0]                     s_prp_cluster_count,
@@ -24,8 +25,8 @@ module abd_bdt_checker #(
     input logic                           m_bdt_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]      m_bdt_seq,
     input logic [`ABD_SEED_ID_WIDTH-1:0]  m_bdt_base_id,
-    input logic [3:0]                     m_bdt_lane_valid,
-    input logic [4*`ABD_OUT_WIDTH-1:0]    m_bdt_record,
+    input logic [LANES-1:0]               m_bdt_lane_valid,
+    input logic [LANES*`ABD_OUT_WIDTH-1:0] m_bdt_record,
     input logic                           m_bdt_event_end,
     input logic [`ABD_SEQ_WIDTH-1:0]      m_bdt_event_seq,
     input logic [7:0]                     m_bdt_cluster_count,
@@ -39,8 +40,8 @@ module abd_bdt_checker #(
     logic                          valid;
     logic [`ABD_SEQ_WIDTH-1:0]     seq;
     logic [`ABD_SEED_ID_WIDTH-1:0] base_id;
-    logic [3:0]                    lane_valid;
-    logic [4*`ABD_OUT_WIDTH-1:0]   record;
+    logic [LANES-1:0]              lane_valid;
+    logic [LANES*`ABD_OUT_WIDTH-1:0] record;
     logic [5:0]                    count;
     logic                          event_end;
     logic [`ABD_SEQ_WIDTH-1:0]     event_seq;
@@ -54,7 +55,7 @@ module abd_bdt_checker #(
 
   always_ff @(posedge clk) begin
     clean_reg <= rst ? '0 : {clean_reg[LATENCY-2:0], 1'b1};
-    delay_reg[0] <= '{s_prp_valid, s_prp_seq, s_prp_base_id, s_prp_valid ? s_prp_lane_valid : 4'd0,
+    delay_reg[0] <= '{s_prp_valid, s_prp_seq, s_prp_base_id, s_prp_valid ? s_prp_lane_valid : '0,
                       s_prp_record, input_count, s_prp_event_end, s_prp_event_seq,
                       s_prp_cluster_count, s_prp_unclustered, s_prp_event_flags};
     for (int stage = 1; stage < LATENCY; stage++) delay_reg[stage] <= delay_reg[stage-1];
@@ -64,11 +65,11 @@ module abd_bdt_checker #(
   assign delayed = delay_reg[LATENCY-1];
 
   // Every record bit except the score of a valid lane
-  logic [4*`ABD_OUT_WIDTH-1:0] kept_mask;
+  logic [LANES*`ABD_OUT_WIDTH-1:0] kept_mask;
 
   always_comb begin
     kept_mask = '1;
-    for (int lane = 0; lane < 4; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (delayed.lane_valid[lane]) kept_mask[lane*`ABD_OUT_WIDTH+64+:16] = '0;
     end
   end
@@ -141,7 +142,7 @@ module abd_bdt_checker #(
     score_max   = 1'b0;
     score_min   = 1'b0;
     zero_energy = 1'b0;
-    for (int lane = 0; lane < 4; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (m_bdt_lane_valid[lane] && m_bdt_record[lane*`ABD_OUT_WIDTH+64+:16] == 16'h7FFF)
         score_max = 1'b1;
       if (m_bdt_lane_valid[lane] && m_bdt_record[lane*`ABD_OUT_WIDTH+64+:16] == 16'h8000)
@@ -169,7 +170,8 @@ module abd_bdt_checker #(
 endmodule
 
 bind abd_bdt abd_bdt_checker #(
-    .LATENCY(LATENCY)
+    .LATENCY(LATENCY),
+    .LANES  (LANES)
 ) u_checker (
     .clk(clk),
     .rst(rst),

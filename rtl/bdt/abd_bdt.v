@@ -2,52 +2,53 @@
 `include "abd_ctp_defs.vh"
 `include "bdt/abd_bdt_defs.vh"
 
-module abd_bdt (
-    input  wire                           clk,
-    input  wire                           rst,
+module abd_bdt #(
+    parameter LANES = 4,
+    parameter TREES = `ABD_BDT_TREES
+) (
+    input  wire                            clk,
+    input  wire                            rst,
     // event epochs
-    input  wire                           s_sch_valid,
-    input  wire                           s_sch_first,
-    input  wire [     `ABD_SEQ_WIDTH-1:0] s_sch_seq,
-    input  wire                           s_sch_epoch,
+    input  wire                            s_sch_valid,
+    input  wire                            s_sch_first,
+    input  wire [      `ABD_SEQ_WIDTH-1:0] s_sch_seq,
+    input  wire                            s_sch_epoch,
     // clusters with properties
-    input  wire                           s_prp_valid,
-    input  wire [     `ABD_SEQ_WIDTH-1:0] s_prp_seq,
-    input  wire [ `ABD_SEED_ID_WIDTH-1:0] s_prp_base_id,
-    input  wire [                    3:0] s_prp_lane_valid,
-    input  wire [   4*`ABD_OUT_WIDTH-1:0] s_prp_record,
-    input  wire                           s_prp_event_end,
-    input  wire [     `ABD_SEQ_WIDTH-1:0] s_prp_event_seq,
-    input  wire [                    7:0] s_prp_cluster_count,
-    input  wire [ `ABD_EVENT_E_WIDTH-1:0] s_prp_unclustered,
-    input  wire [    `ABD_FLAG_WIDTH-1:0] s_prp_event_flags,
+    input  wire                            s_prp_valid,
+    input  wire [      `ABD_SEQ_WIDTH-1:0] s_prp_seq,
+    input  wire [  `ABD_SEED_ID_WIDTH-1:0] s_prp_base_id,
+    input  wire [               LANES-1:0] s_prp_lane_valid,
+    input  wire [LANES*`ABD_OUT_WIDTH-1:0] s_prp_record,
+    input  wire                            s_prp_event_end,
+    input  wire [      `ABD_SEQ_WIDTH-1:0] s_prp_event_seq,
+    input  wire [                     7:0] s_prp_cluster_count,
+    input  wire [  `ABD_EVENT_E_WIDTH-1:0] s_prp_unclustered,
+    input  wire [     `ABD_FLAG_WIDTH-1:0] s_prp_event_flags,
     // configuration
-    input  wire [      `ABD_CS_WIDTH-1:0] cfg_scalars0,
-    input  wire [      `ABD_CS_WIDTH-1:0] cfg_scalars1,
-    input  wire                           cfg_valid,
-    input  wire                           cfg_write,
-    input  wire [`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input  wire [`ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
-    input  wire                           cfg_bank,
-    input  wire                           cfg_copy,
-    output wire [`ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output wire                           cfg_hit,
+    input  wire [       `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    input  wire [       `ABD_CS_WIDTH-1:0] cfg_scalars1,
+    input  wire                            cfg_valid,
+    input  wire                            cfg_write,
+    input  wire [ `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input  wire [ `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input  wire                            cfg_bank,
+    input  wire                            cfg_copy,
+    output wire [ `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output wire                            cfg_hit,
     // scored clusters
-    output wire                           m_bdt_valid,
-    output wire [     `ABD_SEQ_WIDTH-1:0] m_bdt_seq,
-    output wire [ `ABD_SEED_ID_WIDTH-1:0] m_bdt_base_id,
-    output wire [                    3:0] m_bdt_lane_valid,
-    output wire [   4*`ABD_OUT_WIDTH-1:0] m_bdt_record,
-    output wire                           m_bdt_event_end,
-    output wire [     `ABD_SEQ_WIDTH-1:0] m_bdt_event_seq,
-    output wire [                    7:0] m_bdt_cluster_count,
-    output wire [ `ABD_EVENT_E_WIDTH-1:0] m_bdt_unclustered,
-    output wire [    `ABD_FLAG_WIDTH-1:0] m_bdt_event_flags
+    output wire                            m_bdt_valid,
+    output wire [      `ABD_SEQ_WIDTH-1:0] m_bdt_seq,
+    output wire [  `ABD_SEED_ID_WIDTH-1:0] m_bdt_base_id,
+    output wire [               LANES-1:0] m_bdt_lane_valid,
+    output wire [LANES*`ABD_OUT_WIDTH-1:0] m_bdt_record,
+    output wire                            m_bdt_event_end,
+    output wire [      `ABD_SEQ_WIDTH-1:0] m_bdt_event_seq,
+    output wire [                     7:0] m_bdt_cluster_count,
+    output wire [  `ABD_EVENT_E_WIDTH-1:0] m_bdt_unclustered,
+    output wire [     `ABD_FLAG_WIDTH-1:0] m_bdt_event_flags
 );
 
-  localparam LANES = 4;
   localparam LATENCY = `ABD_BDT_LATENCY;
-  localparam TREES = `ABD_BDT_TREES;
   localparam NODES = `ABD_BDT_NODES;
   localparam LEAVES = `ABD_BDT_LEAVES;
   localparam NODE_WIDTH = `ABD_BDT_NODE_WIDTH;
@@ -63,6 +64,15 @@ module abd_bdt (
   localparam LEVELS = 4;  // stages 1 to 4 hold the tree levels, 5 and 6 the sum
   localparam NODE_BITS = TREES * NODES * NODE_WIDTH;
   localparam LEAF_BITS = TREES * LEAVES * LEAF_WIDTH;
+
+  // SIZE CHECK
+  // A size the register map cannot address instantiates a module that does not exist, which
+  // stops elaboration.
+  generate
+    if (LANES < 1 || TREES < 1 || TREES > `ABD_BDT_TREES) begin : g_size_check
+      abd_bdt_size_not_supported u_stop ();
+    end
+  endgenerate
 
   // EPOCH BY SEQ
   // An event's clusters are all scored before the first word of the event four slots later, even
@@ -160,7 +170,9 @@ module abd_bdt (
   wire [LEAF_BITS-1:0] leaf0;
   wire [LEAF_BITS-1:0] leaf1;
 
-  abd_bdt_tables u_tables (
+  abd_bdt_tables #(
+      .TREES(TREES)
+  ) u_tables (
       .clk(clk),
       .rst(rst),
       .cfg_valid(cfg_valid),
@@ -243,7 +255,9 @@ module abd_bdt (
         );
       end
 
-      abd_bdt_sum u_sum (
+      abd_bdt_sum #(
+          .TREES(TREES)
+      ) u_sum (
           .clk(clk),
           .leaves(leaves),
           .score(score)

@@ -2,15 +2,17 @@
 `include "abd_ctp_defs.vh"
 `include "bdt/abd_bdt_defs.vh"
 
-module abd_bdt_sum (
-    input  wire                                          clk,
-    input  wire [`ABD_BDT_TREES*`ABD_BDT_LEAF_WIDTH-1:0] leaves,  // one per tree, zero when unused
-    output wire [              `ABD_BDT_SCORE_WIDTH-1:0] score    // one cycle after leaves
+module abd_bdt_sum #(
+    parameter TREES = `ABD_BDT_TREES
+) (
+    input  wire                                 clk,
+    input  wire [TREES*`ABD_BDT_LEAF_WIDTH-1:0] leaves,  // one per tree, zero when unused
+    output wire [     `ABD_BDT_SCORE_WIDTH-1:0] score    // one cycle after leaves
 );
 
-  localparam TREES = `ABD_BDT_TREES;
   localparam LEAF_WIDTH = `ABD_BDT_LEAF_WIDTH;
-  localparam GROUPS = TREES / 8;
+  localparam GROUPS = `ABD_BDT_TREES / 8;
+  localparam SLOTS = 8 * GROUPS;
   localparam SUM_WIDTH = LEAF_WIDTH + 5;  // 32 leaves never overflow it
 
   function [SUM_WIDTH-1:0] extend;
@@ -39,6 +41,19 @@ module abd_bdt_sum (
     )));
   endfunction
 
+  // ZERO LEAVES
+  // The adder tree always has room for every tree of the register map. A smaller unit feeds
+  // zero into the slots it lacks.
+  wire [SLOTS*LEAF_WIDTH-1:0] slots;
+
+  generate
+    if (TREES < SLOTS) begin : g_pad
+      assign slots = {{((SLOTS - TREES) * LEAF_WIDTH) {1'b0}}, leaves};
+    end else begin : g_full
+      assign slots = leaves;
+    end
+  endgenerate
+
   // GROUPS OF EIGHT TREES
   reg     [GROUPS*SUM_WIDTH-1:0] group_reg;
   integer                        group;
@@ -46,7 +61,7 @@ module abd_bdt_sum (
   always @(posedge clk) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_reg[SUM_WIDTH*group+:SUM_WIDTH] <=
-          sum_of_eight(leaves[8*LEAF_WIDTH*group+:8*LEAF_WIDTH]);
+          sum_of_eight(slots[8*LEAF_WIDTH*group+:8*LEAF_WIDTH]);
     end
   end
 

@@ -2,36 +2,37 @@
 `include "abd_ctp_defs.vh"
 `include "bdt/abd_bdt_defs.vh"
 
-module abd_bdt_tables (
-    input  wire                                                          clk,
-    input  wire                                                          rst,
-    input  wire                                                          cfg_valid,
-    input  wire                                                          cfg_write,
-    input  wire [                               `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input  wire [                               `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
-    input  wire                                                          cfg_bank,
-    input  wire                                                          cfg_copy,
-    output reg  [                               `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output reg                                                           cfg_hit,
-    output wire [ `ABD_BDT_TREES*`ABD_BDT_NODES*`ABD_BDT_NODE_WIDTH-1:0] m_node0,
-    output wire [ `ABD_BDT_TREES*`ABD_BDT_NODES*`ABD_BDT_NODE_WIDTH-1:0] m_node1,
-    output wire [`ABD_BDT_TREES*`ABD_BDT_LEAVES*`ABD_BDT_LEAF_WIDTH-1:0] m_leaf0,
-    output wire [`ABD_BDT_TREES*`ABD_BDT_LEAVES*`ABD_BDT_LEAF_WIDTH-1:0] m_leaf1
+module abd_bdt_tables #(
+    parameter TREES = `ABD_BDT_TREES
+) (
+    input  wire                                                 clk,
+    input  wire                                                 rst,
+    input  wire                                                 cfg_valid,
+    input  wire                                                 cfg_write,
+    input  wire [                      `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input  wire [                      `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input  wire                                                 cfg_bank,
+    input  wire                                                 cfg_copy,
+    output reg  [                      `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output reg                                                  cfg_hit,
+    output wire [ TREES*`ABD_BDT_NODES*`ABD_BDT_NODE_WIDTH-1:0] m_node0,
+    output wire [ TREES*`ABD_BDT_NODES*`ABD_BDT_NODE_WIDTH-1:0] m_node1,
+    output wire [TREES*`ABD_BDT_LEAVES*`ABD_BDT_LEAF_WIDTH-1:0] m_leaf0,
+    output wire [TREES*`ABD_BDT_LEAVES*`ABD_BDT_LEAF_WIDTH-1:0] m_leaf1
 );
 
-  localparam TREES = `ABD_BDT_TREES;
   localparam NODES = `ABD_BDT_NODES;
   localparam LEAVES = `ABD_BDT_LEAVES;
   localparam NODE_WIDTH = `ABD_BDT_NODE_WIDTH;
   localparam LEAF_WIDTH = `ABD_BDT_LEAF_WIDTH;
   localparam ADDR_WIDTH = `ABD_CFG_ADDR_WIDTH;
   localparam DATA_WIDTH = `ABD_CFG_DATA_WIDTH;
-  localparam [ADDR_WIDTH-1:0] TREE_WORDS = 32 * TREES;
+  localparam TREE_WORDS = 32 * TREES;
 
   // ADDRESS DECODE
   // Each tree owns 32 words: nodes at 0 to 14, leaves at 16 to 31, and word 15 unmapped.
   wire [ADDR_WIDTH-1:0] tree_offset = cfg_addr - `ABD_ADDR_TREE_BASE;
-  wire in_trees = tree_offset < TREE_WORDS;
+  wire in_trees = tree_offset < TREE_WORDS[ADDR_WIDTH-1:0];
   wire [4:0] word = tree_offset[4:0];
   wire [4:0] tree = tree_offset[9:5];
   wire node_hit = in_trees && word < NODES;
