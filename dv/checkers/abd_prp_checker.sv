@@ -1,12 +1,13 @@
 module abd_prp_checker #(
-    parameter int LATENCY = 13
+    parameter int LATENCY = 13,
+    parameter int LANES = 4
 ) (
     input logic                          clk,
     input logic                          rst,
     input logic                          s_acc_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]     s_acc_seq,
     input logic [`ABD_SEED_ID_WIDTH-1:0] s_acc_base_id,
-    input logic [3:0]                    s_acc_lane_valid,
+    input logic [LANES-1:0]              s_acc_lane_valid,
     input logic                          s_acc_event_end,
     input logic [`ABD_SEQ_WIDTH-1:0]     s_acc_event_seq,
     input logic [7:0]                    s_acc_cluster_count,
@@ -15,7 +16,7 @@ module abd_prp_checker #(
     input logic                          m_prp_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]     m_prp_seq,
     input logic [`ABD_SEED_ID_WIDTH-1:0] m_prp_base_id,
-    input logic [3:0]                    m_prp_lane_valid,
+    input logic [LANES-1:0]              m_prp_lane_valid,
     input logic                          m_prp_event_end,
     input logic [`ABD_SEQ_WIDTH-1:0]     m_prp_event_seq,
     input logic [7:0]                    m_prp_cluster_count,
@@ -47,7 +48,7 @@ module abd_prp_checker #(
       if (s_acc_valid) begin
         open_reg     <= 1'b1;
         open_seq_reg <= s_acc_seq;
-        next_id_reg  <= 8'(s_acc_base_id) + 8'd4;
+        next_id_reg  <= 8'(s_acc_base_id) + 8'(LANES);
       end
     end
   end
@@ -56,7 +57,7 @@ module abd_prp_checker #(
   assign lowest_id = s_acc_event_end ? 8'd0 : next_id_reg;
 
   group_has_a_cluster :
-  assert property (@(posedge clk) disable iff (rst) s_acc_valid |-> s_acc_lane_valid != 4'd0);
+  assert property (@(posedge clk) disable iff (rst) s_acc_valid |-> s_acc_lane_valid != '0);
 
   group_in_one_event :
   assert property (@(posedge clk) disable iff (rst)
@@ -89,7 +90,7 @@ module abd_prp_checker #(
     logic                          valid;
     logic [`ABD_SEQ_WIDTH-1:0]     seq;
     logic [`ABD_SEED_ID_WIDTH-1:0] base_id;
-    logic [3:0]                    lane_valid;
+    logic [LANES-1:0]              lane_valid;
     logic                          event_end;
     logic [`ABD_SEQ_WIDTH-1:0]     event_seq;
     logic [7:0]                    cluster_count;
@@ -161,7 +162,8 @@ module abd_prp_checker #(
 endmodule
 
 bind abd_prp abd_prp_checker #(
-    .LATENCY(LATENCY)
+    .LATENCY(LATENCY),
+    .LANES  (LANES)
 ) u_checker (
     .clk(clk),
     .rst(rst),

@@ -1,54 +1,66 @@
 // Cluster property calculator, four clusters per cycle at fixed latency.
 `include "abd_ctp_defs.vh"
 
-module abd_prp (
-    input  wire                          clk,
-    input  wire                          rst,
-    input  wire                          s_acc_valid,
-    input  wire [    `ABD_SEQ_WIDTH-1:0] s_acc_seq,
-    input  wire [`ABD_SEED_ID_WIDTH-1:0] s_acc_base_id,
-    input  wire [                   3:0] s_acc_lane_valid,
-    input  wire [ 4*`ABD_CSUM_WIDTH-1:0] s_acc_csum,
-    input  wire                          s_acc_event_end,
-    input  wire [    `ABD_SEQ_WIDTH-1:0] s_acc_event_seq,
-    input  wire [                   7:0] s_acc_cluster_count,
-    input  wire [`ABD_EVENT_E_WIDTH-1:0] s_acc_unclustered,
-    input  wire [   `ABD_FLAG_WIDTH-1:0] s_acc_event_flags,
-    output wire                          m_prp_valid,
-    output wire [    `ABD_SEQ_WIDTH-1:0] m_prp_seq,
-    output wire [`ABD_SEED_ID_WIDTH-1:0] m_prp_base_id,
-    output wire [                   3:0] m_prp_lane_valid,
-    output wire [  4*`ABD_OUT_WIDTH-1:0] m_prp_record,
-    output wire                          m_prp_event_end,
-    output wire [    `ABD_SEQ_WIDTH-1:0] m_prp_event_seq,
-    output wire [                   7:0] m_prp_cluster_count,
-    output wire [`ABD_EVENT_E_WIDTH-1:0] m_prp_unclustered,
-    output wire [   `ABD_FLAG_WIDTH-1:0] m_prp_event_flags
+module abd_prp #(
+    parameter LANES       = 4,
+    parameter COORDINATES = 3,  // row, phi and layer
+    parameter REGIONS     = 3
+) (
+    input  wire                             clk,
+    input  wire                             rst,
+    input  wire                             s_acc_valid,
+    input  wire [       `ABD_SEQ_WIDTH-1:0] s_acc_seq,
+    input  wire [   `ABD_SEED_ID_WIDTH-1:0] s_acc_base_id,
+    input  wire [                LANES-1:0] s_acc_lane_valid,
+    input  wire [LANES*`ABD_CSUM_WIDTH-1:0] s_acc_csum,
+    input  wire                             s_acc_event_end,
+    input  wire [       `ABD_SEQ_WIDTH-1:0] s_acc_event_seq,
+    input  wire [                      7:0] s_acc_cluster_count,
+    input  wire [   `ABD_EVENT_E_WIDTH-1:0] s_acc_unclustered,
+    input  wire [      `ABD_FLAG_WIDTH-1:0] s_acc_event_flags,
+    output wire                             m_prp_valid,
+    output wire [       `ABD_SEQ_WIDTH-1:0] m_prp_seq,
+    output wire [   `ABD_SEED_ID_WIDTH-1:0] m_prp_base_id,
+    output wire [                LANES-1:0] m_prp_lane_valid,
+    output wire [ LANES*`ABD_OUT_WIDTH-1:0] m_prp_record,
+    output wire                             m_prp_event_end,
+    output wire [       `ABD_SEQ_WIDTH-1:0] m_prp_event_seq,
+    output wire [                      7:0] m_prp_cluster_count,
+    output wire [   `ABD_EVENT_E_WIDTH-1:0] m_prp_unclustered,
+    output wire [      `ABD_FLAG_WIDTH-1:0] m_prp_event_flags
 );
 
-  localparam LANES = 4;
   localparam LATENCY = 13;  // s_acc_* to m_prp_*, in cycles
   localparam OUT_STAGE = LATENCY - 1;
 
+  // SIZE CHECK
+  // An unsupported size instantiates a module that does not exist, which stops elaboration.
+  generate
+    if (LANES < 1 || COORDINATES < 1 || COORDINATES > 3 || REGIONS < 1 || REGIONS > 3)
+    begin : g_size_check
+      abd_prp_size_not_supported u_stop ();
+    end
+  endgenerate
+
   // STAGE 0: INPUT REGISTERS
-  reg                              valid_pipe_reg     [0:OUT_STAGE];
-  reg     [                   3:0] lane_valid_pipe_reg[0:OUT_STAGE];
-  reg     [    `ABD_SEQ_WIDTH-1:0] seq_pipe_reg       [0:OUT_STAGE];
-  reg     [`ABD_SEED_ID_WIDTH-1:0] base_id_pipe_reg   [0:OUT_STAGE];
-  reg     [ 4*`ABD_CSUM_WIDTH-1:0] csum_reg;
-  integer                          stage;
-  integer                          data_stage;
-  integer                          id_lane;
+  reg                                 valid_pipe_reg     [0:OUT_STAGE];
+  reg     [                LANES-1:0] lane_valid_pipe_reg[0:OUT_STAGE];
+  reg     [       `ABD_SEQ_WIDTH-1:0] seq_pipe_reg       [0:OUT_STAGE];
+  reg     [   `ABD_SEED_ID_WIDTH-1:0] base_id_pipe_reg   [0:OUT_STAGE];
+  reg     [LANES*`ABD_CSUM_WIDTH-1:0] csum_reg;
+  integer                             stage;
+  integer                             data_stage;
+  integer                             id_lane;
 
   always @(posedge clk) begin
     if (rst) begin
       for (stage = 0; stage <= OUT_STAGE; stage = stage + 1) begin
         valid_pipe_reg[stage]      <= 1'b0;
-        lane_valid_pipe_reg[stage] <= 4'd0;
+        lane_valid_pipe_reg[stage] <= {LANES{1'b0}};
       end
     end else begin
       valid_pipe_reg[0]      <= s_acc_valid;
-      lane_valid_pipe_reg[0] <= s_acc_valid ? s_acc_lane_valid : 4'd0;
+      lane_valid_pipe_reg[0] <= s_acc_valid ? s_acc_lane_valid : {LANES{1'b0}};
       for (stage = 1; stage <= OUT_STAGE; stage = stage + 1) begin
         valid_pipe_reg[stage]      <= valid_pipe_reg[stage-1];
         lane_valid_pipe_reg[stage] <= lane_valid_pipe_reg[stage-1];
@@ -120,7 +132,10 @@ module abd_prp (
       wire [`ABD_LAYER_WIDTH-1:0] first_layer;
       wire [`ABD_LAYER_WIDTH-1:0] last_layer;
 
-      abd_prp_lane u_lane (
+      abd_prp_lane #(
+          .COORDINATES(COORDINATES),
+          .REGIONS(REGIONS)
+      ) u_lane (
           .clk(clk),
           .csum(csum_reg[lane*`ABD_CSUM_WIDTH+:`ABD_CSUM_WIDTH]),
           .mean_row_reg(mean_row),

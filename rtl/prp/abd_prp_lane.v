@@ -1,7 +1,10 @@
 // Property pipeline of one cluster lane.
 `include "abd_ctp_defs.vh"
 
-module abd_prp_lane (
+module abd_prp_lane #(
+    parameter COORDINATES = 3,  // row, phi and layer
+    parameter REGIONS     = 3
+) (
     input  wire                             clk,
     input  wire [      `ABD_CSUM_WIDTH-1:0] csum,            // stage 0
     output reg  [                     15:0] mean_row_reg,    // stage 12, like every output
@@ -70,6 +73,7 @@ module abd_prp_lane (
   end
 
   // MEANS AND FRACTIONS
+  // A lane built with fewer coordinates or regions gives zero for the properties it lacks.
   wire [16*RATIOS-1:0] ratio;
 
   abd_prp_ratio #(
@@ -83,27 +87,41 @@ module abd_prp_lane (
       .ratio_reg(ratio[0+:16])
   );
 
-  abd_prp_ratio #(
-      .SUM_WIDTH(`ABD_SUM_EY_WIDTH),
-      .SHIFT(16)
-  ) u_mean_phi (
-      .clk(clk),
-      .sum(csum[`ABD_CSUM_EY]),
-      .exponent(exponent),
-      .reciprocal(reciprocal),
-      .ratio_reg(ratio[16+:16])
-  );
+  generate
+    if (COORDINATES > 1) begin : g_mean_phi
+      abd_prp_ratio #(
+          .SUM_WIDTH(`ABD_SUM_EY_WIDTH),
+          .SHIFT(16)
+      ) u_mean_phi (
+          .clk(clk),
+          .sum(csum[`ABD_CSUM_EY]),
+          .exponent(exponent),
+          .reciprocal(reciprocal),
+          .ratio_reg(ratio[16+:16])
+      );
+    end else begin : g_no_mean_phi
+      assign ratio[16+:16] = 16'd0;
+      wire unused_sums = ^csum[`ABD_CSUM_EY];
+    end
+  endgenerate
 
-  abd_prp_ratio #(
-      .SUM_WIDTH(`ABD_SUM_EL_WIDTH),
-      .SHIFT(16)
-  ) u_mean_layer (
-      .clk(clk),
-      .sum(csum[`ABD_CSUM_EL]),
-      .exponent(exponent),
-      .reciprocal(reciprocal),
-      .ratio_reg(ratio[32+:16])
-  );
+  generate
+    if (COORDINATES > 2) begin : g_mean_layer
+      abd_prp_ratio #(
+          .SUM_WIDTH(`ABD_SUM_EL_WIDTH),
+          .SHIFT(16)
+      ) u_mean_layer (
+          .clk(clk),
+          .sum(csum[`ABD_CSUM_EL]),
+          .exponent(exponent),
+          .reciprocal(reciprocal),
+          .ratio_reg(ratio[32+:16])
+      );
+    end else begin : g_no_mean_layer
+      assign ratio[32+:16] = 16'd0;
+      wire unused_sums = ^csum[`ABD_CSUM_EL];
+    end
+  endgenerate
 
   abd_prp_ratio #(
       .SUM_WIDTH(`ABD_SUM_E_WIDTH),
@@ -116,27 +134,41 @@ module abd_prp_lane (
       .ratio_reg(ratio[48+:16])
   );
 
-  abd_prp_ratio #(
-      .SUM_WIDTH(`ABD_SUM_E_WIDTH),
-      .SHIFT(23)
-  ) u_fraction1 (
-      .clk(clk),
-      .sum(csum[`ABD_CSUM_ER1]),
-      .exponent(exponent),
-      .reciprocal(reciprocal),
-      .ratio_reg(ratio[64+:16])
-  );
+  generate
+    if (REGIONS > 1) begin : g_fraction1
+      abd_prp_ratio #(
+          .SUM_WIDTH(`ABD_SUM_E_WIDTH),
+          .SHIFT(23)
+      ) u_fraction1 (
+          .clk(clk),
+          .sum(csum[`ABD_CSUM_ER1]),
+          .exponent(exponent),
+          .reciprocal(reciprocal),
+          .ratio_reg(ratio[64+:16])
+      );
+    end else begin : g_no_fraction1
+      assign ratio[64+:16] = 16'd0;
+      wire unused_sums = ^csum[`ABD_CSUM_ER1];
+    end
+  endgenerate
 
-  abd_prp_ratio #(
-      .SUM_WIDTH(`ABD_SUM_E_WIDTH),
-      .SHIFT(23)
-  ) u_fraction2 (
-      .clk(clk),
-      .sum(csum[`ABD_CSUM_ER2]),
-      .exponent(exponent),
-      .reciprocal(reciprocal),
-      .ratio_reg(ratio[80+:16])
-  );
+  generate
+    if (REGIONS > 2) begin : g_fraction2
+      abd_prp_ratio #(
+          .SUM_WIDTH(`ABD_SUM_E_WIDTH),
+          .SHIFT(23)
+      ) u_fraction2 (
+          .clk(clk),
+          .sum(csum[`ABD_CSUM_ER2]),
+          .exponent(exponent),
+          .reciprocal(reciprocal),
+          .ratio_reg(ratio[80+:16])
+      );
+    end else begin : g_no_fraction2
+      assign ratio[80+:16] = 16'd0;
+      wire unused_sums = ^csum[`ABD_CSUM_ER2];
+    end
+  endgenerate
 
   // Ratios finish at stage 9 and wait for the widths
   reg [16*RATIOS-1:0] ratio10_reg;
@@ -180,32 +212,46 @@ module abd_prp_lane (
       .width_reg(width_row)
   );
 
-  abd_prp_width #(
-      .FIRST_MOMENT_WIDTH (`ABD_SUM_EY_WIDTH),
-      .SECOND_MOMENT_WIDTH(`ABD_SUM_EY2_WIDTH)
-  ) u_width_phi (
-      .clk(clk),
-      .energy(csum[`ABD_CSUM_E]),
-      .first_moment(csum[`ABD_CSUM_EY]),
-      .second_moment(csum[`ABD_CSUM_EY2]),
-      .exponent(exponent2_reg),
-      .reciprocal(reciprocal10_reg),
-      .clear(zero_pipe_reg[OUT_STAGE-2]),
-      .width_reg(width_phi)
-  );
+  generate
+    if (COORDINATES > 1) begin : g_width_phi
+      abd_prp_width #(
+          .FIRST_MOMENT_WIDTH (`ABD_SUM_EY_WIDTH),
+          .SECOND_MOMENT_WIDTH(`ABD_SUM_EY2_WIDTH)
+      ) u_width_phi (
+          .clk(clk),
+          .energy(csum[`ABD_CSUM_E]),
+          .first_moment(csum[`ABD_CSUM_EY]),
+          .second_moment(csum[`ABD_CSUM_EY2]),
+          .exponent(exponent2_reg),
+          .reciprocal(reciprocal10_reg),
+          .clear(zero_pipe_reg[OUT_STAGE-2]),
+          .width_reg(width_phi)
+      );
+    end else begin : g_no_width_phi
+      assign width_phi = 16'd0;
+      wire unused_sums = ^csum[`ABD_CSUM_EY2];
+    end
+  endgenerate
 
-  abd_prp_width #(
-      .FIRST_MOMENT_WIDTH (`ABD_SUM_EL_WIDTH),
-      .SECOND_MOMENT_WIDTH(`ABD_SUM_EL2_WIDTH)
-  ) u_width_layer (
-      .clk(clk),
-      .energy(csum[`ABD_CSUM_E]),
-      .first_moment(csum[`ABD_CSUM_EL]),
-      .second_moment(csum[`ABD_CSUM_EL2]),
-      .exponent(exponent2_reg),
-      .reciprocal(reciprocal10_reg),
-      .clear(zero_pipe_reg[OUT_STAGE-2]),
-      .width_reg(width_layer)
-  );
+  generate
+    if (COORDINATES > 2) begin : g_width_layer
+      abd_prp_width #(
+          .FIRST_MOMENT_WIDTH (`ABD_SUM_EL_WIDTH),
+          .SECOND_MOMENT_WIDTH(`ABD_SUM_EL2_WIDTH)
+      ) u_width_layer (
+          .clk(clk),
+          .energy(csum[`ABD_CSUM_E]),
+          .first_moment(csum[`ABD_CSUM_EL]),
+          .second_moment(csum[`ABD_CSUM_EL2]),
+          .exponent(exponent2_reg),
+          .reciprocal(reciprocal10_reg),
+          .clear(zero_pipe_reg[OUT_STAGE-2]),
+          .width_reg(width_layer)
+      );
+    end else begin : g_no_width_layer
+      assign width_layer = 16'd0;
+      wire unused_sums = ^csum[`ABD_CSUM_EL2];
+    end
+  endgenerate
 
 endmodule
