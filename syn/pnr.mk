@@ -9,7 +9,7 @@
 # parameters (the flow's VERILOG_TOP_PARAMS, a list of name and value). syn/README.rst gives each
 # size and why it was chosen.
 PNR_PARAMS_tfc :=
-PNR_PARAMS_bdt := LANES 2 TREES 2
+PNR_PARAMS_bdt := LANES 1 TREES 4
 PNR_PARAMS_prp := LANES 1 COORDINATES 1 REGIONS 1
 PNR_TIMEOUT ?= 10800
 # Command put in front of the detailed routing, the step that needs the most memory, such as a
