@@ -1,4 +1,6 @@
-module abd_hst_checker (
+module abd_hst_checker #(
+    parameter int RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE
+) (
     input logic                                              clk,
     input logic                                              rst,
     input logic                                              s_unp_valid,
@@ -8,8 +10,8 @@ module abd_hst_checker (
     input logic [6:0]                                        s_unp_open_row,
     input logic [6:0]                                        s_unp_open_next,
     input logic [5:0]                                        s_unp_pair,
-    input logic [`ABD_RECORDS_PER_CYCLE-1:0]                 s_unp_cell_valid,
-    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
+    input logic [RECORDS_PER_CYCLE-1:0]                      s_unp_cell_valid,
+    input logic [RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0]      s_unp_cell,
     input logic                                              cfg_valid,
     input logic                                              cfg_hit,
     input logic                                              message_valid,
@@ -47,7 +49,7 @@ module abd_hst_checker (
 
   localparam int S = `ABD_SEED_DELAY;
   localparam int SED_LATENCY = 3;  // smoothed row to seeds at the sed output
-  localparam int CELLS = `ABD_RECORDS_PER_CYCLE;
+  localparam int CELLS = RECORDS_PER_CYCLE;
 
   wire tc_cycle = s_unp_valid && s_unp_tc;
 
@@ -272,7 +274,9 @@ module abd_hst_checker (
 
 endmodule
 
-bind abd_hst abd_hst_checker u_abd_hst_checker (
+bind abd_hst abd_hst_checker #(
+    .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE)
+) u_abd_hst_checker (
     .clk(clk),
     .rst(rst),
     .s_unp_valid(s_unp_valid),

@@ -1,45 +1,48 @@
 // Histogram of the cells of each event with row-by-row phi and r/z smoothing.
 `include "abd_ctp_defs.vh"
 
-module abd_hst (
-    input                                                   clk,
-    input                                                   rst,
+module abd_hst #(
+    parameter PHI_BINS          = `ABD_PHI_BINS,
+    parameter RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE
+) (
+    input                                              clk,
+    input                                              rst,
     // unpacker
-    input                                                   s_unp_valid,
-    input                                                   s_unp_first,
-    input      [                        `ABD_SEQ_WIDTH-1:0] s_unp_seq,
-    input                                                   s_unp_epoch,
-    input                                                   s_unp_tc,
-    input                                                   s_unp_tc_end,
-    input      [                                       6:0] s_unp_open_row,
-    input      [                                       6:0] s_unp_open_next,
-    input      [                        `ABD_ROW_WIDTH-1:0] s_unp_pair,
-    input      [                `ABD_RECORDS_PER_CYCLE-1:0] s_unp_cell_valid,
-    input      [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
+    input                                              s_unp_valid,
+    input                                              s_unp_first,
+    input      [                   `ABD_SEQ_WIDTH-1:0] s_unp_seq,
+    input                                              s_unp_epoch,
+    input                                              s_unp_tc,
+    input                                              s_unp_tc_end,
+    input      [                                  6:0] s_unp_open_row,
+    input      [                                  6:0] s_unp_open_next,
+    input      [                   `ABD_ROW_WIDTH-1:0] s_unp_pair,
+    input      [                RECORDS_PER_CYCLE-1:0] s_unp_cell_valid,
+    input      [RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
     // configuration
-    input                                                   cfg_valid,
-    input                                                   cfg_write,
-    input      [                   `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input      [                   `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
-    input                                                   cfg_bank,
-    input                                                   cfg_copy,
-    output reg [                   `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output reg                                              cfg_hit,
-    input      [                         `ABD_CS_WIDTH-1:0] cfg_scalars0,
-    input      [                         `ABD_CS_WIDTH-1:0] cfg_scalars1,
+    input                                              cfg_valid,
+    input                                              cfg_write,
+    input      [              `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input      [              `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input                                              cfg_bank,
+    input                                              cfg_copy,
+    output reg [              `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output reg                                         cfg_hit,
+    input      [                    `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    input      [                    `ABD_CS_WIDTH-1:0] cfg_scalars1,
     // smoothed rows to the seed finder
-    output                                                  m_hst_valid,
-    output                                                  m_hst_first,
-    output     [                        `ABD_SEQ_WIDTH-1:0] m_hst_seq,
-    output                                                  m_hst_epoch,
-    output     [                                       1:0] m_hst_row_valid,
-    output     [                                       7:0] m_hst_row,
-    output     [     2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] m_hst_smooth,
-    output                                                  m_hst_event_end
+    output                                             m_hst_valid,
+    output                                             m_hst_first,
+    output     [                   `ABD_SEQ_WIDTH-1:0] m_hst_seq,
+    output                                             m_hst_epoch,
+    output     [                                  1:0] m_hst_row_valid,
+    output     [                                  7:0] m_hst_row,
+    output     [     2*PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] m_hst_smooth,
+    output                                             m_hst_event_end
 );
 
-  localparam ENTRIES = `ABD_RECORDS_PER_CYCLE;
-  localparam BINS = `ABD_PHI_BINS;
+  localparam ENTRIES = RECORDS_PER_CYCLE;
+  localparam BINS = PHI_BINS;
   localparam HIST_WIDTH = `ABD_HIST_WIDTH;
   localparam KEY_WIDTH = 1 + `ABD_PHI_WIDTH;  // {upper row of the pair, phi}
   localparam TOTAL_WIDTH = `ABD_ENERGY_WIDTH + 5;  // 32 cells of one bin
@@ -52,6 +55,19 @@ module abd_hst (
   // they enter. A closed row is written into the store and read back one cycle later.
   localparam MERGE_LATENCY = 3;
   localparam STORE_DEPTH = `ABD_ROWS;  // two events of one row parity
+
+  // SIZE CHECK
+  // A size the unit cannot take instantiates a module that does not exist, so elaboration stops.
+  // Bins are addressed by the phi field, and the merged totals have room for 32 cells.
+  localparam PHI_LIMIT = 1 << `ABD_PHI_WIDTH;
+  localparam RECORDS_LIMIT = 32;
+
+  generate
+    if (PHI_BINS < 1 || PHI_BINS > PHI_LIMIT || RECORDS_PER_CYCLE < 2 ||
+        RECORDS_PER_CYCLE > RECORDS_LIMIT) begin : g_size_check
+      abd_hst_size_not_supported u_stop ();
+    end
+  endgenerate
 
   // ROW MODULO 3
   function [1:0] modulo3;
@@ -149,7 +165,8 @@ module abd_hst (
   wire [ENTRIES*TOTAL_WIDTH-1:0] merged_total;
 
   abd_hst_merge #(
-      .KEY_WIDTH  (KEY_WIDTH),
+      .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE),
+      .KEY_WIDTH(KEY_WIDTH),
       .TOTAL_WIDTH(TOTAL_WIDTH)
   ) u_merge (
       .clk(clk),
@@ -381,7 +398,9 @@ module abd_hst (
     for (phi_bin = 0; phi_bin < BINS; phi_bin = phi_bin + 1) begin : g_bin
       wire [SLOTS*HIST_WIDTH-1:0] bin_accumulator;
 
-      abd_hst_scatter_bin u_scatter (
+      abd_hst_scatter_bin #(
+          .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE)
+      ) u_scatter (
           .clk(clk),
           .rst(rst),
           .s_lower_match(bin_match[(phi_bin*2)*ENTRIES+:ENTRIES]),
@@ -540,7 +559,9 @@ module abd_hst (
     half_widths[read_row_reg[5:0]*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH]
   };
 
-  abd_hst_smooth u_smooth (
+  abd_hst_smooth #(
+      .PHI_BINS(PHI_BINS)
+  ) u_smooth (
       .clk(clk),
       .rst(rst),
       .s_valid(data_valid_reg),

@@ -2,20 +2,21 @@
 `include "abd_ctp_defs.vh"
 
 module abd_hst_merge #(
-    parameter KEY_WIDTH   = 9,
+    parameter RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE,
+    parameter KEY_WIDTH = 9,
     parameter TOTAL_WIDTH = 21
 ) (
-    input                                                     clk,
-    input                                                     rst,
-    input      [                  `ABD_RECORDS_PER_CYCLE-1:0] s_valid,
-    input      [        `ABD_RECORDS_PER_CYCLE*KEY_WIDTH-1:0] s_key,
-    input      [`ABD_RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] s_energy,
-    output reg [                  `ABD_RECORDS_PER_CYCLE-1:0] m_end,
-    output reg [        `ABD_RECORDS_PER_CYCLE*KEY_WIDTH-1:0] m_key,
-    output reg [      `ABD_RECORDS_PER_CYCLE*TOTAL_WIDTH-1:0] m_total
+    input                                                clk,
+    input                                                rst,
+    input      [                  RECORDS_PER_CYCLE-1:0] s_valid,
+    input      [        RECORDS_PER_CYCLE*KEY_WIDTH-1:0] s_key,
+    input      [RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] s_energy,
+    output reg [                  RECORDS_PER_CYCLE-1:0] m_end,
+    output reg [        RECORDS_PER_CYCLE*KEY_WIDTH-1:0] m_key,
+    output reg [      RECORDS_PER_CYCLE*TOTAL_WIDTH-1:0] m_total
 );
 
-  localparam ENTRIES = `ABD_RECORDS_PER_CYCLE;
+  localparam ENTRIES = RECORDS_PER_CYCLE;
   localparam ENERGY_WIDTH = `ABD_ENERGY_WIDTH;
   localparam PAIRS = ENTRIES * (ENTRIES - 1) / 2;
 

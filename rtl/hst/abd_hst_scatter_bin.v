@@ -1,20 +1,22 @@
 // Scatter of the merged entries into one phi bin of the three row accumulators.
 `include "abd_ctp_defs.vh"
 
-module abd_hst_scatter_bin (
-    input                                                     clk,
-    input                                                     rst,
-    input  [                      `ABD_RECORDS_PER_CYCLE-1:0] s_lower_match,
-    input  [                      `ABD_RECORDS_PER_CYCLE-1:0] s_upper_match,
-    input  [`ABD_RECORDS_PER_CYCLE*(`ABD_ENERGY_WIDTH+5)-1:0] s_total,
-    input                                                     s_next_accumulate,
-    input  [                                             1:0] s_next_low_slot,
-    input  [                                             1:0] s_next_high_slot,
-    input  [                                             2:0] s_next_slot_taken,
-    output [                           3*`ABD_HIST_WIDTH-1:0] m_accumulator
+module abd_hst_scatter_bin #(
+    parameter RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE
+) (
+    input                                                clk,
+    input                                                rst,
+    input  [                      RECORDS_PER_CYCLE-1:0] s_lower_match,
+    input  [                      RECORDS_PER_CYCLE-1:0] s_upper_match,
+    input  [RECORDS_PER_CYCLE*(`ABD_ENERGY_WIDTH+5)-1:0] s_total,
+    input                                                s_next_accumulate,
+    input  [                                        1:0] s_next_low_slot,
+    input  [                                        1:0] s_next_high_slot,
+    input  [                                        2:0] s_next_slot_taken,
+    output [                      3*`ABD_HIST_WIDTH-1:0] m_accumulator
 );
 
-  localparam ENTRIES = `ABD_RECORDS_PER_CYCLE;
+  localparam ENTRIES = RECORDS_PER_CYCLE;
   localparam HIST_WIDTH = `ABD_HIST_WIDTH;
   localparam HIST_MAX = (1 << HIST_WIDTH) - 1;
   localparam TOTAL_WIDTH = `ABD_ENERGY_WIDTH + 5;  // 32 cells of one bin

@@ -1,32 +1,34 @@
 // Phi and r/z smoothing of up to two closed histogram rows per cycle.
 `include "abd_ctp_defs.vh"
 
-module abd_hst_smooth (
-    input                                              clk,
-    input                                              rst,
-    input                                              s_valid,
-    input                                              s_first,
-    input                                              s_end,
-    input      [                                  1:0] s_count,
-    input      [                                  6:0] s_row,
-    input      [                   `ABD_SEQ_WIDTH-1:0] s_seq,
-    input                                              s_epoch,
-    input      [  2*`ABD_PHI_BINS*`ABD_HIST_WIDTH-1:0] s_hist,
-    input      [                                  6:0] s_next_row,
-    input      [          2*`ABD_HALF_WIDTH_WIDTH-1:0] s_next_half_width,
-    input      [                                  6:0] s_next_rows,
-    input      [                   `ABD_PHI_WIDTH-1:0] s_next_phi_bins,
-    output reg                                         m_valid,
-    output reg                                         m_first,
-    output reg                                         m_end,
-    output reg [                                  1:0] m_row_valid,
-    output reg [                                  7:0] m_row,
-    output reg [                   `ABD_SEQ_WIDTH-1:0] m_seq,
-    output reg                                         m_epoch,
-    output     [2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] m_smooth
+module abd_hst_smooth #(
+    parameter PHI_BINS = `ABD_PHI_BINS
+) (
+    input                                         clk,
+    input                                         rst,
+    input                                         s_valid,
+    input                                         s_first,
+    input                                         s_end,
+    input      [                             1:0] s_count,
+    input      [                             6:0] s_row,
+    input      [              `ABD_SEQ_WIDTH-1:0] s_seq,
+    input                                         s_epoch,
+    input      [  2*PHI_BINS*`ABD_HIST_WIDTH-1:0] s_hist,
+    input      [                             6:0] s_next_row,
+    input      [     2*`ABD_HALF_WIDTH_WIDTH-1:0] s_next_half_width,
+    input      [                             6:0] s_next_rows,
+    input      [              `ABD_PHI_WIDTH-1:0] s_next_phi_bins,
+    output reg                                    m_valid,
+    output reg                                    m_first,
+    output reg                                    m_end,
+    output reg [                             1:0] m_row_valid,
+    output reg [                             7:0] m_row,
+    output reg [              `ABD_SEQ_WIDTH-1:0] m_seq,
+    output reg                                    m_epoch,
+    output     [2*PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] m_smooth
 );
 
-  localparam BINS = `ABD_PHI_BINS;
+  localparam BINS = PHI_BINS;
   localparam HIST_WIDTH = `ABD_HIST_WIDTH;
   localparam SMOOTH_WIDTH = `ABD_SMOOTH_WIDTH;
   localparam REACH = 6;  // largest half-width
