@@ -12,6 +12,7 @@ PNR_PARAMS_tfc :=
 PNR_PARAMS_acc := CELLS 2 BANKS 2 SEED_LANES 2 SEND_LANES 2
 PNR_PARAMS_bdt := LANES 1 TREES 4
 PNR_PARAMS_prp := LANES 1 COORDINATES 1 REGIONS 1
+PNR_PARAMS_hst := PHI_BINS 13 RECORDS_PER_CYCLE 4
 PNR_TIMEOUT ?= 10800
 # Command put in front of the detailed routing, the step that needs the most memory, such as a
 # job-slot wrapper on a shared machine
