@@ -1,9 +1,12 @@
-module abd_twr_checker (
+module abd_twr_checker #(
+    parameter int SLOTS = `ABD_RECORDS_PER_CYCLE,
+    parameter int ROWS  = `ABD_TOWER_ROWS
+) (
     input logic                                                    clk,
     input logic                                                    rst,
     input logic                                                    s_unp_valid,
-    input logic [`ABD_RECORDS_PER_CYCLE-1:0]                       s_unp_tower_valid,
-    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_TOWER_INDEX_WIDTH-1:0] s_unp_tower_index,
+    input logic [SLOTS-1:0]                                        s_unp_tower_valid,
+    input logic [SLOTS*$clog2(2*SLOTS*ROWS)-1:0]                   s_unp_tower_index,
     input logic                                                    open_reg,
     input logic                                                    open_half,
     input logic                                                    event_close,
@@ -13,7 +16,7 @@ module abd_twr_checker (
     input logic                                                    read_half_reg,
     input logic                                                    m_twr_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]                               m_twr_seq,
-    input logic [`ABD_TOWER_ROW_WIDTH-1:0]                         m_twr_row,
+    input logic [$clog2(ROWS)-1:0]                                 m_twr_row,
     input logic [`ABD_TOWER_NONZERO_WIDTH-1:0]                     m_twr_nonzero,
     input logic                                                    m_twr_saturated,
     input logic                                                    m_twr_event_valid,
@@ -21,22 +24,25 @@ module abd_twr_checker (
     input logic [`ABD_FLAG_WIDTH-1:0]                              m_twr_event_flags
 );
 
-  localparam int SLOTS = `ABD_RECORDS_PER_CYCLE;
-  localparam int INDEX_WIDTH = `ABD_TOWER_INDEX_WIDTH;
+  localparam int BANKS = 2 * SLOTS;
+  localparam logic [`ABD_TOWER_NONZERO_WIDTH-1:0] TOWERS = `ABD_TOWER_NONZERO_WIDTH'(BANKS * ROWS);
+  localparam int SLOT_WIDTH = $clog2(SLOTS);
+  localparam int INDEX_WIDTH = $clog2(TOWERS);
 
   // INPUT CONTRACT
-  // Lane t mod 16 and slot (t div 16) mod 2 put tower t in slot 2 * (t mod 16) + (t div 16) mod 2
+  // Tower t sits in slot 2 * (t mod SLOTS/2) + (t div SLOTS/2) mod 2 (lane and record at full size)
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    wire [4:0] index = s_unp_tower_index[INDEX_WIDTH*slot+:5];
+    wire [SLOT_WIDTH-1:0] index = s_unp_tower_index[INDEX_WIDTH*slot+:SLOT_WIDTH];
 
     partial_in_its_slot :
     assert property (@(posedge clk) disable iff (rst)
-        s_unp_valid && s_unp_tower_valid[slot] |-> {index[3:0], index[4]} == 5'(slot));
+        s_unp_valid && s_unp_tower_valid[slot] |->
+        {index[SLOT_WIDTH-2:0], index[SLOT_WIDTH-1]} == SLOT_WIDTH'(slot));
   end
 
   // BANKS
-  // The partials of one cycle land in as many banks (tower mod 64) as there are partials
-  logic [63:0] banks_hit;
+  // The partials of one cycle land in as many banks (tower mod BANKS) as there are partials
+  logic [BANKS-1:0] banks_hit;
   int          partials;
 
   always_comb begin
@@ -44,7 +50,7 @@ module abd_twr_checker (
     partials  = 0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (s_unp_valid && s_unp_tower_valid[slot]) begin
-        banks_hit[s_unp_tower_index[INDEX_WIDTH*slot+:6]] = 1'b1;
+        banks_hit[s_unp_tower_index[INDEX_WIDTH*slot+:SLOT_WIDTH+1]] = 1'b1;
         partials++;
       end
     end
@@ -77,7 +83,7 @@ module abd_twr_checker (
       m_twr_valid && m_twr_row != '1 |=> m_twr_valid);
 
   nonzero_within_towers :
-  assert property (@(posedge clk) disable iff (rst) m_twr_nonzero <= `ABD_TOWERS);
+  assert property (@(posedge clk) disable iff (rst) m_twr_nonzero <= TOWERS);
 
   only_the_tower_flag :
   assert property (@(posedge clk) disable iff (rst)
@@ -101,7 +107,7 @@ module abd_twr_checker (
 
   cover_every_tower :
   cover property (@(posedge clk) disable iff (rst)
-      m_twr_valid && m_twr_row == '1 && m_twr_nonzero == `ABD_TOWERS);
+      m_twr_valid && m_twr_row == '1 && m_twr_nonzero == TOWERS);
 
   cover_saturated :
   cover property (@(posedge clk) disable iff (rst) m_twr_valid && m_twr_row == '1 && m_twr_saturated);
@@ -140,7 +146,10 @@ module abd_twr_slot_checker (
 
 endmodule
 
-bind abd_twr abd_twr_checker u_checker (
+bind abd_twr abd_twr_checker #(
+    .SLOTS(SLOTS),
+    .ROWS (ROWS)
+) u_checker (
     .open_half(open_seq_reg[0]),
     .*
 );

@@ -1,47 +1,60 @@
-// Tower sums: partials into ping-pong banks, drained to the readout 64 towers per cycle.
+// Tower sums: partials into ping-pong banks, drained to the readout a row per cycle.
 `include "abd_ctp_defs.vh"
 
-module abd_twr (
-    input                                                          clk,
-    input                                                          rst,
+module abd_twr #(
+    parameter SLOTS = `ABD_RECORDS_PER_CYCLE,  // partial slots, two banks each
+    parameter ROWS  = `ABD_TOWER_ROWS
+) (
+    input                                         clk,
+    input                                         rst,
     // unpacked words and tower slots
-    input                                                          s_unp_valid,
-    input                                                          s_unp_first,
-    input                                                          s_unp_last,
-    input      [                               `ABD_SEQ_WIDTH-1:0] s_unp_seq,
-    input      [                       `ABD_RECORDS_PER_CYCLE-1:0] s_unp_tower_valid,
-    input      [`ABD_RECORDS_PER_CYCLE*`ABD_TOWER_INDEX_WIDTH-1:0] s_unp_tower_index,
-    input      [  `ABD_RECORDS_PER_CYCLE*`ABD_TOWER_OUT_WIDTH-1:0] s_unp_tower_energy,
+    input                                         s_unp_valid,
+    input                                         s_unp_first,
+    input                                         s_unp_last,
+    input      [              `ABD_SEQ_WIDTH-1:0] s_unp_seq,
+    input      [                       SLOTS-1:0] s_unp_tower_valid,
+    input      [  SLOTS*$clog2(2*SLOTS*ROWS)-1:0] s_unp_tower_index,
+    input      [  SLOTS*`ABD_TOWER_OUT_WIDTH-1:0] s_unp_tower_energy,
     // statistics
-    input                                                          cfg_valid,
-    input                                                          cfg_write,
-    input      [                          `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input                                                          stat_clear,
-    output reg [                          `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output reg                                                     cfg_hit,
+    input                                         cfg_valid,
+    input                                         cfg_write,
+    input      [         `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input                                         stat_clear,
+    output reg [         `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output reg                                    cfg_hit,
     // tower rows
-    output reg                                                     m_twr_valid,
-    output reg [                               `ABD_SEQ_WIDTH-1:0] m_twr_seq,
-    output reg [                         `ABD_TOWER_ROW_WIDTH-1:0] m_twr_row,
-    output reg [   `ABD_TOWER_ROW_TOWERS*`ABD_TOWER_OUT_WIDTH-1:0] m_twr_sums,
-    output reg [                     `ABD_TOWER_NONZERO_WIDTH-1:0] m_twr_nonzero,
-    output reg                                                     m_twr_saturated,
+    output reg                                    m_twr_valid,
+    output reg [              `ABD_SEQ_WIDTH-1:0] m_twr_seq,
+    output reg [                $clog2(ROWS)-1:0] m_twr_row,
+    output reg [2*SLOTS*`ABD_TOWER_OUT_WIDTH-1:0] m_twr_sums,
+    output reg [    `ABD_TOWER_NONZERO_WIDTH-1:0] m_twr_nonzero,
+    output reg                                    m_twr_saturated,
     // event flag
-    output reg                                                     m_twr_event_valid,
-    output reg [                               `ABD_SEQ_WIDTH-1:0] m_twr_event_seq,
-    output reg [                              `ABD_FLAG_WIDTH-1:0] m_twr_event_flags
+    output reg                                    m_twr_event_valid,
+    output reg [              `ABD_SEQ_WIDTH-1:0] m_twr_event_seq,
+    output reg [             `ABD_FLAG_WIDTH-1:0] m_twr_event_flags
 );
 
-  localparam SLOTS = `ABD_RECORDS_PER_CYCLE;
-  localparam BANKS = `ABD_TOWER_ROW_TOWERS;
-  localparam ROW_WIDTH = `ABD_TOWER_ROW_WIDTH;
-  localparam [ROW_WIDTH-1:0] LAST_ROW = {ROW_WIDTH{1'b1}};  // 32 rows
+  localparam BANKS = 2 * SLOTS;
+  localparam SLOT_WIDTH = $clog2(SLOTS);
+  localparam ROW_WIDTH = $clog2(ROWS);
+  localparam [ROW_WIDTH-1:0] LAST_ROW = {ROW_WIDTH{1'b1}};
   localparam SUM_WIDTH = `ABD_TOWER_SUM_WIDTH;
   localparam OUT_WIDTH = `ABD_TOWER_OUT_WIDTH;
-  localparam INDEX_WIDTH = `ABD_TOWER_INDEX_WIDTH;
+  localparam INDEX_WIDTH = $clog2(BANKS * ROWS);
   localparam NONZERO_WIDTH = `ABD_TOWER_NONZERO_WIDTH;
+  localparam ROW_COUNT_WIDTH = $clog2(BANKS + 1);
   localparam GROUPS = BANKS / 8;
   localparam [31:0] STAT_MAX = 32'hFFFF_FFFF;
+
+  // SIZE CHECK
+  // A size the banking cannot take names a missing module, which stops elaboration.
+  generate
+    if (SLOTS < 8 || (SLOTS & (SLOTS - 1)) != 0 || ROWS < 2 || (ROWS & (ROWS - 1)) != 0 ||
+        BANKS * ROWS >= (1 << NONZERO_WIDTH)) begin : g_size_check
+      abd_twr_size_not_supported u_size_check ();
+    end
+  endgenerate
 
   // EVENT FILL
   reg                       open_reg;
@@ -127,27 +140,29 @@ module abd_twr (
   wire [1:0] clear_valid = {read_valid_reg && read_half_reg, read_valid_reg && !read_half_reg};
 
   // SLOTS
-  // Slot k carries towers t with t[3:0] = k / 2 and t[4] = k % 2, so its two banks are
-  // t mod 64 = 16 * (k % 2) + k / 2 and that plus 32.
+  // Slot k carries the towers t with t mod SLOTS = SLOTS / 2 * (k % 2) + k / 2, so its two banks
+  // are t mod BANKS = that and that plus SLOTS.
   wire [BANKS*SUM_WIDTH-1:0] drain_sums;
 
   genvar k;
   generate
     for (k = 0; k < SLOTS; k = k + 1) begin : g_slot
-      localparam LOW_BANK = 16 * (k % 2) + k / 2;
+      localparam LOW_BANK = SLOTS / 2 * (k % 2) + k / 2;
 
       wire [2*SUM_WIDTH-1:0] slot_sums;
       wire [INDEX_WIDTH-1:0] tower_index = s_unp_tower_index[INDEX_WIDTH*k+:INDEX_WIDTH];
-      // Bits 4:0 repeat the slot number, which unp has already checked
-      wire unused_index_bits = &{1'b0, tower_index[4:0]};
+      // The low bits repeat the slot number, which unp has already checked
+      wire unused_index_bits = &{1'b0, tower_index[SLOT_WIDTH-1:0]};
 
-      abd_twr_slot u_slot (
+      abd_twr_slot #(
+          .ROWS(ROWS)
+      ) u_slot (
           .clk         (clk),
           .rst         (rst),
           .s_valid     (s_unp_valid && s_unp_tower_valid[k] && open_reg && !s_unp_first),
           .s_half      (fill_half),
-          .s_high      (tower_index[5]),
-          .s_row       (tower_index[10:6]),
+          .s_high      (tower_index[SLOT_WIDTH]),
+          .s_row       (tower_index[INDEX_WIDTH-1:SLOT_WIDTH+1]),
           .s_energy    (s_unp_tower_energy[OUT_WIDTH*k+:OUT_WIDTH]),
           .drain_valid (drain_reg),
           .drain_half  (drain_half_reg),
@@ -159,7 +174,7 @@ module abd_twr (
       );
 
       assign drain_sums[SUM_WIDTH*LOW_BANK+:SUM_WIDTH] = slot_sums[0+:SUM_WIDTH];
-      assign drain_sums[SUM_WIDTH*(LOW_BANK+32)+:SUM_WIDTH] = slot_sums[SUM_WIDTH+:SUM_WIDTH];
+      assign drain_sums[SUM_WIDTH*(LOW_BANK+SLOTS)+:SUM_WIDTH] = slot_sums[SUM_WIDTH+:SUM_WIDTH];
     end
   endgenerate
 
@@ -201,18 +216,18 @@ module abd_twr (
   end
 
   // EVENT TOTALS
-  reg     [NONZERO_WIDTH-1:0] nonzero_reg;
-  reg                         saturated_reg;
-  reg     [NONZERO_WIDTH-1:0] nonzero_next;
-  reg     [              6:0] row_count;
-  integer                     group;
+  reg     [  NONZERO_WIDTH-1:0] nonzero_reg;
+  reg                           saturated_reg;
+  reg     [  NONZERO_WIDTH-1:0] nonzero_next;
+  reg     [ROW_COUNT_WIDTH-1:0] row_count;
+  integer                       group;
 
   always @* begin
-    row_count = 7'd0;
+    row_count = {ROW_COUNT_WIDTH{1'b0}};
     for (group = 0; group < GROUPS; group = group + 1)
-    row_count = row_count + {3'd0, count_groups_reg[4*group+:4]};
+    row_count = row_count + {{(ROW_COUNT_WIDTH - 4) {1'b0}}, count_groups_reg[4*group+:4]};
     nonzero_next = (count_row_reg == {ROW_WIDTH{1'b0}} ? {NONZERO_WIDTH{1'b0}} : nonzero_reg) +
-        {{(NONZERO_WIDTH - 7) {1'b0}}, row_count};
+        {{(NONZERO_WIDTH - ROW_COUNT_WIDTH) {1'b0}}, row_count};
   end
 
   wire saturated_next = (count_row_reg != {ROW_WIDTH{1'b0}} && saturated_reg) || count_over_reg;

@@ -1,30 +1,31 @@
 // Tower banks of one partial slot, with the read-modify-write and the drain port.
 `include "abd_ctp_defs.vh"
 
-module abd_twr_slot (
+module abd_twr_slot #(
+    parameter ROWS = `ABD_TOWER_ROWS
+) (
     input                               clk,
     input                               rst,
     // partial of this slot
     input                               s_valid,
     input                               s_half,
-    input                               s_high,       // tower index bit 5
-    input  [  `ABD_TOWER_ROW_WIDTH-1:0] s_row,        // tower index bits 10:6
+    input                               s_high,       // upper bank of the slot
+    input  [          $clog2(ROWS)-1:0] s_row,        // tower index above the bank
     input  [  `ABD_TOWER_OUT_WIDTH-1:0] s_energy,
     // drain read and clear
     input                               drain_valid,
     input                               drain_half,
-    input  [  `ABD_TOWER_ROW_WIDTH-1:0] drain_row,
+    input  [          $clog2(ROWS)-1:0] drain_row,
     input  [                       1:0] clear_valid,  // one bit per half
-    input  [  `ABD_TOWER_ROW_WIDTH-1:0] clear_row,
+    input  [          $clog2(ROWS)-1:0] clear_row,
     output                              m_drop,
-    output [2*`ABD_TOWER_SUM_WIDTH-1:0] m_drain_sums  // bank 32 above bank 0
+    output [2*`ABD_TOWER_SUM_WIDTH-1:0] m_drain_sums  // upper bank above lower bank
 );
 
   localparam SUM_WIDTH = `ABD_TOWER_SUM_WIDTH;
   localparam COUNT_WIDTH = 3;
   localparam ENTRY_WIDTH = COUNT_WIDTH + SUM_WIDTH;
-  localparam ROW_WIDTH = `ABD_TOWER_ROW_WIDTH;
-  localparam ROWS = `ABD_TOWER_ROWS;
+  localparam ROW_WIDTH = $clog2(ROWS);
   localparam [COUNT_WIDTH-1:0] PARTIALS_MAX = `ABD_TOWER_PARTIALS_MAX;
 
   // UPDATE STAGE
@@ -109,7 +110,7 @@ module abd_twr_slot (
       last_high_reg == update_high_reg && last_row_reg == update_row_reg;
   wire [ENTRY_WIDTH-1:0] stored_entry =
       read_data[ENTRY_WIDTH*{update_half_reg, update_high_reg}+:ENTRY_WIDTH];
-  wire stored_empty = empty[ROWS*{update_half_reg, update_high_reg}+update_row_reg];
+  wire stored_empty = empty[{update_half_reg, update_high_reg, update_row_reg}];
   wire [ENTRY_WIDTH-1:0] old_entry = last_match ? last_entry_reg :
       stored_empty ? {ENTRY_WIDTH{1'b0}} : stored_entry;
   wire [COUNT_WIDTH-1:0] old_count = old_entry[SUM_WIDTH+:COUNT_WIDTH];
@@ -142,8 +143,8 @@ module abd_twr_slot (
     end
   end
 
-  wire low_empty = empty[ROWS*{drain_half_reg, 1'b0}+drain_row_reg];
-  wire high_empty = empty[ROWS*{drain_half_reg, 1'b1}+drain_row_reg];
+  wire low_empty = empty[{drain_half_reg, 1'b0, drain_row_reg}];
+  wire high_empty = empty[{drain_half_reg, 1'b1, drain_row_reg}];
   wire [SUM_WIDTH-1:0] drain_low = low_empty ? {SUM_WIDTH{1'b0}} :
       read_data[ENTRY_WIDTH*{drain_half_reg, 1'b0}+:SUM_WIDTH];
   wire [SUM_WIDTH-1:0] drain_high = high_empty ? {SUM_WIDTH{1'b0}} :
