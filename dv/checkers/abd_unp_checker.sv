@@ -1,9 +1,11 @@
 `include "abd_ctp_defs.vh"
 
-module abd_unp_checker (
+module abd_unp_checker #(
+    parameter int LANES = `ABD_LANES
+) (
     input logic clk,
     input logic rst,
-    input logic [15:0] m_unp_lane_misaligned,
+    input logic [LANES-1:0] m_unp_lane_misaligned,
     input logic m_unp_valid,
     input logic m_unp_first,
     input logic m_unp_last,
@@ -12,9 +14,9 @@ module abd_unp_checker (
     input logic [6:0] m_unp_open_row,
     input logic [6:0] m_unp_open_next,
     input logic [5:0] m_unp_pair,
-    input logic [31:0] m_unp_cell_valid,
-    input logic [32*`ABD_CELL_WIDTH-1:0] m_unp_cell,
-    input logic [31:0] m_unp_tower_valid,
+    input logic [2*LANES-1:0] m_unp_cell_valid,
+    input logic [2*LANES*`ABD_CELL_WIDTH-1:0] m_unp_cell,
+    input logic [2*LANES-1:0] m_unp_tower_valid,
     input logic m_unp_event_valid,
     input logic event_dropped,
     input logic cfg_valid,
@@ -53,7 +55,7 @@ module abd_unp_checker (
   // Cells only on TC cycles, in the pair, and towers never on a TC lane slot of the same cycle
   cells_on_tc :
   assert property (@(posedge clk) disable iff (rst) |m_unp_cell_valid |-> m_unp_tc);
-  for (genvar slot = 0; slot < 32; slot++) begin : g_slot
+  for (genvar slot = 0; slot < 2 * LANES; slot++) begin : g_slot
     wire [5:0] row = m_unp_cell[slot*`ABD_CELL_WIDTH+:6];
     cell_in_pair :
     assert property (@(posedge clk) disable iff (rst)
@@ -67,7 +69,7 @@ module abd_unp_checker (
   end
 
   // Misalignment is reported once per lane per event
-  for (genvar lane = 0; lane < 16; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     misaligned_once :
     assert property (@(posedge clk) disable iff (rst)
         m_unp_lane_misaligned[lane] |=> !m_unp_lane_misaligned[lane]);
@@ -100,7 +102,9 @@ module abd_unp_checker (
 
 endmodule
 
-bind abd_unp abd_unp_checker u_checker (
+bind abd_unp abd_unp_checker #(
+    .LANES(LANES)
+) u_checker (
     .clk(clk),
     .rst(rst),
     .m_unp_lane_misaligned(m_unp_lane_misaligned),

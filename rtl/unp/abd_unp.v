@@ -1,70 +1,71 @@
 // Unpacker: row vote, per-cell calibration and weighting, tower partials and the event summary.
 `include "abd_ctp_defs.vh"
 
-module abd_unp (
-    input                                                          clk,
-    input                                                          rst,
-    input                                                          s_lnk_valid,
-    input      [                        `ABD_WORD_INDEX_WIDTH-1:0] s_lnk_word,
-    input                                                          s_lnk_first,
-    input                                                          s_lnk_last,
-    input      [                               `ABD_SEQ_WIDTH-1:0] s_lnk_seq,
-    input                                                          s_lnk_epoch,
-    input      [                                 `ABD_P_WIDTH-1:0] s_lnk_p,
-    input      [                             `ABD_BUNCH_WIDTH-1:0] s_lnk_bunch,
-    input      [                             `ABD_ORBIT_WIDTH-1:0] s_lnk_orbit,
-    input      [                   `ABD_LANES*`ABD_LANE_WIDTH-1:0] s_lnk_data,
-    input      [                                   `ABD_LANES-1:0] s_lnk_lane_usable,
-    input      [                                   `ABD_LANES-1:0] s_lnk_lane_tc,
-    input      [                                   `ABD_LANES-1:0] s_lnk_lane_tower,
-    input      [                        `ABD_WORD_INDEX_WIDTH-1:0] s_lnk_tc_max,
-    input      [                                   `ABD_LANES-1:0] s_lnk_lane_header_error,
-    input      [                                   `ABD_LANES-1:0] s_lnk_lane_crc_error,
-    input      [                                   `ABD_LANES-1:0] s_lnk_lane_align_error,
-    input                                                          cfg_valid,
-    input                                                          cfg_write,
-    input      [                          `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input      [                          `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
-    input                                                          cfg_bank,
-    input                                                          cfg_copy,
-    input                                                          stat_clear,
-    output     [                          `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output                                                         cfg_hit,
-    input      [                                `ABD_CS_WIDTH-1:0] cfg_scalars0,
-    input      [                                `ABD_CS_WIDTH-1:0] cfg_scalars1,
-    output     [                                   `ABD_LANES-1:0] m_unp_lane_misaligned,
-    output reg                                                     m_unp_valid,
-    output reg [                        `ABD_WORD_INDEX_WIDTH-1:0] m_unp_word,
-    output reg                                                     m_unp_first,
-    output reg                                                     m_unp_last,
-    output reg [                               `ABD_SEQ_WIDTH-1:0] m_unp_seq,
-    output reg                                                     m_unp_epoch,
-    output reg                                                     m_unp_tc,
-    output reg                                                     m_unp_tc_end,
-    output reg [                                              6:0] m_unp_open_row,
-    output reg [                                              6:0] m_unp_open_next,
-    output reg [                               `ABD_ROW_WIDTH-1:0] m_unp_pair,
-    output     [                       `ABD_RECORDS_PER_CYCLE-1:0] m_unp_cell_valid,
-    output     [       `ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] m_unp_cell,
-    output     [                       `ABD_RECORDS_PER_CYCLE-1:0] m_unp_tower_valid,
-    output     [`ABD_RECORDS_PER_CYCLE*`ABD_TOWER_INDEX_WIDTH-1:0] m_unp_tower_index,
-    output     [                    `ABD_RECORDS_PER_CYCLE*16-1:0] m_unp_tower_energy,
-    output reg                                                     m_unp_event_valid,
-    output reg [                               `ABD_SEQ_WIDTH-1:0] m_unp_event_seq,
-    output reg                                                     m_unp_event_epoch,
-    output reg [                                 `ABD_P_WIDTH-1:0] m_unp_event_p,
-    output reg [                             `ABD_BUNCH_WIDTH-1:0] m_unp_event_bunch,
-    output reg [                             `ABD_ORBIT_WIDTH-1:0] m_unp_event_orbit,
-    output reg [                           `ABD_EVENT_E_WIDTH-1:0] m_unp_event_total,
-    output reg [                              `ABD_FLAG_WIDTH-1:0] m_unp_event_flags,
-    output reg [                                   `ABD_LANES-1:0] m_unp_event_usable,
-    output reg [                                   `ABD_LANES-1:0] m_unp_event_error_lanes
+module abd_unp #(
+    parameter LANES  = `ABD_LANES,
+    parameter LAYERS = `ABD_LAYERS,  // calibration table entries
+    parameter ROWS   = `ABD_ROWS     // prescale table entries
+) (
+    input                                           clk,
+    input                                           rst,
+    input                                           s_lnk_valid,
+    input      [         `ABD_WORD_INDEX_WIDTH-1:0] s_lnk_word,
+    input                                           s_lnk_first,
+    input                                           s_lnk_last,
+    input      [                `ABD_SEQ_WIDTH-1:0] s_lnk_seq,
+    input                                           s_lnk_epoch,
+    input      [                  `ABD_P_WIDTH-1:0] s_lnk_p,
+    input      [              `ABD_BUNCH_WIDTH-1:0] s_lnk_bunch,
+    input      [              `ABD_ORBIT_WIDTH-1:0] s_lnk_orbit,
+    input      [         LANES*`ABD_LANE_WIDTH-1:0] s_lnk_data,
+    input      [                         LANES-1:0] s_lnk_lane_usable,
+    input      [                         LANES-1:0] s_lnk_lane_tc,
+    input      [                         LANES-1:0] s_lnk_lane_tower,
+    input      [         `ABD_WORD_INDEX_WIDTH-1:0] s_lnk_tc_max,
+    input      [                         LANES-1:0] s_lnk_lane_header_error,
+    input      [                         LANES-1:0] s_lnk_lane_crc_error,
+    input      [                         LANES-1:0] s_lnk_lane_align_error,
+    input                                           cfg_valid,
+    input                                           cfg_write,
+    input      [           `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input      [           `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input                                           cfg_bank,
+    input                                           cfg_copy,
+    input                                           stat_clear,
+    output     [           `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output                                          cfg_hit,
+    input      [                 `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    input      [                 `ABD_CS_WIDTH-1:0] cfg_scalars1,
+    output     [                         LANES-1:0] m_unp_lane_misaligned,
+    output reg                                      m_unp_valid,
+    output reg [         `ABD_WORD_INDEX_WIDTH-1:0] m_unp_word,
+    output reg                                      m_unp_first,
+    output reg                                      m_unp_last,
+    output reg [                `ABD_SEQ_WIDTH-1:0] m_unp_seq,
+    output reg                                      m_unp_epoch,
+    output reg                                      m_unp_tc,
+    output reg                                      m_unp_tc_end,
+    output reg [                               6:0] m_unp_open_row,
+    output reg [                               6:0] m_unp_open_next,
+    output reg [                `ABD_ROW_WIDTH-1:0] m_unp_pair,
+    output     [                       2*LANES-1:0] m_unp_cell_valid,
+    output     [       2*LANES*`ABD_CELL_WIDTH-1:0] m_unp_cell,
+    output     [                       2*LANES-1:0] m_unp_tower_valid,
+    output     [2*LANES*`ABD_TOWER_INDEX_WIDTH-1:0] m_unp_tower_index,
+    output     [                    2*LANES*16-1:0] m_unp_tower_energy,
+    output reg                                      m_unp_event_valid,
+    output reg [                `ABD_SEQ_WIDTH-1:0] m_unp_event_seq,
+    output reg                                      m_unp_event_epoch,
+    output reg [                  `ABD_P_WIDTH-1:0] m_unp_event_p,
+    output reg [              `ABD_BUNCH_WIDTH-1:0] m_unp_event_bunch,
+    output reg [              `ABD_ORBIT_WIDTH-1:0] m_unp_event_orbit,
+    output reg [            `ABD_EVENT_E_WIDTH-1:0] m_unp_event_total,
+    output reg [               `ABD_FLAG_WIDTH-1:0] m_unp_event_flags,
+    output reg [                         LANES-1:0] m_unp_event_usable,
+    output reg [                         LANES-1:0] m_unp_event_error_lanes
 );
 
-  localparam LANES = `ABD_LANES;
-  localparam SLOTS = `ABD_RECORDS_PER_CYCLE;
-  localparam LAYERS = `ABD_LAYERS;
-  localparam ROWS = `ABD_ROWS;
+  localparam SLOTS = 2 * LANES;
   localparam GAIN_WIDTH = `ABD_GAIN_WIDTH;
   localparam REGION_WIDTH = `ABD_REGION_WIDTH;
   localparam WEIGHT_WIDTH = `ABD_TYPE_WEIGHT_WIDTH;
@@ -75,8 +76,19 @@ module abd_unp (
   localparam CELL_WIDTH = `ABD_CELL_WIDTH;
   localparam TOWER_INDEX_WIDTH = `ABD_TOWER_INDEX_WIDTH;
   localparam TOTAL_WIDTH = `ABD_EVENT_E_WIDTH;
+  localparam [`ABD_LAYER_WIDTH-1:0] LAYER_END = LAYERS[`ABD_LAYER_WIDTH-1:0];
+  localparam QUADS = SLOTS / 4;
   localparam QUAD_WIDTH = ENERGY_WIDTH + 2;  // sum of four cell energies
-  localparam HALF_WIDTH = ENERGY_WIDTH + 4;  // sum of sixteen
+  localparam HALF_WIDTH = ENERGY_WIDTH + $clog2(SLOTS / 2);  // sum of half the slots
+
+  // SIZE CHECK
+  // A size the slot layout cannot take names a missing module, which stops elaboration.
+  generate
+    if (LANES < 4 || (LANES & (LANES - 1)) != 0 || LANES > `ABD_LANES || LAYERS < 2 ||
+        LAYERS > `ABD_LAYERS || ROWS < 2 || ROWS > `ABD_ROWS) begin : g_size_check
+      abd_unp_size_not_supported u_size_check ();
+    end
+  endgenerate
 
   // TABLES AND CONFIGURATION
   wire [  LAYERS*GAIN_WIDTH-1:0] gain0;
@@ -89,7 +101,11 @@ module abd_unp (
   wire [ROWS*PRESCALE_WIDTH-1:0] prescale1;
   wire [              SLOTS-1:0] vote_drop;
 
-  abd_unp_tables u_tables (
+  abd_unp_tables #(
+      .LANES (LANES),
+      .LAYERS(LAYERS),
+      .ROWS  (ROWS)
+  ) u_tables (
       .clk        (clk),
       .rst        (rst),
       .cfg_valid  (cfg_valid),
@@ -123,7 +139,10 @@ module abd_unp (
   wire [         SLOTS-1:0] vote_cell_valid;
   wire [         SLOTS-1:0] vote_tower_valid;
 
-  abd_unp_vote u_vote (
+  abd_unp_vote #(
+      .LANES (LANES),
+      .LAYERS(LAYERS)
+  ) u_vote (
       .clk          (clk),
       .rst          (rst),
       .s_valid      (s_lnk_valid),
@@ -301,23 +320,33 @@ module abd_unp (
       wire [CALIBRATED_WIDTH+WEIGHT_WIDTH-1:0] product2 = calibrated2_reg * weight2_reg;
       wire [ENERGY_WIDTH+PRESCALE_WIDTH-1:0] product3 = energy3_reg * prescale3_reg;
       wire [CELL_WIDTH-1:0] cell_data;
+      wire [PRESCALE_WIDTH-1:0] row_prescale2;
 
-      // Layers above 46 never make a cell, so their lookups return zero
+      // A prescale table shorter than the row field returns zero past its end
+      if (ROWS < (1 << `ABD_ROW_WIDTH)) begin : g_short_prescale
+        localparam [`ABD_ROW_WIDTH-1:0] ROW_END = ROWS[`ABD_ROW_WIDTH-1:0];
+
+        assign row_prescale2 = row2 < ROW_END ? prescale[PRESCALE_WIDTH*row2+:PRESCALE_WIDTH] :
+                                             {PRESCALE_WIDTH{1'b0}};
+      end else begin : g_full_prescale
+        assign row_prescale2 = prescale[PRESCALE_WIDTH*row2+:PRESCALE_WIDTH];
+      end
+
+      // Layers past the tables never make a cell, so their lookups return zero
       always @(posedge clk) begin
         record1_reg <= record;
-        gain1_reg <= layer <= `ABD_LAYER_MAX ? gain[GAIN_WIDTH*layer+:GAIN_WIDTH] :
-                                               {GAIN_WIDTH{1'b0}};
+        gain1_reg <= layer < LAYER_END ? gain[GAIN_WIDTH*layer+:GAIN_WIDTH] : {GAIN_WIDTH{1'b0}};
         record2_reg <= record1_reg;
         calibrated2_reg <= product1[RAW_WIDTH+GAIN_WIDTH-1:8];
         weight2_reg <= weight[WEIGHT_WIDTH*type1+:WEIGHT_WIDTH];
         record3_reg <= record2_reg;
         energy3_reg <= product2[CALIBRATED_WIDTH+WEIGHT_WIDTH-1:6];
-        prescale3_reg <= prescale[PRESCALE_WIDTH*row2+:PRESCALE_WIDTH];
+        prescale3_reg <= row_prescale2;
         record4_reg <= record3_reg;
         energy4_reg <= energy3_reg;
         hist4_reg <= product3[ENERGY_WIDTH+PRESCALE_WIDTH-1:8];
-        region4_reg <= layer3 <= `ABD_LAYER_MAX ? region[REGION_WIDTH*layer3+:REGION_WIDTH] :
-                                                  {REGION_WIDTH{1'b0}};
+        region4_reg <= layer3 < LAYER_END ? region[REGION_WIDTH*layer3+:REGION_WIDTH] :
+                                         {REGION_WIDTH{1'b0}};
       end
 
       always @(posedge clk) begin
@@ -395,30 +424,31 @@ module abd_unp (
 
   // WEIGHTED INPUT TOTAL
   // Quarter sums in stage 4, half sums in stage 5, accumulation one word behind the output stage.
-  reg     [8*QUAD_WIDTH-1:0] quad_sum_reg;
-  reg     [2*HALF_WIDTH-1:0] half_sum_reg;
-  reg     [ TOTAL_WIDTH-1:0] total_reg;
-  reg     [ TOTAL_WIDTH-1:0] total_next;
-  reg     [ENERGY_WIDTH-1:0] masked_energy[0:SLOTS-1];
-  reg     [8*QUAD_WIDTH-1:0] quad_sum;
-  reg     [2*HALF_WIDTH-1:0] half_sum;
-  integer                    slot;
-  integer                    group;
+  reg     [QUADS*QUAD_WIDTH-1:0] quad_sum_reg;
+  reg     [    2*HALF_WIDTH-1:0] half_sum_reg;
+  reg     [     TOTAL_WIDTH-1:0] total_reg;
+  reg     [     TOTAL_WIDTH-1:0] total_next;
+  reg     [    ENERGY_WIDTH-1:0] masked_energy[0:SLOTS-1];
+  reg     [QUADS*QUAD_WIDTH-1:0] quad_sum;
+  reg     [    2*HALF_WIDTH-1:0] half_sum;
+  integer                        slot;
+  integer                        group;
+  integer                        quad;
 
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1)
     masked_energy[slot] = cell_valid3[slot] ? cell_energy3[ENERGY_WIDTH*slot+:ENERGY_WIDTH] :
                                                 {ENERGY_WIDTH{1'b0}};
-    for (group = 0; group < 8; group = group + 1)
+    for (group = 0; group < QUADS; group = group + 1)
     quad_sum[QUAD_WIDTH*group+:QUAD_WIDTH] =
           {2'b00, masked_energy[4*group]} + {2'b00, masked_energy[4*group+1]} +
           {2'b00, masked_energy[4*group+2]} + {2'b00, masked_energy[4*group+3]};
-    for (group = 0; group < 2; group = group + 1)
-    half_sum[HALF_WIDTH*group+:HALF_WIDTH] =
-          {2'b00, quad_sum_reg[QUAD_WIDTH*(4*group)+:QUAD_WIDTH]} +
-          {2'b00, quad_sum_reg[QUAD_WIDTH*(4*group+1)+:QUAD_WIDTH]} +
-          {2'b00, quad_sum_reg[QUAD_WIDTH*(4*group+2)+:QUAD_WIDTH]} +
-          {2'b00, quad_sum_reg[QUAD_WIDTH*(4*group+3)+:QUAD_WIDTH]};
+    for (group = 0; group < 2; group = group + 1) begin
+      half_sum[HALF_WIDTH*group+:HALF_WIDTH] = {HALF_WIDTH{1'b0}};
+      for (quad = QUADS / 2 * group; quad < QUADS / 2 * (group + 1); quad = quad + 1)
+      half_sum[HALF_WIDTH*group+:HALF_WIDTH] = half_sum[HALF_WIDTH*group+:HALF_WIDTH] +
+          {{(HALF_WIDTH - QUAD_WIDTH) {1'b0}}, quad_sum_reg[QUAD_WIDTH*quad+:QUAD_WIDTH]};
+    end
     total_next = (m_unp_first ? {TOTAL_WIDTH{1'b0}} : total_reg) +
                  {{TOTAL_WIDTH - HALF_WIDTH{1'b0}}, half_sum_reg[0+:HALF_WIDTH]} +
                  {{TOTAL_WIDTH - HALF_WIDTH{1'b0}}, half_sum_reg[HALF_WIDTH+:HALF_WIDTH]};
@@ -465,6 +495,7 @@ module abd_unp (
   reg     [`ABD_BUNCH_WIDTH-1:0] close_bunch_reg;
   reg     [`ABD_ORBIT_WIDTH-1:0] close_orbit_reg;
   reg     [ `ABD_FLAG_WIDTH-1:0] event_flags;
+  wire    [      `ABD_LANES-1:0] lane_mask = scalars[`ABD_CS_LANE_MASK];
   integer                        lane;
 
   always @(posedge clk) begin
@@ -472,11 +503,17 @@ module abd_unp (
     header_error1_reg <= s_lnk_lane_header_error;
     crc_error1_reg    <= s_lnk_lane_crc_error;
     align_error1_reg  <= s_lnk_lane_align_error;
-    active1_reg       <= scalars[`ABD_CS_LANE_MASK];
+    active1_reg       <= lane_mask[LANES-1:0];
     p1_reg            <= s_lnk_p;
     bunch1_reg        <= s_lnk_bunch;
     orbit1_reg        <= s_lnk_orbit;
   end
+
+  generate
+    if (LANES < `ABD_LANES) begin : g_unused_mask
+      wire unused_mask_bits = &{1'b0, lane_mask[`ABD_LANES-1:LANES]};
+    end
+  endgenerate
 
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1)

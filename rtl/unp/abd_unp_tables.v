@@ -1,32 +1,34 @@
 // Banked calibration tables and dropped-record counters of the unpacker, on the configuration port.
 `include "abd_ctp_defs.vh"
 
-module abd_unp_tables (
-    input                                          clk,
-    input                                          rst,
-    input                                          cfg_valid,
-    input                                          cfg_write,
-    input      [          `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input      [          `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
-    input                                          cfg_bank,
-    input                                          cfg_copy,
-    input                                          stat_clear,
-    output reg [          `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output reg                                     cfg_hit,
-    input      [       `ABD_RECORDS_PER_CYCLE-1:0] s_drop,
-    output reg [  `ABD_LAYERS*`ABD_GAIN_WIDTH-1:0] m_gain0,
-    output reg [  `ABD_LAYERS*`ABD_GAIN_WIDTH-1:0] m_gain1,
-    output reg [`ABD_LAYERS*`ABD_REGION_WIDTH-1:0] m_region0,
-    output reg [`ABD_LAYERS*`ABD_REGION_WIDTH-1:0] m_region1,
-    output reg [     4*`ABD_TYPE_WEIGHT_WIDTH-1:0] m_weight0,
-    output reg [     4*`ABD_TYPE_WEIGHT_WIDTH-1:0] m_weight1,
-    output reg [`ABD_ROWS*`ABD_PRESCALE_WIDTH-1:0] m_prescale0,
-    output reg [`ABD_ROWS*`ABD_PRESCALE_WIDTH-1:0] m_prescale1
+module abd_unp_tables #(
+    parameter LANES  = `ABD_LANES,
+    parameter LAYERS = `ABD_LAYERS,
+    parameter ROWS   = `ABD_ROWS
+) (
+    input                                     clk,
+    input                                     rst,
+    input                                     cfg_valid,
+    input                                     cfg_write,
+    input      [     `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input      [     `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input                                     cfg_bank,
+    input                                     cfg_copy,
+    input                                     stat_clear,
+    output reg [     `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output reg                                cfg_hit,
+    input      [                 2*LANES-1:0] s_drop,
+    output reg [  LAYERS*`ABD_GAIN_WIDTH-1:0] m_gain0,
+    output reg [  LAYERS*`ABD_GAIN_WIDTH-1:0] m_gain1,
+    output reg [LAYERS*`ABD_REGION_WIDTH-1:0] m_region0,
+    output reg [LAYERS*`ABD_REGION_WIDTH-1:0] m_region1,
+    output reg [4*`ABD_TYPE_WEIGHT_WIDTH-1:0] m_weight0,
+    output reg [4*`ABD_TYPE_WEIGHT_WIDTH-1:0] m_weight1,
+    output reg [ROWS*`ABD_PRESCALE_WIDTH-1:0] m_prescale0,
+    output reg [ROWS*`ABD_PRESCALE_WIDTH-1:0] m_prescale1
 );
 
-  localparam LANES = `ABD_LANES;
-  localparam LAYERS = `ABD_LAYERS;
-  localparam ROWS = `ABD_ROWS;
+  localparam LANE_WIDTH = $clog2(LANES);
   localparam TYPES = 4;
   localparam GAIN_WIDTH = `ABD_GAIN_WIDTH;
   localparam REGION_WIDTH = `ABD_REGION_WIDTH;
@@ -35,10 +37,22 @@ module abd_unp_tables (
   localparam ADDR_WIDTH = `ABD_CFG_ADDR_WIDTH;
   localparam DATA_WIDTH = `ABD_CFG_DATA_WIDTH;
   localparam STAT_DROPPED = 5;
+  localparam [ADDR_WIDTH-1:0] LAYER_END = LAYERS[ADDR_WIDTH-1:0];
+  localparam [ADDR_WIDTH-1:0] ROW_END = ROWS[ADDR_WIDTH-1:0];
+  localparam [ADDR_WIDTH-1:0] STAT_END = {LANES[ADDR_WIDTH-4:0], 3'd0};  // eight words per lane
 
   // Reset values: unity gain, regions 0, 1 and 2 for layers 0-12, 13-25 and 26-46
+  function [LAYERS*REGION_WIDTH-1:0] region_reset;
+    input integer unused;
+    integer layer;
+    begin
+      for (layer = 0; layer < LAYERS; layer = layer + 1)
+      region_reset[REGION_WIDTH*layer+:REGION_WIDTH] = layer < 13 ? 2'd0 : layer < 26 ? 2'd1 : 2'd2;
+    end
+  endfunction
+
   localparam [LAYERS*GAIN_WIDTH-1:0] GAIN_RESET = {LAYERS{12'd256}};
-  localparam [LAYERS*REGION_WIDTH-1:0] REGION_RESET = {{21{2'd2}}, {13{2'd1}}, {13{2'd0}}};
+  localparam [LAYERS*REGION_WIDTH-1:0] REGION_RESET = region_reset(0);
   localparam [TYPES*WEIGHT_WIDTH-1:0] WEIGHT_RESET = {TYPES{8'd64}};
   localparam [ROWS*PRESCALE_WIDTH-1:0] PRESCALE_RESET = {ROWS{8'd128}};
 
@@ -47,14 +61,14 @@ module abd_unp_tables (
   wire [ADDR_WIDTH-1:0] type_offset = cfg_addr - `ABD_ADDR_TYPE_BASE;
   wire [ADDR_WIDTH-1:0] row_offset = cfg_addr - `ABD_ADDR_ROW_BASE;
   wire [ADDR_WIDTH-1:0] stat_offset = cfg_addr - `ABD_ADDR_LANE_STAT_BASE;
-  wire layer_hit = layer_offset < LAYERS;
+  wire layer_hit = layer_offset < LAYER_END;
   wire type_hit = type_offset < TYPES;
-  wire row_hit = row_offset < ROWS;
-  wire stat_hit = (stat_offset < 8 * LANES) && (stat_offset[2:0] == STAT_DROPPED);
+  wire row_hit = row_offset < ROW_END;
+  wire stat_hit = (stat_offset < STAT_END) && (stat_offset[2:0] == STAT_DROPPED);
   wire [5:0] layer_index = layer_offset[5:0];
   wire [1:0] type_index = type_offset[1:0];
   wire [5:0] row_index = row_offset[5:0];
-  wire [3:0] stat_lane = stat_offset[6:3];
+  wire [LANE_WIDTH-1:0] stat_lane = stat_offset[3+:LANE_WIDTH];
   wire table_write = cfg_valid && cfg_write && !cfg_copy;
 
   // TABLES

@@ -1,90 +1,96 @@
 // Row vote of the unpacker, with record acceptance, tower lane checks and lane masking.
 `include "abd_ctp_defs.vh"
 
-module abd_unp_vote (
-    input                                       clk,
-    input                                       rst,
-    input                                       s_valid,
-    input                                       s_first,
-    input      [     `ABD_WORD_INDEX_WIDTH-1:0] s_word,
-    input      [     `ABD_WORD_INDEX_WIDTH-1:0] s_tc_max,
-    input      [`ABD_LANES*`ABD_LANE_WIDTH-1:0] s_data,
-    input      [                `ABD_LANES-1:0] s_lane_usable,
-    input      [                `ABD_LANES-1:0] s_lane_tc,
-    input      [                `ABD_LANES-1:0] s_lane_tower,
-    input      [                           6:0] s_rows,
-    input      [            `ABD_PHI_WIDTH-1:0] s_phi_bins,
-    output reg [                `ABD_LANES-1:0] m_misaligned,
-    output reg                                  m_tc,
-    output reg                                  m_tc_end,
-    output reg [                           6:0] m_open_row,
-    output reg [                           6:0] m_open_next,
-    output reg [            `ABD_ROW_WIDTH-1:0] m_pair,
-    output reg [    `ABD_RECORDS_PER_CYCLE-1:0] m_cell_valid,
-    output reg [    `ABD_RECORDS_PER_CYCLE-1:0] m_tower_valid,
-    output reg [    `ABD_RECORDS_PER_CYCLE-1:0] m_drop
+module abd_unp_vote #(
+    parameter LANES  = `ABD_LANES,
+    parameter LAYERS = `ABD_LAYERS
+) (
+    input                                  clk,
+    input                                  rst,
+    input                                  s_valid,
+    input                                  s_first,
+    input      [`ABD_WORD_INDEX_WIDTH-1:0] s_word,
+    input      [`ABD_WORD_INDEX_WIDTH-1:0] s_tc_max,
+    input      [LANES*`ABD_LANE_WIDTH-1:0] s_data,
+    input      [                LANES-1:0] s_lane_usable,
+    input      [                LANES-1:0] s_lane_tc,
+    input      [                LANES-1:0] s_lane_tower,
+    input      [                      6:0] s_rows,
+    input      [       `ABD_PHI_WIDTH-1:0] s_phi_bins,
+    output reg [                LANES-1:0] m_misaligned,
+    output reg                             m_tc,
+    output reg                             m_tc_end,
+    output reg [                      6:0] m_open_row,
+    output reg [                      6:0] m_open_next,
+    output reg [       `ABD_ROW_WIDTH-1:0] m_pair,
+    output reg [              2*LANES-1:0] m_cell_valid,
+    output reg [              2*LANES-1:0] m_tower_valid,
+    output reg [              2*LANES-1:0] m_drop
 );
 
-  localparam LANES = `ABD_LANES;
-  localparam SLOTS = `ABD_RECORDS_PER_CYCLE;
+  localparam SLOTS = 2 * LANES;
+  localparam LANE_WIDTH = $clog2(LANES);
+  localparam VOTE_WIDTH = $clog2(LANES + 1);
   localparam COUNT_WIDTH = 3;
+  localparam [`ABD_LAYER_WIDTH-1:0] LAYER_END = LAYERS[`ABD_LAYER_WIDTH-1:0];
   localparam [6:0] ROW_CLOSED = 7'd64;
   localparam [COUNT_WIDTH-1:0] LAST_AGREED = `ABD_DISAGREE_LIMIT - 1;
 
-  function [4:0] count_ones;
+  function [VOTE_WIDTH-1:0] count_ones;
     input [LANES-1:0] bits;
     integer i;
     begin
-      count_ones = 5'd0;
-      for (i = 0; i < LANES; i = i + 1) count_ones = count_ones + {4'd0, bits[i]};
+      count_ones = {VOTE_WIDTH{1'b0}};
+      for (i = 0; i < LANES; i = i + 1)
+      count_ones = count_ones + {{(VOTE_WIDTH - 1) {1'b0}}, bits[i]};
     end
   endfunction
 
   // STATE
-  reg     [                       6:0] open_reg;
-  reg     [                       6:0] open_next;
-  reg     [ `ABD_WORD_INDEX_WIDTH-1:0] tc_max_reg;
-  reg     [ `ABD_WORD_INDEX_WIDTH-1:0] tc_max_next;
-  reg     [                 LANES-1:0] mask_reg;
-  reg     [                 LANES-1:0] mask_next;
-  reg     [     LANES*COUNT_WIDTH-1:0] disagree_reg;
-  reg     [     LANES*COUNT_WIDTH-1:0] disagree_next;
+  reg  [                       6:0] open_reg;
+  reg  [                       6:0] open_next;
+  reg  [ `ABD_WORD_INDEX_WIDTH-1:0] tc_max_reg;
+  reg  [ `ABD_WORD_INDEX_WIDTH-1:0] tc_max_next;
+  reg  [                 LANES-1:0] mask_reg;
+  reg  [                 LANES-1:0] mask_next;
+  reg  [     LANES*COUNT_WIDTH-1:0] disagree_reg;
+  reg  [     LANES*COUNT_WIDTH-1:0] disagree_next;
 
   // VOTE
-  reg     [                       6:0] open_row;
-  reg     [                       6:0] open_plus1;
-  reg     [                       6:0] open_plus2;
-  reg     [                 LANES-1:0] vote_lanes;
-  reg     [                 LANES-1:0] tower_lanes;
-  reg     [                 LANES-1:0] has_low;
-  reg     [                 LANES-1:0] has_high;
-  reg     [                 LANES-1:0] reach_plus1;
-  reg     [                 LANES-1:0] reach_plus2;
-  reg     [                 SLOTS-1:0] in_low_pair;
-  reg     [                 SLOTS-1:0] in_high_pair;
-  reg     [                 SLOTS-1:0] checks_ok;
-  reg     [                 SLOTS-1:0] nonzero;
-  reg     [                 SLOTS-1:0] tower_present;
-  reg     [                 SLOTS-1:0] tower_home;
-  reg     [                       4:0] voters;
-  reg                                  high_pair;
-  reg                                  pass_plus1;
-  reg                                  pass_plus2;
-  reg                                  tc;
-  reg                                  tc_end;
+  reg  [                       6:0] open_row;
+  reg  [                       6:0] open_plus1;
+  reg  [                       6:0] open_plus2;
+  reg  [                 LANES-1:0] vote_lanes;
+  reg  [                 LANES-1:0] tower_lanes;
+  reg  [                 LANES-1:0] has_low;
+  reg  [                 LANES-1:0] has_high;
+  reg  [                 LANES-1:0] reach_plus1;
+  reg  [                 LANES-1:0] reach_plus2;
+  reg  [                 SLOTS-1:0] in_low_pair;
+  reg  [                 SLOTS-1:0] in_high_pair;
+  reg  [                 SLOTS-1:0] checks_ok;
+  reg  [                 SLOTS-1:0] nonzero;
+  reg  [                 SLOTS-1:0] tower_present;
+  reg  [                 SLOTS-1:0] tower_home;
+  reg  [            VOTE_WIDTH-1:0] voters;
+  reg                               high_pair;
+  reg                               pass_plus1;
+  reg                               pass_plus2;
+  reg                               tc;
+  reg                               tc_end;
 
   // ACCEPTANCE
-  reg     [                 SLOTS-1:0] accepted;
-  reg     [                 SLOTS-1:0] cell_valid;
-  reg     [                 SLOTS-1:0] tower_valid;
-  reg     [                 SLOTS-1:0] drop;
-  reg     [                 LANES-1:0] disagree;
-  reg     [                 LANES-1:0] misaligned;
+  reg  [                 SLOTS-1:0] accepted;
+  reg  [                 SLOTS-1:0] cell_valid;
+  reg  [                 SLOTS-1:0] tower_valid;
+  reg  [                 SLOTS-1:0] drop;
+  reg  [                 LANES-1:0] disagree;
+  reg  [                 LANES-1:0] misaligned;
 
-  reg     [                      31:0] record;
-  reg     [               7*SLOTS-1:0] slot_rows;
-  reg     [`ABD_TOWER_INDEX_WIDTH-1:0] tower_index;
-  wire                                 first = s_valid && s_first;
+  reg  [                      31:0] record;
+  reg  [               7*SLOTS-1:0] slot_rows;
+  reg  [`ABD_TOWER_INDEX_WIDTH-1:0] tower_index;
+  wire                              first = s_valid && s_first;
 
   // RECORD COMPARES
   always @* begin : record_compares
@@ -104,12 +110,13 @@ module abd_unp_vote (
       in_low_pair[k] = (slot_rows[7*k+:7] == open_row) || (slot_rows[7*k+:7] == open_plus1);
       in_high_pair[k] = (slot_rows[7*k+:7] == open_plus1) || (slot_rows[7*k+:7] == open_plus2);
       nonzero[k] = record[`ABD_TC_ENERGY_RANGE] != {`ABD_RAW_ENERGY_WIDTH{1'b0}};
-      checks_ok[k] = nonzero[k] && (record[`ABD_TC_LAYER_RANGE] <= `ABD_LAYER_MAX) &&
+      checks_ok[k] = nonzero[k] && (record[`ABD_TC_LAYER_RANGE] < LAYER_END) &&
                      (slot_rows[7*k+:7] < s_rows) && (record[`ABD_TC_PHI_RANGE] < s_phi_bins);
       tower_present[k] = record[`ABD_TW_VALID_BIT];
-      // Tower t belongs to lane t mod 16, slot (t div 16) mod 2, which is slot index {t[3:0], t[4]}
+      // Tower t belongs to lane t mod LANES and slot (t div LANES) mod 2, which is slot index
+      // {t[3:0], t[4]} at 16 lanes
       tower_index = record[`ABD_TW_INDEX_RANGE];
-      tower_home[k] = {tower_index[3:0], tower_index[4]} == k[4:0];
+      tower_home[k] = {tower_index[LANE_WIDTH-1:0], tower_index[LANE_WIDTH]} == k[LANE_WIDTH:0];
     end
 
     // Slot 1 alone carries the close votes, because it holds the higher row of a sorted lane
