@@ -7,6 +7,7 @@
 # size and why it was chosen.
 PNR_PARAMS_tfc :=
 PNR_PARAMS_twr := SLOTS 8 ROWS 4
+PNR_PARAMS_unp := LANES 4 LAYERS 16 ROWS 16
 PNR_TIMEOUT ?= 10800
 PNR_WORK = $(BUILD)/pnr/$(UNIT)
 PNR_PARAMS = $(PNR_PARAMS_$(UNIT))
