@@ -1,55 +1,60 @@
 // Cell release and nearest-seed assignment, 32 cells per cycle.
 `include "abd_ctp_defs.vh"
 
-module abd_clu (
-    input  wire                                                 clk,
-    input  wire                                                 rst,
-    input  wire                                                 s_unp_valid,
-    input  wire [                           `ABD_SEQ_WIDTH-1:0] s_unp_seq,
-    input  wire                                                 s_unp_epoch,
-    input  wire                                                 s_unp_tc,
-    input  wire                                                 s_unp_tc_end,
-    input  wire [                                          6:0] s_unp_open_row,
-    input  wire [                                          6:0] s_unp_open_next,
-    input  wire [                           `ABD_ROW_WIDTH-1:0] s_unp_pair,
-    input  wire [                   `ABD_RECORDS_PER_CYCLE-1:0] s_unp_cell_valid,
-    input  wire [   `ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
-    input  wire                                                 s_sed_valid,
-    input  wire [                           `ABD_SEQ_WIDTH-1:0] s_sed_seq,
-    input  wire [                         `ABD_SEED_WINDOW-1:0] s_sed_seed_valid,
-    input  wire [     `ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
-    input  wire [                                          7:0] s_sed_first_id,
-    input  wire [                                          6:0] s_sed_rows_done,
-    input  wire                                                 s_sed_event_end,
-    input  wire [                                          7:0] s_sed_seed_count,
-    input  wire                                                 s_sed_seed_cap,
-    input  wire                                                 s_sed_window_cap,
-    input  wire                                                 cfg_valid,
-    input  wire                                                 cfg_write,
-    input  wire [                      `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input  wire [                      `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
-    input  wire                                                 cfg_bank,
-    input  wire                                                 cfg_copy,
-    input  wire                                                 stat_clear,
-    output reg  [                      `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output reg                                                  cfg_hit,
-    output reg                                                  m_clu_valid,
-    output reg  [                           `ABD_SEQ_WIDTH-1:0] m_clu_seq,
-    output reg  [                   `ABD_RECORDS_PER_CYCLE-1:0] m_clu_cell_valid,
-    output reg  [   `ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] m_clu_cell,
-    output reg  [                   `ABD_RECORDS_PER_CYCLE-1:0] m_clu_cell_clustered,
-    output reg  [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_id,
-    output reg  [                                          6:0] m_clu_floor,
-    output reg                                                  m_clu_event_end,
-    output reg  [                           `ABD_SEQ_WIDTH-1:0] m_clu_event_seq,
-    output reg  [                       `ABD_EVENT_E_WIDTH-1:0] m_clu_dropped_energy,
-    output reg                                                  m_clu_q_cap
+module abd_clu #(
+    parameter RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE,
+    parameter SEED_WINDOW = `ABD_SEED_WINDOW,  // window cap of the seed finder
+    parameter SEEDS_MAX = `ABD_SEEDS_MAX,  // seed cap of the seed finder
+    parameter ROWS = `ABD_ROWS  // every cell and seed lies in a lower row
+) (
+    input  wire                                            clk,
+    input  wire                                            rst,
+    input  wire                                            s_unp_valid,
+    input  wire [                      `ABD_SEQ_WIDTH-1:0] s_unp_seq,
+    input  wire                                            s_unp_epoch,
+    input  wire                                            s_unp_tc,
+    input  wire                                            s_unp_tc_end,
+    input  wire [                                     6:0] s_unp_open_row,
+    input  wire [                                     6:0] s_unp_open_next,
+    input  wire [                      `ABD_ROW_WIDTH-1:0] s_unp_pair,
+    input  wire [                   RECORDS_PER_CYCLE-1:0] s_unp_cell_valid,
+    input  wire [   RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
+    input  wire                                            s_sed_valid,
+    input  wire [                      `ABD_SEQ_WIDTH-1:0] s_sed_seq,
+    input  wire [                         SEED_WINDOW-1:0] s_sed_seed_valid,
+    input  wire [     SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input  wire [                                     7:0] s_sed_first_id,
+    input  wire [                                     6:0] s_sed_rows_done,
+    input  wire                                            s_sed_event_end,
+    input  wire [                                     7:0] s_sed_seed_count,
+    input  wire                                            s_sed_seed_cap,
+    input  wire                                            s_sed_window_cap,
+    input  wire                                            cfg_valid,
+    input  wire                                            cfg_write,
+    input  wire [                 `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input  wire [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input  wire                                            cfg_bank,
+    input  wire                                            cfg_copy,
+    input  wire                                            stat_clear,
+    output reg  [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output reg                                             cfg_hit,
+    output reg                                             m_clu_valid,
+    output reg  [                      `ABD_SEQ_WIDTH-1:0] m_clu_seq,
+    output reg  [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_valid,
+    output reg  [   RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] m_clu_cell,
+    output reg  [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_clustered,
+    output reg  [RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_id,
+    output reg  [                                     6:0] m_clu_floor,
+    output reg                                             m_clu_event_end,
+    output reg  [                      `ABD_SEQ_WIDTH-1:0] m_clu_event_seq,
+    output reg  [                  `ABD_EVENT_E_WIDTH-1:0] m_clu_dropped_energy,
+    output reg                                             m_clu_q_cap
 );
 
-  localparam CELLS = `ABD_RECORDS_PER_CYCLE;
+  localparam CELLS = RECORDS_PER_CYCLE;
   localparam POSITION_WIDTH = `ABD_ROW_WIDTH + `ABD_PHI_WIDTH + `ABD_LAYER_WIDTH;
   localparam PAYLOAD_WIDTH = `ABD_CELL_WIDTH - POSITION_WIDTH;
-  localparam INDEX_WIDTH = 5;
+  localparam INDEX_WIDTH = $clog2(SEED_WINDOW);
   localparam ID_WIDTH = `ABD_SEED_ID_WIDTH;
   localparam ADDR_WIDTH = 7;
   localparam FLOOR_WIDTH = 7;
@@ -62,6 +67,23 @@ module abd_clu (
   localparam [`ABD_CFG_DATA_WIDTH-1:0] STAT_MAX = {`ABD_CFG_DATA_WIDTH{1'b1}};
 
   localparam END_STAGES = 4;  // event end from stage 1 to the output register
+
+  // SIZE CHECK
+  // A size the unit cannot take instantiates a module that does not exist, so elaboration stops.
+  // The nearest-seed search needs four levels at least, the seed table holds at least two window
+  // blocks and its IDs fit the ID field, the dropped-energy sum has room for 32 cells, and the
+  // row tables cover the eight rows of a window.
+  localparam SEED_LIMIT = 1 << `ABD_SEED_ID_WIDTH;
+  localparam ROW_LIMIT = 1 << `ABD_ROW_WIDTH;
+
+  generate
+    if (RECORDS_PER_CYCLE < 2 || RECORDS_PER_CYCLE > 32 || SEED_WINDOW < 16 ||
+        (SEED_WINDOW & (SEED_WINDOW - 1)) != 0 || SEEDS_MAX < 2 * SEED_WINDOW ||
+        SEEDS_MAX > SEED_LIMIT || (SEEDS_MAX & (SEEDS_MAX - 1)) != 0 || ROWS < 8 ||
+        ROWS > ROW_LIMIT || (ROWS & (ROWS - 1)) != 0) begin : g_size_check
+      abd_clu_size_not_supported u_stop ();
+    end
+  endgenerate
 
   // ADMISSION AND RELEASE
   wire                          store_valid;
@@ -76,7 +98,10 @@ module abd_clu (
   wire [`ABD_EVENT_E_WIDTH-1:0] end_dropped_energy;
   wire                          end_q_cap;
 
-  abd_clu_control u_control (
+  abd_clu_control #(
+      .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE),
+      .ROWS(ROWS)
+  ) u_control (
       .clk(clk),
       .rst(rst),
       .s_unp_valid(s_unp_valid),
@@ -192,11 +217,15 @@ module abd_clu (
   end
 
   // SEED WINDOW
-  wire [                            ID_WIDTH-1:0] window_base;
-  wire [                    `ABD_SEED_WINDOW-1:0] window_seed_valid;
-  wire [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] window_seed_pos;
+  wire [                       ID_WIDTH-1:0] window_base;
+  wire [                    SEED_WINDOW-1:0] window_seed_valid;
+  wire [SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] window_seed_pos;
 
-  abd_clu_seeds u_seeds (
+  abd_clu_seeds #(
+      .SEED_WINDOW(SEED_WINDOW),
+      .SEEDS_MAX(SEEDS_MAX),
+      .ROWS(ROWS)
+  ) u_seeds (
       .clk(clk),
       .rst(rst),
       .s_sed_valid(s_sed_valid),
@@ -260,6 +289,8 @@ module abd_clu (
   wire [CELLS*INDEX_WIDTH-1:0] match_index;
 
   abd_clu_assign #(
+      .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE),
+      .SEED_WINDOW(SEED_WINDOW),
       .POSITION_WIDTH(POSITION_WIDTH),
       .INDEX_WIDTH(INDEX_WIDTH)
   ) u_assign (

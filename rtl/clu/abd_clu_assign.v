@@ -2,27 +2,32 @@
 `include "abd_ctp_defs.vh"
 
 module abd_clu_assign #(
+    parameter RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE,
+    parameter SEED_WINDOW = `ABD_SEED_WINDOW,
     parameter POSITION_WIDTH = 20,
     parameter INDEX_WIDTH = 5
 ) (
-    input  wire                                             clk,
-    input  wire [`ABD_RECORDS_PER_CYCLE*POSITION_WIDTH-1:0] cell_position,
-    input  wire [ `ABD_RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] cell_r2,
-    input  wire [                     `ABD_SEED_WINDOW-1:0] seed_valid,
-    input  wire [ `ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] seed_pos,
-    output reg  [               `ABD_RECORDS_PER_CYCLE-1:0] match_found,
-    output reg  [   `ABD_RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] match_index
+    input  wire                                        clk,
+    input  wire [RECORDS_PER_CYCLE*POSITION_WIDTH-1:0] cell_position,
+    input  wire [ RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] cell_r2,
+    input  wire [                     SEED_WINDOW-1:0] seed_valid,
+    input  wire [ SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] seed_pos,
+    output reg  [               RECORDS_PER_CYCLE-1:0] match_found,
+    output reg  [   RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] match_index
 );
 
-  localparam CELLS = `ABD_RECORDS_PER_CYCLE;
-  localparam SEEDS = `ABD_SEED_WINDOW;
+  localparam CELLS = RECORDS_PER_CYCLE;
+  localparam SEEDS = SEED_WINDOW;
   localparam KEY_WIDTH = 6;  // miss bit above the squared distance
   localparam [KEY_WIDTH-1:0] KEY_MISS = {KEY_WIDTH{1'b1}};
   localparam DIFFERENCE_WIDTH = `ABD_PHI_WIDTH + 1;  // row and phi differences alike
 
-  // Stage outputs: 16 survivors per cell after the first level, 4 after the third
-  localparam WIDE = 16;
+  // Stage outputs: half the seeds per cell after the first level, 4 after the middle levels
+  localparam WIDE = SEEDS / 2;
   localparam NARROW = 4;
+  localparam GROUP = WIDE / NARROW;  // first-level survivors per middle-level survivor
+  localparam GROUP_WIDTH = $clog2(GROUP);
+  localparam NARROW_INDEX_WIDTH = GROUP_WIDTH + 1;
 
   function [KEY_WIDTH-2:0] square;
     input [1:0] magnitude;
@@ -103,41 +108,44 @@ module abd_clu_assign #(
     end
   end
 
-  // SECOND AND THIRD LEVELS
-  reg [KEY_WIDTH-1:0] pair_key[0:1];
-  reg [1:0] pair_index[0:1];
+  // MIDDLE LEVELS
+  // Each group is reduced in place, pair by pair, so the lower position wins a tie as before.
+  reg [KEY_WIDTH-1:0] group_key[0:GROUP-1];
+  reg [NARROW_INDEX_WIDTH-1:0] group_index[0:GROUP-1];
   reg [KEY_WIDTH-1:0] narrow_key[0:CELLS*NARROW-1];
-  reg [2:0] narrow_index[0:CELLS*NARROW-1];
+  reg [NARROW_INDEX_WIDTH-1:0] narrow_index[0:CELLS*NARROW-1];
 
   always @* begin : middle_levels
     integer c;
-    integer s;
     integer n;
+    integer g;
+    integer span;
 
     for (c = 0; c < CELLS; c = c + 1) begin
       for (n = 0; n < NARROW; n = n + 1) begin
-        for (s = 0; s < 2; s = s + 1) begin
-          if (wide_key_reg[c*WIDE+4*n+2*s+1] < wide_key_reg[c*WIDE+4*n+2*s]) begin
-            pair_key[s]   = wide_key_reg[c*WIDE+4*n+2*s+1];
-            pair_index[s] = {1'b1, wide_index_reg[c*WIDE+4*n+2*s+1]};
-          end else begin
-            pair_key[s]   = wide_key_reg[c*WIDE+4*n+2*s];
-            pair_index[s] = {1'b0, wide_index_reg[c*WIDE+4*n+2*s]};
+        for (g = 0; g < GROUP; g = g + 1) begin
+          group_key[g]   = wide_key_reg[c*WIDE+n*GROUP+g];
+          group_index[g] = {g[GROUP_WIDTH-1:0], wide_index_reg[c*WIDE+n*GROUP+g]};
+        end
+        for (span = GROUP / 2; span >= 1; span = span / 2) begin
+          for (g = 0; g < span; g = g + 1) begin
+            if (group_key[2*g+1] < group_key[2*g]) begin
+              group_key[g]   = group_key[2*g+1];
+              group_index[g] = group_index[2*g+1];
+            end else begin
+              group_key[g]   = group_key[2*g];
+              group_index[g] = group_index[2*g];
+            end
           end
         end
-        if (pair_key[1] < pair_key[0]) begin
-          narrow_key[c*NARROW+n]   = pair_key[1];
-          narrow_index[c*NARROW+n] = {1'b1, pair_index[1]};
-        end else begin
-          narrow_key[c*NARROW+n]   = pair_key[0];
-          narrow_index[c*NARROW+n] = {1'b0, pair_index[0]};
-        end
+        narrow_key[c*NARROW+n]   = group_key[0];
+        narrow_index[c*NARROW+n] = group_index[0];
       end
     end
   end
 
   reg [KEY_WIDTH-1:0] narrow_key_reg[0:CELLS*NARROW-1];
-  reg [2:0] narrow_index_reg[0:CELLS*NARROW-1];
+  reg [NARROW_INDEX_WIDTH-1:0] narrow_index_reg[0:CELLS*NARROW-1];
 
   always @(posedge clk) begin : narrow_register
     integer n;
@@ -148,9 +156,9 @@ module abd_clu_assign #(
     end
   end
 
-  // FOURTH AND FIFTH LEVELS
+  // LAST TWO LEVELS
   reg [KEY_WIDTH-1:0] half_key[0:1];
-  reg [3:0] half_index[0:1];
+  reg [NARROW_INDEX_WIDTH:0] half_index[0:1];
   reg [KEY_WIDTH-1:0] best_key;
 
   always @* begin : last_levels

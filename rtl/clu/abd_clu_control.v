@@ -1,43 +1,48 @@
 // Word admission under the storage cap, release order and event ends of the clustering FIFO.
 `include "abd_ctp_defs.vh"
 
-module abd_clu_control (
-    input  wire                                              clk,
-    input  wire                                              rst,
-    input  wire                                              s_unp_valid,
-    input  wire [                        `ABD_SEQ_WIDTH-1:0] s_unp_seq,
-    input  wire                                              s_unp_epoch,
-    input  wire                                              s_unp_tc,
-    input  wire                                              s_unp_tc_end,
-    input  wire [                                       6:0] s_unp_open_next,
-    input  wire [                        `ABD_ROW_WIDTH-1:0] s_unp_pair,
-    input  wire [                `ABD_RECORDS_PER_CYCLE-1:0] s_unp_cell_valid,
-    input  wire [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
-    output wire                                              store_valid,
-    output wire [                                       6:0] store_address,
-    output wire                                              send_valid,
-    output wire [                                       6:0] send_address,
-    output wire                                              send_slot,
-    output wire [                        `ABD_SEQ_WIDTH-1:0] send_seq,
-    output wire                                              send_epoch,
-    output wire                                              end_valid,
-    output wire [                        `ABD_SEQ_WIDTH-1:0] end_seq,
-    output wire [                    `ABD_EVENT_E_WIDTH-1:0] end_dropped_energy,
-    output wire                                              end_q_cap
+module abd_clu_control #(
+    parameter RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE,
+    parameter ROWS = `ABD_ROWS
+) (
+    input  wire                                         clk,
+    input  wire                                         rst,
+    input  wire                                         s_unp_valid,
+    input  wire [                   `ABD_SEQ_WIDTH-1:0] s_unp_seq,
+    input  wire                                         s_unp_epoch,
+    input  wire                                         s_unp_tc,
+    input  wire                                         s_unp_tc_end,
+    input  wire [                                  6:0] s_unp_open_next,
+    input  wire [                   `ABD_ROW_WIDTH-1:0] s_unp_pair,
+    input  wire [                RECORDS_PER_CYCLE-1:0] s_unp_cell_valid,
+    input  wire [RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
+    output wire                                         store_valid,
+    output wire [                                  6:0] store_address,
+    output wire                                         send_valid,
+    output wire [                                  6:0] send_address,
+    output wire                                         send_slot,
+    output wire [                   `ABD_SEQ_WIDTH-1:0] send_seq,
+    output wire                                         send_epoch,
+    output wire                                         end_valid,
+    output wire [                   `ABD_SEQ_WIDTH-1:0] end_seq,
+    output wire [               `ABD_EVENT_E_WIDTH-1:0] end_dropped_energy,
+    output wire                                         end_q_cap
 );
 
-  localparam CELLS = `ABD_RECORDS_PER_CYCLE;
-  localparam ROWS = `ABD_ROWS;
+  localparam CELLS = RECORDS_PER_CYCLE;
+  localparam ROW_INDEX_WIDTH = $clog2(ROWS);
   localparam SLOTS = 2;
   localparam ADDR_WIDTH = 7;
   localparam COUNT_WIDTH = 8;
   localparam LEVEL_WIDTH = 7;
   localparam [LEVEL_WIDTH-1:0] LEVEL_DONE = 7'd127;  // every row closed by the TC end
   localparam [LEVEL_WIDTH-1:0] LEVEL_FIRST = 7'd6;  // g + 5 closed, lowest level releasing g = 0
-  localparam [LEVEL_WIDTH-1:0] LEVEL_LAST = 7'd69;  // lowest level releasing g = 63, bar the TC end
-  localparam [`ABD_ROW_WIDTH-1:0] ROW_LAST = {`ABD_ROW_WIDTH{1'b1}};
+  localparam [LEVEL_WIDTH-1:0] LEVEL_LAST = LEVEL_FIRST + ROWS[LEVEL_WIDTH-1:0] - 1'b1;  // last g
+  localparam [ROW_INDEX_WIDTH-1:0] ROW_LAST = {ROW_INDEX_WIDTH{1'b1}};
   localparam [ADDR_WIDTH-1:0] ADDRESS_LAST = `ABD_CLU_FIFO_DEPTH - 1;
   localparam [COUNT_WIDTH-1:0] Q_CAP = `ABD_Q_CAP;
+  localparam QUADS_PER_HALF = (CELLS + 7) / 8;
+  localparam QUADS = 2 * QUADS_PER_HALF;
   localparam QUAD_WIDTH = `ABD_ENERGY_WIDTH + 2;
   localparam HALF_WIDTH = `ABD_ENERGY_WIDTH + 4;
   localparam WORD_E_WIDTH = `ABD_ENERGY_WIDTH + 5;
@@ -108,7 +113,7 @@ module abd_clu_control (
   reg [       COUNT_WIDTH-1:0] releasable_reg    [     0:SLOTS-1];
   reg [       COUNT_WIDTH-1:0] releasable_next   [     0:SLOTS-1];
   reg [       COUNT_WIDTH-1:0] stored            [     0:SLOTS-1];
-  reg [    `ABD_ROW_WIDTH-1:0] level_row;
+  reg [   ROW_INDEX_WIDTH-1:0] level_row;
 
   always @* begin : stored_count
     integer slot;
@@ -189,10 +194,10 @@ module abd_clu_control (
 
   // DROPPED ENERGY
   // The word sum takes three stages, and the event end follows the last drop by at least S cycles.
-  reg [     QUAD_WIDTH-1:0] quad_sum        [0:7];
-  reg [     QUAD_WIDTH-1:0] quad_reg        [0:7];
-  reg [     HALF_WIDTH-1:0] half_sum        [0:1];
-  reg [     HALF_WIDTH-1:0] half_reg        [0:1];
+  reg [     QUAD_WIDTH-1:0] quad_sum        [0:QUADS-1];
+  reg [     QUAD_WIDTH-1:0] quad_reg        [0:QUADS-1];
+  reg [     HALF_WIDTH-1:0] half_sum        [      0:1];
+  reg [     HALF_WIDTH-1:0] half_reg        [      0:1];
   reg [   WORD_E_WIDTH-1:0] word_energy_reg;
   reg [                2:0] drop_pipe_reg;
   reg [                2:0] drop_slot_reg;
@@ -203,9 +208,9 @@ module abd_clu_control (
     integer quad;
     integer half;
 
-    for (quad = 0; quad < 8; quad = quad + 1) begin
+    for (quad = 0; quad < QUADS; quad = quad + 1) begin
       quad_sum[quad] = {QUAD_WIDTH{1'b0}};
-      for (lane = 4 * quad; lane < 4 * quad + 4; lane = lane + 1) begin
+      for (lane = 4 * quad; lane < 4 * quad + 4 && lane < CELLS; lane = lane + 1) begin
         energy_word = s_unp_cell[lane*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
         if (s_unp_cell_valid[lane]) begin
           quad_sum[quad] = quad_sum[quad] + {2'b00, energy_word[`ABD_CELL_ENERGY]};
@@ -213,8 +218,10 @@ module abd_clu_control (
       end
     end
     for (half = 0; half < 2; half = half + 1) begin
-      half_sum[half] = {2'b00, quad_reg[4*half]} + {2'b00, quad_reg[4*half+1]} +
-          {2'b00, quad_reg[4*half+2]} + {2'b00, quad_reg[4*half+3]};
+      half_sum[half] = {HALF_WIDTH{1'b0}};
+      for (quad = half * QUADS_PER_HALF; quad < (half + 1) * QUADS_PER_HALF; quad = quad + 1) begin
+        half_sum[half] = half_sum[half] + {2'b00, quad_reg[quad]};
+      end
     end
   end
 
@@ -232,7 +239,7 @@ module abd_clu_control (
 
     drop_slot_reg <= {drop_slot_reg[1:0], arrival_slot};
     if (drop) begin
-      for (quad = 0; quad < 8; quad = quad + 1) quad_reg[quad] <= quad_sum[quad];
+      for (quad = 0; quad < QUADS; quad = quad + 1) quad_reg[quad] <= quad_sum[quad];
     end
     if (drop_pipe_reg[0]) begin
       for (half = 0; half < 2; half = half + 1) half_reg[half] <= half_sum[half];
@@ -277,7 +284,7 @@ module abd_clu_control (
       end
 
       level_row = level_next[slot] > LEVEL_LAST ? ROW_LAST :
-          level_next[slot][`ABD_ROW_WIDTH-1:0] - LEVEL_FIRST[`ABD_ROW_WIDTH-1:0];
+          level_next[slot][ROW_INDEX_WIDTH-1:0] - LEVEL_FIRST[ROW_INDEX_WIDTH-1:0];
       releasable_next[slot] = stored_by_row_reg[{slot[0], level_row}];
       if (level_next[slot] < LEVEL_FIRST) releasable_next[slot] = {COUNT_WIDTH{1'b0}};
 

@@ -1,30 +1,35 @@
 // Seed tables and row prefix tables of two events, and the 32-seed window of a released word.
 `include "abd_ctp_defs.vh"
 
-module abd_clu_seeds (
-    input  wire                                            clk,
-    input  wire                                            rst,
-    input  wire                                            s_sed_valid,
-    input  wire [                      `ABD_SEQ_WIDTH-1:0] s_sed_seq,
-    input  wire [                    `ABD_SEED_WINDOW-1:0] s_sed_seed_valid,
-    input  wire [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
-    input  wire [                                     7:0] s_sed_first_id,
-    input  wire                                            lookup_slot,
-    input  wire [                      `ABD_SEQ_WIDTH-1:0] lookup_seq,
-    input  wire [                      `ABD_ROW_WIDTH-1:0] lookup_pair,
-    output reg  [                  `ABD_SEED_ID_WIDTH-1:0] window_base_reg,
-    output reg  [                    `ABD_SEED_WINDOW-1:0] window_seed_valid_reg,
-    output reg  [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] window_seed_pos_reg
+module abd_clu_seeds #(
+    parameter SEED_WINDOW = `ABD_SEED_WINDOW,
+    parameter SEEDS_MAX = `ABD_SEEDS_MAX,
+    parameter ROWS = `ABD_ROWS
+) (
+    input  wire                                       clk,
+    input  wire                                       rst,
+    input  wire                                       s_sed_valid,
+    input  wire [                 `ABD_SEQ_WIDTH-1:0] s_sed_seq,
+    input  wire [                    SEED_WINDOW-1:0] s_sed_seed_valid,
+    input  wire [SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input  wire [                                7:0] s_sed_first_id,
+    input  wire                                       lookup_slot,
+    input  wire [                 `ABD_SEQ_WIDTH-1:0] lookup_seq,
+    input  wire [                 `ABD_ROW_WIDTH-1:0] lookup_pair,
+    output reg  [             `ABD_SEED_ID_WIDTH-1:0] window_base_reg,
+    output reg  [                    SEED_WINDOW-1:0] window_seed_valid_reg,
+    output reg  [SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] window_seed_pos_reg
 );
 
-  localparam WINDOW = `ABD_SEED_WINDOW;
+  localparam WINDOW = SEED_WINDOW;
   localparam POS_WIDTH = `ABD_SEED_POS_WIDTH;
-  localparam ID_WIDTH = `ABD_SEED_ID_WIDTH;
-  localparam SEEDS = `ABD_SEEDS_MAX;
-  localparam ROWS = `ABD_ROWS;
+  localparam ID_WIDTH = $clog2(SEEDS_MAX);
+  localparam SEEDS = SEEDS_MAX;
+  localparam ROW_INDEX_WIDTH = $clog2(ROWS);
   localparam SLOTS = 2;
   localparam COUNT_WIDTH = 8;
-  localparam LANE_WIDTH = 5;
+  localparam LANE_WIDTH = $clog2(WINDOW);
+  localparam [ID_WIDTH-LANE_WIDTH-1:0] BLOCK_STEP = 1;
   localparam [`ABD_ROW_WIDTH-1:0] REACH = 3;  // seed rows c-3 to c+4 cover a word of rows c, c+1
 
   // SED CAPTURE
@@ -85,7 +90,8 @@ module abd_clu_seeds (
   end
 
   // SEED TABLE WRITE
-  // Seed i has ID first + i, so it lands in lane (first + i) mod 32 of block (first + i) / 32.
+  // Seed i has ID first + i, so it lands in lane (first + i) mod W of block (first + i) / W, for a
+  // window of W seeds.
   reg [   WINDOW*POS_WIDTH-1:0] rotated_pos;
   reg [             WINDOW-1:0] rotated_valid;
   reg [ID_WIDTH-LANE_WIDTH-1:0] lane_block    [0:WINDOW-1];
@@ -111,7 +117,8 @@ module abd_clu_seeds (
 
     for (lane = 0; lane < WINDOW; lane = lane + 1) begin
       lane_block[lane] = first_id_reg[ID_WIDTH-1:LANE_WIDTH] +
-          {1'b0, lane[LANE_WIDTH-1:0] < first_id_reg[LANE_WIDTH-1:0]};
+          (lane[LANE_WIDTH-1:0] < first_id_reg[LANE_WIDTH-1:0] ? BLOCK_STEP :
+           {(ID_WIDTH - LANE_WIDTH) {1'b0}});
     end
     for (entry = 0; entry < SLOTS * SEEDS; entry = entry + 1) begin
       table_write[entry] = sed_valid_reg && sed_slot == entry[ID_WIDTH] &&
@@ -242,8 +249,12 @@ module abd_clu_seeds (
       {`ABD_ROW_WIDTH{1'b0}};
   wire lookup_match = table_active_reg[lookup_slot] && table_seq_reg[lookup_slot] == lookup_seq;
   wire [COUNT_WIDTH-1:0] lookup_count = count_reg[lookup_slot];
-  wire [COUNT_WIDTH-1:0] lookup_base = prefix_set_reg[lookup_slot][lookup_row] ?
-      {1'b0, prefix_id_reg[{lookup_slot, lookup_row}]} : lookup_count;
+  // Rows past a reduced table never arrive, so the index drops the upper row bits
+  wire [ROW_INDEX_WIDTH-1:0] lookup_index = lookup_row[ROW_INDEX_WIDTH-1:0];
+  wire unused_row_bits = &{1'b0, lookup_row};
+  wire [COUNT_WIDTH-1:0] lookup_base = prefix_set_reg[lookup_slot][lookup_index] ?
+      {{(COUNT_WIDTH - ID_WIDTH) {1'b0}}, prefix_id_reg[{lookup_slot, lookup_index}]} :
+      lookup_count;
 
   // The count is subtracted a stage later, so the word RAM output only meets the table read here
   reg base_slot_reg;
@@ -291,7 +302,7 @@ module abd_clu_seeds (
   end
 
   always @(posedge clk) begin
-    window_base_reg <= base_reg[ID_WIDTH-1:0];
+    window_base_reg <= base_reg[`ABD_SEED_ID_WIDTH-1:0];
     window_seed_valid_reg <= window_seed_valid;
     window_seed_pos_reg <= window_table[WINDOW*POS_WIDTH-1:0];
   end
