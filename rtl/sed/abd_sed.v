@@ -1,7 +1,9 @@
 // Seed finder: local maxima, seed caps and seed numbering in raster order.
 `include "abd_ctp_defs.vh"
 
-module abd_sed (
+module abd_sed #(
+    parameter PHI_BINS = `ABD_PHI_BINS
+) (
     input                                                 clk,
     input                                                 rst,
     // smoothed rows
@@ -11,7 +13,7 @@ module abd_sed (
     input                                                 s_hst_epoch,
     input      [                                     1:0] s_hst_row_valid,
     input      [                                     7:0] s_hst_row,
-    input      [   2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] s_hst_smooth,
+    input      [        2*PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] s_hst_smooth,
     input                                                 s_hst_event_end,
     // configuration and statistics
     input                                                 cfg_valid,
@@ -38,7 +40,7 @@ module abd_sed (
     output reg                                            m_sed_window_cap
 );
 
-  localparam BINS = `ABD_PHI_BINS;
+  localparam BINS = PHI_BINS;
   localparam SLOTS = `ABD_SEED_WINDOW;
   localparam POS_WIDTH = `ABD_SEED_POS_WIDTH;
   localparam RANK_WIDTH = 6;
@@ -46,6 +48,17 @@ module abd_sed (
   localparam [7:0] SEEDS_MAX = `ABD_SEEDS_MAX;
   localparam [5:0] WINDOW_MAX = `ABD_SEED_WINDOW;
   localparam [31:0] STAT_MAX = 32'hFFFF_FFFF;
+
+  // SIZE CHECK
+  // A size the unit cannot take instantiates a module that does not exist, so elaboration stops.
+  // The ranks count candidates in groups of eight bins, and bins are addressed by the phi field.
+  localparam PHI_LIMIT = 1 << `ABD_PHI_WIDTH;
+
+  generate
+    if (PHI_BINS < 16 || PHI_BINS > PHI_LIMIT || PHI_BINS % 8 != 0) begin : g_size_check
+      abd_sed_size_not_supported u_stop ();
+    end
+  endgenerate
 
   // LOCAL MAXIMA
   wire [`ABD_CS_WIDTH-1:0] hst_scalars = s_hst_epoch ? cfg_scalars1 : cfg_scalars0;
@@ -58,7 +71,9 @@ module abd_sed (
   wire [`ABD_SEQ_WIDTH-1:0] peak_seq;
   wire [2*BINS-1:0] peak_candidate;
 
-  abd_sed_peak u_peak (
+  abd_sed_peak #(
+      .PHI_BINS(PHI_BINS)
+  ) u_peak (
       .clk(clk),
       .rst(rst),
       .s_valid(s_hst_valid),
@@ -89,7 +104,9 @@ module abd_sed (
   wire [2*BINS*RANK_WIDTH-1:0] rank;
   wire [15:0] rank_count;
 
-  abd_sed_rank u_rank (
+  abd_sed_rank #(
+      .PHI_BINS(PHI_BINS)
+  ) u_rank (
       .clk(clk),
       .rst(rst),
       .s_valid(peak_valid),

@@ -1,27 +1,29 @@
 // 3x3 local-maximum test of up to two smoothed rows per cycle.
 `include "abd_ctp_defs.vh"
 
-module abd_sed_peak (
-    input                                              clk,
-    input                                              rst,
-    input                                              s_valid,
-    input                                              s_first,
-    input                                              s_end,
-    input      [                                  1:0] s_row_valid,
-    input      [                                  7:0] s_row,
-    input      [                   `ABD_SEQ_WIDTH-1:0] s_seq,
-    input      [2*`ABD_PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] s_smooth,
-    input      [                `ABD_SMOOTH_WIDTH-1:0] s_threshold,
-    output reg                                         m_valid,
-    output reg                                         m_first,
-    output reg                                         m_end,
-    output reg [                                  1:0] m_row_valid,
-    output reg [                                  7:0] m_row,
-    output reg [                   `ABD_SEQ_WIDTH-1:0] m_seq,
-    output reg [                  2*`ABD_PHI_BINS-1:0] m_candidate
+module abd_sed_peak #(
+    parameter PHI_BINS = `ABD_PHI_BINS
+) (
+    input                                         clk,
+    input                                         rst,
+    input                                         s_valid,
+    input                                         s_first,
+    input                                         s_end,
+    input      [                             1:0] s_row_valid,
+    input      [                             7:0] s_row,
+    input      [              `ABD_SEQ_WIDTH-1:0] s_seq,
+    input      [2*PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] s_smooth,
+    input      [           `ABD_SMOOTH_WIDTH-1:0] s_threshold,
+    output reg                                    m_valid,
+    output reg                                    m_first,
+    output reg                                    m_end,
+    output reg [                             1:0] m_row_valid,
+    output reg [                             7:0] m_row,
+    output reg [              `ABD_SEQ_WIDTH-1:0] m_seq,
+    output reg [                  2*PHI_BINS-1:0] m_candidate
 );
 
-  localparam BINS = `ABD_PHI_BINS;
+  localparam BINS = PHI_BINS;
   localparam WIDTH = `ABD_SMOOTH_WIDTH;
   localparam ROW_BUS = BINS * WIDTH;
 

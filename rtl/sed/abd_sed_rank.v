@@ -1,28 +1,30 @@
 // Position of every seed candidate among the candidates of its row.
 `include "abd_ctp_defs.vh"
 
-module abd_sed_rank (
-    input                              clk,
-    input                              rst,
-    input                              s_valid,
-    input                              s_first,
-    input                              s_end,
-    input      [                  1:0] s_row_valid,
-    input      [                  7:0] s_row,
-    input      [   `ABD_SEQ_WIDTH-1:0] s_seq,
-    input      [  2*`ABD_PHI_BINS-1:0] s_candidate,
-    output reg                         m_valid,
-    output reg                         m_first,
-    output reg                         m_end,
-    output reg [                  1:0] m_row_valid,
-    output reg [                  7:0] m_row,
-    output reg [   `ABD_SEQ_WIDTH-1:0] m_seq,
-    output reg [  2*`ABD_PHI_BINS-1:0] m_candidate,
-    output reg [2*`ABD_PHI_BINS*6-1:0] m_rank,
-    output reg [                 15:0] m_count
+module abd_sed_rank #(
+    parameter PHI_BINS = `ABD_PHI_BINS
+) (
+    input                           clk,
+    input                           rst,
+    input                           s_valid,
+    input                           s_first,
+    input                           s_end,
+    input      [               1:0] s_row_valid,
+    input      [               7:0] s_row,
+    input      [`ABD_SEQ_WIDTH-1:0] s_seq,
+    input      [    2*PHI_BINS-1:0] s_candidate,
+    output reg                      m_valid,
+    output reg                      m_first,
+    output reg                      m_end,
+    output reg [               1:0] m_row_valid,
+    output reg [               7:0] m_row,
+    output reg [`ABD_SEQ_WIDTH-1:0] m_seq,
+    output reg [    2*PHI_BINS-1:0] m_candidate,
+    output reg [  2*PHI_BINS*6-1:0] m_rank,
+    output reg [              15:0] m_count
 );
 
-  localparam BINS = `ABD_PHI_BINS;
+  localparam BINS = PHI_BINS;
   localparam GROUP = 8;
   localparam GROUPS = BINS / GROUP;
   localparam RANK_WIDTH = 6;  // ranks of 32 and above only need to read as "not kept"
