@@ -6,6 +6,8 @@
 # parameters (the flow's VERILOG_TOP_PARAMS, a list of name and value). syn/README.rst gives each
 # size and why it was chosen.
 PNR_PARAMS_tfc :=
+PNR_PARAMS_clu := RECORDS_PER_CYCLE 2 SEED_WINDOW 16 SEEDS_MAX 32 ROWS 8
+PNR_PARAMS_sed := PHI_BINS 16
 PNR_TIMEOUT ?= 10800
 PNR_WORK = $(BUILD)/pnr/$(UNIT)
 PNR_PARAMS = $(PNR_PARAMS_$(UNIT))
