@@ -15,6 +15,8 @@ PNR_PARAMS_prp := LANES 1 COORDINATES 1 REGIONS 1
 PNR_PARAMS_hst := PHI_BINS 13 RECORDS_PER_CYCLE 4
 PNR_PARAMS_twr := SLOTS 8 ROWS 4
 PNR_PARAMS_unp := LANES 4 LAYERS 16 ROWS 16
+PNR_PARAMS_clu := RECORDS_PER_CYCLE 2 SEED_WINDOW 16 SEEDS_MAX 32 ROWS 8
+PNR_PARAMS_sed := PHI_BINS 16
 PNR_TIMEOUT ?= 10800
 # Command put in front of the detailed routing, the step that needs the most memory, such as a
 # job-slot wrapper on a shared machine
