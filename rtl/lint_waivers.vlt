@@ -28,6 +28,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tfc/abd_tfc.v" -match "*'cfg_scalars*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tfc/abd_tfc.v" -match "*'cfg_wdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/abd_lnk.v" -match "*'cfg_scalars*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/abd_lnk.v" -match "*'cfg_wdata'*"
+// A unit built with fewer lanes, as for layout, reads only the low bits of the lane mask
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/abd_lnk.v" -match "*'mask_all'*"
 
 // The low product bits of the divide-by-nine fall below the rounding point
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tfc/abd_tfc_gap.v" -match "*'scaled'*"

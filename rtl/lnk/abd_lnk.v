@@ -1,59 +1,71 @@
-// Sixteen input lanes read in lockstep on the event schedule.
+// Input lanes read in lockstep on the event schedule.
 `include "abd_ctp_defs.vh"
 
-module abd_lnk (
-    input  wire                                  clk,
-    input  wire                                  rst,
-    input  wire [`ABD_LANES*`ABD_LANE_WIDTH-1:0] s_lane_data,
-    input  wire [                `ABD_LANES-1:0] s_lane_valid,
-    input  wire                                  s_sch_valid,
-    input  wire [     `ABD_WORD_INDEX_WIDTH-1:0] s_sch_word,
-    input  wire                                  s_sch_first,
-    input  wire                                  s_sch_last,
-    input  wire [            `ABD_SEQ_WIDTH-1:0] s_sch_seq,
-    input  wire                                  s_sch_epoch,
-    input  wire [              `ABD_P_WIDTH-1:0] s_sch_p,
-    input  wire [          `ABD_BUNCH_WIDTH-1:0] s_sch_bunch,
-    input  wire [          `ABD_ORBIT_WIDTH-1:0] s_sch_orbit,
-    input  wire [             `ABD_CS_WIDTH-1:0] cfg_scalars0,
-    input  wire [             `ABD_CS_WIDTH-1:0] cfg_scalars1,
-    input  wire                                  cfg_valid,
-    input  wire                                  cfg_write,
-    input  wire [       `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input  wire [       `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
-    output wire [       `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output wire                                  cfg_hit,
-    input  wire                                  stat_clear,
-    input  wire [                `ABD_LANES-1:0] s_unp_lane_misaligned,
-    output wire                                  m_lnk_valid,
-    output wire [     `ABD_WORD_INDEX_WIDTH-1:0] m_lnk_word,
-    output wire                                  m_lnk_first,
-    output wire                                  m_lnk_last,
-    output wire [            `ABD_SEQ_WIDTH-1:0] m_lnk_seq,
-    output wire                                  m_lnk_epoch,
-    output wire [              `ABD_P_WIDTH-1:0] m_lnk_p,
-    output wire [          `ABD_BUNCH_WIDTH-1:0] m_lnk_bunch,
-    output wire [          `ABD_ORBIT_WIDTH-1:0] m_lnk_orbit,
-    output wire [`ABD_LANES*`ABD_LANE_WIDTH-1:0] m_lnk_data,
-    output wire [                `ABD_LANES-1:0] m_lnk_lane_usable,
-    output wire [                `ABD_LANES-1:0] m_lnk_lane_tc,
-    output wire [                `ABD_LANES-1:0] m_lnk_lane_tower,
-    output wire [     `ABD_WORD_INDEX_WIDTH-1:0] m_lnk_tc_max,
-    output wire [                `ABD_LANES-1:0] m_lnk_lane_header_error,
-    output wire [                `ABD_LANES-1:0] m_lnk_lane_crc_error,
-    output wire [                `ABD_LANES-1:0] m_lnk_lane_align_error
+module abd_lnk #(
+    parameter LANES        = `ABD_LANES,
+    parameter DESKEW_DEPTH = `ABD_DESKEW_DEPTH
+) (
+    input  wire                             clk,
+    input  wire                             rst,
+    input  wire [LANES*`ABD_LANE_WIDTH-1:0] s_lane_data,
+    input  wire [                LANES-1:0] s_lane_valid,
+    input  wire                             s_sch_valid,
+    input  wire [`ABD_WORD_INDEX_WIDTH-1:0] s_sch_word,
+    input  wire                             s_sch_first,
+    input  wire                             s_sch_last,
+    input  wire [       `ABD_SEQ_WIDTH-1:0] s_sch_seq,
+    input  wire                             s_sch_epoch,
+    input  wire [         `ABD_P_WIDTH-1:0] s_sch_p,
+    input  wire [     `ABD_BUNCH_WIDTH-1:0] s_sch_bunch,
+    input  wire [     `ABD_ORBIT_WIDTH-1:0] s_sch_orbit,
+    input  wire [        `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    input  wire [        `ABD_CS_WIDTH-1:0] cfg_scalars1,
+    input  wire                             cfg_valid,
+    input  wire                             cfg_write,
+    input  wire [  `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input  wire [  `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    output wire [  `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output wire                             cfg_hit,
+    input  wire                             stat_clear,
+    input  wire [                LANES-1:0] s_unp_lane_misaligned,
+    output wire                             m_lnk_valid,
+    output wire [`ABD_WORD_INDEX_WIDTH-1:0] m_lnk_word,
+    output wire                             m_lnk_first,
+    output wire                             m_lnk_last,
+    output wire [       `ABD_SEQ_WIDTH-1:0] m_lnk_seq,
+    output wire                             m_lnk_epoch,
+    output wire [         `ABD_P_WIDTH-1:0] m_lnk_p,
+    output wire [     `ABD_BUNCH_WIDTH-1:0] m_lnk_bunch,
+    output wire [     `ABD_ORBIT_WIDTH-1:0] m_lnk_orbit,
+    output wire [LANES*`ABD_LANE_WIDTH-1:0] m_lnk_data,
+    output wire [                LANES-1:0] m_lnk_lane_usable,
+    output wire [                LANES-1:0] m_lnk_lane_tc,
+    output wire [                LANES-1:0] m_lnk_lane_tower,
+    output wire [`ABD_WORD_INDEX_WIDTH-1:0] m_lnk_tc_max,
+    output wire [                LANES-1:0] m_lnk_lane_header_error,
+    output wire [                LANES-1:0] m_lnk_lane_crc_error,
+    output wire [                LANES-1:0] m_lnk_lane_align_error
 );
 
-  localparam LANES = `ABD_LANES;
   localparam WORD_WIDTH = `ABD_WORD_INDEX_WIDTH;
   localparam TAG_WIDTH = `ABD_SEQ_WIDTH + 1 + `ABD_P_WIDTH + `ABD_BUNCH_WIDTH + `ABD_ORBIT_WIDTH;
+  localparam MAX_LANES = `ABD_LANES;  // lanes of the lane mask and the statistics map
+
+  // SIZE CHECK
+  // A size the logic cannot take names a module that does not exist, which stops elaboration
+  generate
+    if (LANES < 1 || LANES > MAX_LANES || (LANES & (LANES - 1)) != 0) begin : g_bad_lanes
+      abd_lnk_lanes_must_be_a_power_of_two u_stop ();
+    end
+  endgenerate
 
   // READ STAGE
   // A word leaves on m_lnk four cycles after its read strobe on s_sch.
   reg [LANES-1:0] mask_hold_reg;
 
-  wire [      LANES-1:0] read_mask = s_sch_epoch ? cfg_scalars1[`ABD_CS_LANE_MASK]
+  wire [  MAX_LANES-1:0] mask_all = s_sch_epoch ? cfg_scalars1[`ABD_CS_LANE_MASK]
                                                  : cfg_scalars0[`ABD_CS_LANE_MASK];
+  wire [LANES-1:0] read_mask = mask_all[LANES-1:0];
   wire [LANES-1:0] read_active = s_sch_valid ? read_mask : mask_hold_reg;
   wire read_bc0_slot = s_sch_first && s_sch_bunch == {`ABD_BUNCH_WIDTH{1'b0}};
   wire [7:0] nine_p = {s_sch_p, 3'b000} + {3'b000, s_sch_p};
@@ -161,7 +173,9 @@ module abd_lnk (
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      abd_lnk_lane u_lane (
+      abd_lnk_lane #(
+          .DEPTH(DESKEW_DEPTH)
+      ) u_lane (
           .clk(clk),
           .rst(rst),
           .s_data(s_lane_data[lane*`ABD_LANE_WIDTH+:`ABD_LANE_WIDTH]),
@@ -296,6 +310,17 @@ module abd_lnk (
   wire [3:0] cfg_lane = cfg_addr[6:3];
   wire [2:0] cfg_index = cfg_addr[2:0];
   wire cfg_select = cfg_addr[13:7] == LANE_STAT_PAGE && cfg_index != 3'd5 && cfg_index != 3'd7;
+  wire [`ABD_CFG_DATA_WIDTH-1:0] cfg_lane_stat;
+
+  // A unit built with fewer lanes reads zero from the statistics of the lanes it lacks
+  generate
+    if (LANES == MAX_LANES) begin : g_stat_all
+      assign cfg_lane_stat = lane_stat[cfg_lane*32+:32];
+    end else begin : g_stat_some
+      assign cfg_lane_stat = cfg_lane < LANES[3:0] ? lane_stat[cfg_lane*32+:32]
+                                                      : {`ABD_CFG_DATA_WIDTH{1'b0}};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
@@ -303,7 +328,7 @@ module abd_lnk (
       cfg_rdata_reg <= {`ABD_CFG_DATA_WIDTH{1'b0}};
     end else begin
       cfg_hit_reg <= cfg_valid && cfg_select;
-      cfg_rdata_reg <= cfg_valid && cfg_select && !cfg_write ? lane_stat[cfg_lane*32+:32]
+      cfg_rdata_reg <= cfg_valid && cfg_select && !cfg_write ? cfg_lane_stat
                                                            : {`ABD_CFG_DATA_WIDTH{1'b0}};
     end
   end

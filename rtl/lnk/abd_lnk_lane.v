@@ -1,7 +1,9 @@
 // One input lane: BC0 hunting, deskew FIFO, header and CRC checks, and its statistics.
 `include "abd_ctp_defs.vh"
 
-module abd_lnk_lane (
+module abd_lnk_lane #(
+    parameter DEPTH = `ABD_DESKEW_DEPTH
+) (
     input wire                       clk,
     input wire                       rst,
     input wire [`ABD_LANE_WIDTH-1:0] s_data,
@@ -48,9 +50,16 @@ module abd_lnk_lane (
     output reg  [31:0] stat_value
 );
 
-  localparam DEPTH = `ABD_DESKEW_DEPTH;
-  localparam ADDR_WIDTH = 5;
+  localparam ADDR_WIDTH = $clog2(DEPTH);
   localparam STAT_WIDTH = 32;
+
+  // SIZE CHECK
+  // The pointers wrap at the depth, and the hunt after a vote loss looks up to four entries ahead
+  generate
+    if (DEPTH < 8 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_depth
+      abd_lnk_deskew_depth_must_be_a_power_of_two u_stop ();
+    end
+  endgenerate
 
   localparam [1:0] STATE_HUNT = 2'd0;
   localparam [1:0] STATE_WAIT = 2'd1;
