@@ -1,7 +1,10 @@
 // Output selection of the top N clusters and frame packer.
 `include "abd_ctp_defs.vh"
 
-module abd_out (
+module abd_out #(
+    parameter CLUSTERS             = `ABD_SEEDS_MAX,
+    parameter SUM_LEVELS_PER_STAGE = 4
+) (
     input  wire                           clk,
     input  wire                           rst,
     // clusters with properties
@@ -229,7 +232,10 @@ module abd_out (
   wire lookup_found;
   wire [`ABD_SEED_ID_WIDTH-1:0] lookup_id;
 
-  abd_out_rank u_rank (
+  abd_out_rank #(
+      .CLUSTERS            (CLUSTERS),
+      .SUM_LEVELS_PER_STAGE(SUM_LEVELS_PER_STAGE)
+  ) u_rank (
       .clk(clk),
       .rst(rst),
       .claim_sets(claim),

@@ -1,7 +1,10 @@
 // Incremental ranks of the clusters of each event, with eligibility count, sent-energy sum and rank lookup.
 `include "abd_ctp_defs.vh"
 
-module abd_out_rank (
+module abd_out_rank #(
+    parameter CLUSTERS             = `ABD_SEEDS_MAX,
+    parameter SUM_LEVELS_PER_STAGE = 4
+) (
     input  wire                          clk,
     input  wire                          rst,
     // entries taken by a new event
@@ -27,11 +30,19 @@ module abd_out_rank (
     output reg  [`ABD_SEED_ID_WIDTH-1:0] lookup_id_reg
 );
 
-  localparam CLUSTERS = `ABD_SEEDS_MAX;
   localparam LANES = 4;
   localparam SEGMENTS = 4;
   localparam SEGMENT_SIZE = CLUSTERS / SEGMENTS;
   localparam E_WIDTH = `ABD_SUM_E_WIDTH;
+
+  // SIZE CHECK
+  // A size the logic cannot take names a module that does not exist, which stops elaboration
+  generate
+    if (CLUSTERS < SEGMENTS || CLUSTERS > `ABD_SEEDS_MAX || CLUSTERS % SEGMENTS != 0)
+    begin : g_bad_clusters
+      abd_out_clusters_must_be_a_multiple_of_four u_stop ();
+    end
+  endgenerate
 
   // STAGE A INPUTS
   reg                          a_valid_reg;
@@ -277,7 +288,8 @@ module abd_out_rank (
       .OPERANDS(CLUSTERS),
       .OPERAND_WIDTH(E_WIDTH),
       .SUM_WIDTH(`ABD_EVENT_E_WIDTH),
-      .LEVELS_PER_STAGE(4)
+      .LEVELS_PER_STAGE(SUM_LEVELS_PER_STAGE),
+      .STAGES(2)
   ) u_sum (
       .clk(clk),
       .operands(sent_energy),
