@@ -1,7 +1,13 @@
 // Readout unit: APB slave, register file, configuration master and the L1A readout.
 `include "abd_ctp_defs.vh"
 
-module abd_rdo (
+module abd_rdo #(
+    parameter FRAME_ROWS   = `ABD_RDO_FRAME_ROWS,
+    parameter TOWER_EVENTS = `ABD_RDO_TOWER_EVENTS,
+    parameter DERAND_WORDS = `ABD_RDO_DERAND_WORDS,
+    parameter RETENTION    = `ABD_RDO_RETENTION,
+    parameter RING_QUEUE   = 4                       // rows of each ring bank's write queue
+) (
     input                                 pclk,
     input                                 presetn,
     input                                 s_apb_psel,
@@ -54,6 +60,25 @@ module abd_rdo (
     input                                 m_rdo_ready,
     output                                m_throttle
 );
+
+  // SIZE CHECK
+  // Smaller rings, derandomizer and ring queues are for layout. The retention keeps the margin
+  // that the full rings leave to the first overwrite, and the derandomizer must hold the largest
+  // packet. Two queue rows per bank are still safe, because ring:prove shows that one is enough.
+  localparam FULL_FRAME_ROWS = `ABD_RDO_FRAME_ROWS;
+  localparam FULL_TOWER_EVENTS = `ABD_RDO_TOWER_EVENTS;
+  localparam FULL_RETENTION = `ABD_RDO_RETENTION;
+
+  generate
+    if (FRAME_ROWS > FULL_FRAME_ROWS || TOWER_EVENTS > FULL_TOWER_EVENTS ||
+        DERAND_WORDS > `ABD_RDO_DERAND_WORDS || DERAND_WORDS < `ABD_RDO_PACKET_MAX ||
+        (DERAND_WORDS & (DERAND_WORDS - 1)) != 0 ||
+        RETENTION * FULL_FRAME_ROWS > FRAME_ROWS * FULL_RETENTION ||
+        RETENTION * FULL_TOWER_EVENTS > TOWER_EVENTS * FULL_RETENTION)
+    begin : g_bad_size
+      abd_rdo_size_out_of_range u_stop ();
+    end
+  endgenerate
 
   // APB SIDE
   wire                           req;
@@ -173,9 +198,10 @@ module abd_rdo (
   );
 
   abd_rdo_ring #(
-      .WIDTH     (`ABD_OUT_WIDTH),
-      .DEPTH     (`ABD_RDO_FRAME_ROWS),
-      .ADDR_WIDTH(`ABD_RDO_FRAME_ADDR_WIDTH)
+      .WIDTH      (`ABD_OUT_WIDTH),
+      .DEPTH      (FRAME_ROWS),
+      .ADDR_WIDTH (`ABD_RDO_FRAME_ADDR_WIDTH),
+      .QUEUE_DEPTH(RING_QUEUE)
   ) u_frame_ring (
       .clk          (clk),
       .rst          (rst),
@@ -220,9 +246,10 @@ module abd_rdo (
   );
 
   abd_rdo_ring #(
-      .WIDTH     (`ABD_RDO_TOWER_ROW_WIDTH),
-      .DEPTH     (`ABD_RDO_TOWER_EVENTS * `ABD_RDO_TOWER_ROWS),
-      .ADDR_WIDTH(`ABD_RDO_TOWER_ADDR_WIDTH)
+      .WIDTH      (`ABD_RDO_TOWER_ROW_WIDTH),
+      .DEPTH      (TOWER_EVENTS * `ABD_RDO_TOWER_ROWS),
+      .ADDR_WIDTH (`ABD_RDO_TOWER_ADDR_WIDTH),
+      .QUEUE_DEPTH(RING_QUEUE)
   ) u_tower_ring (
       .clk          (clk),
       .rst          (rst),
@@ -299,7 +326,10 @@ module abd_rdo (
   wire                     stat_not_held;
   wire                     stat_overflow;
 
-  abd_rdo_accept u_accept (
+  abd_rdo_accept #(
+      .DERAND_DEPTH    (DERAND_WORDS),
+      .RETENTION_CYCLES(RETENTION)
+  ) u_accept (
       .clk               (clk),
       .rst               (rst),
       .step              (step),
@@ -336,7 +366,9 @@ module abd_rdo (
   );
 
   // COPY ENGINE, DERANDOMIZER AND PACKETIZER
-  abd_rdo_readout u_readout (
+  abd_rdo_readout #(
+      .DERAND_WORDS(DERAND_WORDS)
+  ) u_readout (
       .clk               (clk),
       .rst               (rst),
       .s_rec_valid       (rec_valid),

@@ -1,7 +1,9 @@
 // Readout path from the L1A record queue to the readout port: copy engine, derandomizer and packetizer.
 `include "abd_ctp_defs.vh"
 
-module abd_rdo_readout (
+module abd_rdo_readout #(
+    parameter DERAND_WORDS = `ABD_RDO_DERAND_WORDS
+) (
     input                                  clk,
     input                                  rst,
     input                                  s_rec_valid,
@@ -21,7 +23,7 @@ module abd_rdo_readout (
     output                                 sent_packet
 );
 
-  localparam ADDR_WIDTH = `ABD_RDO_DERAND_ADDR_WIDTH;
+  localparam ADDR_WIDTH = $clog2(DERAND_WORDS);
 
   wire                write_valid;
   wire [         2:0] write_count;

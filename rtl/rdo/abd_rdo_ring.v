@@ -17,11 +17,27 @@ module abd_rdo_ring #(
     output [     WIDTH-1:0] m_read_data
 );
 
+  localparam RING_ADDR_WIDTH = $clog2(DEPTH);
   localparam BANK_DEPTH = DEPTH / 2;
-  localparam BANK_ADDR_WIDTH = ADDR_WIDTH - 1;
+  localparam BANK_ADDR_WIDTH = RING_ADDR_WIDTH - 1;
   localparam POINTER_WIDTH = $clog2(QUEUE_DEPTH);
   localparam COUNT_WIDTH = POINTER_WIDTH + 1;
-  localparam [COUNT_WIDTH-1:0] QUEUE_FULL = QUEUE_DEPTH;
+  localparam [COUNT_WIDTH-1:0] QUEUE_FULL = QUEUE_DEPTH[COUNT_WIDTH-1:0];
+
+  // SIZE CHECK
+  // A ring shorter than its address range wraps at its own depth, which keeps the row order of
+  // the writers because the depth is a power of two. The queue pointers wrap in the same way.
+  generate
+    if (DEPTH < 4 || (DEPTH & (DEPTH - 1)) != 0 || RING_ADDR_WIDTH > ADDR_WIDTH ||
+        QUEUE_DEPTH < 2 || (QUEUE_DEPTH & (QUEUE_DEPTH - 1)) != 0)
+    begin : g_bad_depth
+      abd_rdo_ring_depths_must_be_powers_of_two u_stop ();
+    end else if (RING_ADDR_WIDTH < ADDR_WIDTH) begin : g_short
+      wire unused_address = ^{
+        s_write_addr[ADDR_WIDTH-1:RING_ADDR_WIDTH], s_read_addr[ADDR_WIDTH-1:RING_ADDR_WIDTH]
+      };
+    end
+  endgenerate
 
   // SLICES
   // Each bank is cut into slices of at most 16 fakeram7_256x256 macros, and every slice has its
@@ -64,9 +80,9 @@ module abd_rdo_ring #(
       wire [COUNT_WIDTH-1:0] count_next = count_reg + {{POINTER_WIDTH{1'b0}}, push} -
           {{POINTER_WIDTH{1'b0}}, drain};
       wire [BANK_ADDR_WIDTH-1:0] write_addr = queued ? queue_addr_reg[head_reg] :
-                                                       s_write_addr[ADDR_WIDTH-1:1];
+                                                       s_write_addr[RING_ADDR_WIDTH-1:1];
       wire [WIDTH-1:0] write_data;
-      wire [BANK_ADDR_WIDTH-1:0] address = writing ? write_addr : s_read_addr[ADDR_WIDTH-1:1];
+      wire [BANK_ADDR_WIDTH-1:0] address = writing ? write_addr : s_read_addr[RING_ADDR_WIDTH-1:1];
       wire [PART_WIDTH-1:0] address_part;
       wire [PARTS*WIDTH-1:0] part_read_data;
 
@@ -86,7 +102,7 @@ module abd_rdo_ring #(
       // come from the writer alone, not from the engine's read request.
       always @(posedge clk) begin
         if (incoming) begin
-          queue_addr_reg[tail_reg] <= s_write_addr[ADDR_WIDTH-1:1];
+          queue_addr_reg[tail_reg] <= s_write_addr[RING_ADDR_WIDTH-1:1];
           queue_data_reg[tail_reg] <= s_write_data;
         end
       end
