@@ -6,6 +6,7 @@
 # parameters (the flow's VERILOG_TOP_PARAMS, a list of name and value). syn/README.rst gives each
 # size and why it was chosen.
 PNR_PARAMS_tfc :=
+PNR_PARAMS_lnk := LANES 2 DESKEW_DEPTH 16
 PNR_TIMEOUT ?= 10800
 PNR_WORK = $(BUILD)/pnr/$(UNIT)
 PNR_PARAMS = $(PNR_PARAMS_$(UNIT))
