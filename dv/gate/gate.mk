@@ -32,3 +32,86 @@ gate-reset:
 	  tail -n 20 $(GATE_WORK)/run.log; echo "FAIL gate-reset $(GATE_UNIT): see $(GATE_WORK)/run.log"; exit 1; \
 	fi; \
 	echo "PASS  gate-reset $(GATE_UNIT)"
+
+# GATE-LEVEL SMOKE RUN
+# make gate-smoke [GATE_NETLIST_DIR=<prefixed netlists of make synth>] [GATE_SMOKE_UNITS="hst acc"]
+# The case top_smoke runs through tb_ctp in Verilator on the synthesized netlists and is checked
+# against the model exactly as test-top-smoke is. With all twelve units (the default) the top's
+# glue netlist is used too; a shorter list puts only those units' netlists into the RTL chip.
+# Outside CI. Put a job-slot wrapper in GATE_WRAP, because the build is large.
+GATE_NETLIST_DIR ?= $(BUILD)/syn/prefixed
+GATE_SMOKE_UNITS ?= $(SYN_UNITS)
+GATE_WRAP ?=
+GATE_SMOKE_JOBS ?= 2
+gate_space := $(eval) $(eval)
+GATE_SMOKE_WHOLE := $(if $(filter-out $(GATE_SMOKE_UNITS),$(SYN_UNITS)),,1)
+GATE_SMOKE_NAME := $(if $(GATE_SMOKE_WHOLE),ctp,$(subst $(gate_space),_,$(sort $(GATE_SMOKE_UNITS))))
+GATE_SMOKE_WORK := $(BUILD)/gate/smoke_$(GATE_SMOKE_NAME)
+GATE_SMOKE_NETLISTS := $(if $(GATE_SMOKE_WHOLE),$(GATE_NETLIST_DIR)/abd_ctp.v) \
+  $(foreach unit,$(GATE_SMOKE_UNITS),$(GATE_NETLIST_DIR)/abd_$(unit).v)
+GATE_SMOKE_RTL_PATTERN := ^rtl/($(subst $(gate_space),|,$(strip $(GATE_SMOKE_UNITS))))/
+
+# Every netlist module is verilated on its own as a hierarchical block, so a slice instantiated
+# hundreds of times is compiled once; flattened, the chip needs far more memory than the machine
+# has. Verilator matches a block by name only when the name is not escaped, so the modules are
+# renamed first. Its DFG pass grows faster than linearly on long gate lists and is turned off.
+GATE_SMOKE_FLAGS := --binary --timing --hierarchical -fno-dfg --x-initial unique --x-assign unique
+GATE_SMOKE_FLAGS += -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
+GATE_SMOKE_FLAGS += --output-split 20000 --output-split-cfuncs 5000 -j $(GATE_SMOKE_JOBS)
+GATE_SMOKE_FLAGS += -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# The bound checkers look inside the RTL modules, so the testbench is built without them. The cell
+# models set a timescale of their own and go last.
+GATE_SMOKE_TB := $(filter dv/tb/%,$(TB_SOURCES))
+
+.PHONY: gate-smoke
+
+gate-smoke:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL gate-smoke: FLOW_HOME is not set"; exit 1; }
+	@for netlist in $(GATE_SMOKE_NETLISTS); do \
+	  test -s $$netlist || { echo "FAIL gate-smoke: no netlist $$netlist"; exit 1; }; \
+	done
+	@rm -rf $(GATE_SMOKE_WORK)
+	@mkdir -p $(GATE_SMOKE_WORK)
+
+# NETLIST, BLOCKS AND RTL
+	@cat $(GATE_SMOKE_NETLISTS) > $(GATE_SMOKE_WORK)/joined.v
+	@awk -f dv/gate/plain_modules.awk $(GATE_SMOKE_WORK)/joined.v $(GATE_SMOKE_WORK)/joined.v \
+	  > $(GATE_SMOKE_WORK)/netlist.v
+	@{ echo '`verilator_config'; \
+	  awk '$$1 == "module" {name = $$2; sub(/\(.*/, "", name); \
+	    if (name != "abd_ctp") print "hier_block -module \"" name "\""}' $(GATE_SMOKE_WORK)/netlist.v; \
+	} > $(GATE_SMOKE_WORK)/blocks.vlt
+	@$(if $(GATE_SMOKE_WHOLE),echo "+incdir+rtl",grep -vE '$(GATE_SMOKE_RTL_PATTERN)' $(TOP_F)) \
+	  > $(GATE_SMOKE_WORK)/rtl.f
+
+# CASE
+	@echo "MODEL smoke"
+	@$(PYTHON) dv/tb/top_case.py dv/tests/cases/top_smoke.json $(GATE_SMOKE_WORK)/case \
+	  > $(GATE_SMOKE_WORK)/case.log 2>&1 || { cat $(GATE_SMOKE_WORK)/case.log; exit 1; }
+
+# BUILD
+	@echo "BUILD gate smoke ($(GATE_SMOKE_NAME)), log in $(GATE_SMOKE_WORK)/build.log"
+	@status=0; \
+	$(GATE_WRAP) /usr/bin/time -f '%e %M' -o $(GATE_SMOKE_WORK)/build.usage \
+	  $(VERILATOR) $(GATE_SMOKE_FLAGS) --build-jobs $(GATE_SMOKE_JOBS) --top-module tb_ctp \
+	  --Mdir $(GATE_SMOKE_WORK)/obj -o tb_ctp --timescale 1ps/1ps \
+	  -f $(GATE_SMOKE_WORK)/rtl.f $(GATE_SMOKE_TB) $(GATE_SMOKE_WORK)/netlist.v $(GATE_MACROS) \
+	  $(GATE_CELLS) $(GATE_SMOKE_WORK)/blocks.vlt > $(GATE_SMOKE_WORK)/build.log 2>&1 || status=$$?; \
+	read seconds peak < $(GATE_SMOKE_WORK)/build.usage || true; \
+	echo "build took $${seconds:-?} s, largest process $$(( $${peak:-0} / 1024 )) MB"; \
+	if [ $$status -ne 0 ]; then \
+	  tail -n 20 $(GATE_SMOKE_WORK)/build.log; echo "FAIL gate-smoke: build exit status $$status"; exit 1; \
+	fi
+
+# RUN AND CHECK
+	@echo "RUN   gate smoke ($(GATE_SMOKE_NAME))"
+	@start=$$(date +%s); status=0; log=$(GATE_SMOKE_WORK)/run.log; \
+	timeout $(TEST_TIMEOUT) $(GATE_SMOKE_WORK)/obj/tb_ctp $(SIM_FLAGS) +case=$(GATE_SMOKE_WORK)/case \
+	  > $$log 2>&1 || status=$$?; \
+	echo "run took $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ] || ! grep -qx 'PASS tb_ctp' $$log || grep -qE '^(%Error|%Fatal|FAIL)' $$log; then \
+	  tail -n 30 $$log; echo "FAIL gate-smoke: exit status $$status, see $$log"; exit 1; \
+	fi
+	$(call readout_check,$(GATE_SMOKE_WORK)/case)
+	@echo "PASS  gate-smoke ($(GATE_SMOKE_NAME))"
