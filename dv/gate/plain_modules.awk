@@ -1,8 +1,10 @@
 # Run over the netlists twice: the first pass finds the modules, the second renames them
 
+# Verilator reserves a double underscore, so runs of other characters become one
 function plain(name) {
   sub(/^\\/, "", name)
-  gsub(/[^A-Za-z0-9_]/, "_", name)
+  gsub(/[^A-Za-z0-9]+/, "_", name)
+  sub(/_$/, "", name)
   return name
 }
 
@@ -12,6 +14,11 @@ FNR == NR {
     sub(/\(.*/, "", name)
     if (substr(name, 1, 1) == "\\") {
       module[name] = plain(name)
+      if (module[name] in taken) {
+        print "plain_modules.awk: two modules become " module[name] > "/dev/stderr"
+        exit 1
+      }
+      taken[module[name]] = 1
     }
   }
   next
