@@ -4,14 +4,47 @@ Known issues
 Each line is a feature not yet built, a missed target, a failing test kept in
 the suite, or a weakness found by a probe or by reasoning, with its reason.
 
-Features not built
-------------------
+Sign-off steps not complete
+---------------------------
 
-- Layout (``make pnr``) has not been run on any unit, so no unit has a routed
-  figure, DRC count or hold slack at the fast corner.
-- The synthesized netlist of the full chip has not passed a whole-chip case in
-  a gate-level simulation. ``make gate-reset`` checks unit netlists from X in
-  Icarus instead (below).
+- Layout (``make pnr``) reached a routed block for tfc (whole) and the two slice modules of hst (``abd_hst_smooth_bin`` and
+  ``abd_hst_scatter_bin``, whole at full size) only. Every other unit stopped before
+  or during detailed routing, so it has no DRC count and no routed slack at either corner, and
+  the requirements' layout check is not met. Detailed routing took 6 to 10 GB at eight threads
+  for 22,000 to 32,000 cells, so two routers filled the 23 GB machine, the kernel killed five
+  routes, and the routes still running at the end of the session were stopped. The best figure
+  of each unit, at the last stage it reached, is in ``syn/README.rst`` (Layout).
+- The layout sizes are larger than planned and some break the rule of two of every slice. The
+  smallest size of acc that keeps two of each has 45,011 cells, above the 40,000 at which a
+  block may be reduced, because every lane carries the full moment and sum widths. hst at 13 phi
+  bins (the least that holds the 13-term window) has 71,162 cells, so hst is laid out as its two
+  slice modules, whole and at full size, and its own logic (row engine, store and merge) has no
+  layout. rdo at its smallest depths still has 90,443 cells (its 1,024-bit tower rows do not
+  shrink with a parameter) and has no layout size. prp is laid out with one lane and one mean,
+  fraction and width. clu's 16-seed window has one middle compare level instead of two, bdt's
+  score sum folds to one adder at two trees, and acc's sort, prefix and route networks are one
+  level deep.
+- The reduced sizes were checked with Verilator lint and slang only. No unit testbench was run at
+  a reduced size, because the testbenches are written for the chip's widths. The full-size RTL
+  after the change passed every test of ``make test``. The parameterized acc send, seeds, bank,
+  route and sort network were proved equal to the earlier RTL by Yosys at the default sizes; the
+  acc merge timed out and the other units were not compared this way.
+- Core inputs are timed from a virtual clock whose 200 ps source latency stands for the clock
+  tree of a neighbouring unit. It is a single estimate: the tree of tfc measured 183 to 206 ps and
+  that of out about 450 ps, so a large block still needs hold buffers on its inputs. The layout
+  runs of bdt, prp, acc, clu, sed, lnk and twr started before this change and used inputs timed
+  from the ideal clock.
+- The synthesized netlist of the full chip has not passed a whole-chip case. It does not fit a
+  flat build here: Icarus needs about 9.5 KB per cell and Verilator about 23 KB per cell
+  instance, for 5.8 million cells. ``make gate-smoke`` verilates each netlist module once as a
+  hierarchical block instead, which we estimate at more than 40 minutes of verilation for the
+  chip, and it has not been run to the end, for the chip or for one unit in the RTL chip. Its
+  build leaves out every bound checker, and the netlist starts from random values in two-state
+  Verilator, not from X.
+- ``make gate-reset`` passes for tfc, unp, twr, prp, sed, lnk, rdo and acc. hst has no result
+  (Icarus was killed by the kernel at 13.3 GB while compiling, and needs about 15 GB), bdt was
+  stopped to free memory, and clu and out were not run. clu has not been checked since its
+  output cell bits were reset in the RTL.
 
 Failing tests and missed coverage
 ---------------------------------
@@ -106,12 +139,13 @@ Deviations and weaknesses
   every event's first row overwrites. A proof of either needs two units
   together and was not written. Rows 6 and 11 are proved equivalent by eqy
   inside ``make mutants``.
-- The mutant table holds 42 rows, 28 in control logic and 14 in data logic by
+- The mutant table holds 40 rows, 27 in control logic and 13 in data logic by
   the table's name rule, not half and half, because the first draws used a rule
   that missed register names with underscores and rows are never removed for
   that. Row 18 left the table when its line moved into the carry-save tree that
   hst and out now share (``rtl/common/abd_csa_tree.v``), and no row was drawn in
-  its place. The 12 rows beyond the first 30 are the shares of twr, bdt and the
+  its place, and rows 9 and 21 left in the same way when the unit sizes became
+  parameters (``dv/mutants/README.rst``). The 12 rows beyond the first 30 are the shares of twr, bdt and the
   readout of rdo, the replacements of two rows whose line was gone or did not
   build, and one hst row drawn when an out-of-memory build failure was first
   taken for a mutant that does not build (the old row was kept and is killed).
@@ -133,11 +167,6 @@ Deviations and weaknesses
 - Three branch arms are reached by no test: the unp dropped-record counter held
   at ``0xFFFFFFFF`` (it needs 2^32 dropped records), and out's late-frame qualify
   and count, which a ``LATENCY`` at or above ``ABD_LATENCY_MIN`` cannot reach.
-- ``make gate-reset`` ran on the netlists of tfc, unp, twr, prp, sed, lnk and rdo
-  (all pass) and of clu, which failed because ``m_clu_cell_valid`` came from the
-  word FIFO without a reset. The RTL now resets and qualifies those bits, but the
-  clu netlist was not synthesized again, so the check has not passed on clu.
-  hst, acc, bdt and out have not been checked.
 - hst forms the slot controls of its scatter slices and the row controls of its
   smoothing slices one cycle early, so that every slice registers its own copy.
   The early controls are taken from the row engine's next-state wires, and the
@@ -158,8 +187,10 @@ Missed targets
   slot. acc alone meets 360 MHz after ``repair_design`` (+176.1 ps). The joined
   chip with hst's first fix was linked (3.7 minutes, 12.9 GB), and its timing
   with ``repair_design`` was stopped after 27 minutes at 16.3 GB without a
-  figure, to make room for CI. hst's second fix and acc's fix have not been
-  synthesized. Unit timing against the port budgets was run with this flow for
+  figure, to make room for CI. acc was synthesized again with its fix (1,302,772 cells) and meets 360 MHz
+  alone before placement (+345.4 ps, ``make synth-timing UNIT=acc``). hst was synthesized again
+  with both fixes but not timed, and the joined chip was not timed again. Unit timing against
+  the port budgets was run with this flow for
   lnk (+453.8 ps), acc and tfc (+1,234.8 ps) only. Full-chip timing needs
   17 to 18 GB and a machine without testbench builds, and ``repair_design`` on
   the chip should be given an hour. ``syn/README.rst`` has every run.

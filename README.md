@@ -55,26 +55,48 @@ The specification is `doc/interface.rst`; design notes are in
 Software sees the registers through `include/abd_ctp_regs.h`. Everything that
 is not built, missed or weak is listed in `doc/known_issues.rst`.
 
+## Status
+
+Every feature of the requirements is built and runs at the top level, and `make test`, `lint`,
+`elab`, `coverage`, `formal` and `mutants` run in CI. Release 1.0 is not declared yet, because
+its sign-off steps outside CI are not complete:
+
+- `make pnr` has routed tfc whole and the smoothing and scatter slices of hst, with no DRC
+  violation and no negative slack at either corner. The other units, laid out at reduced sizes
+  of the same RTL, stopped before or during detailed routing on a machine that could hold only
+  one or two routers in memory, and rdo has no layout size under 90,000 cells.
+- The synthesized netlist of the full chip has not passed a whole-chip case: it does not fit a
+  flat simulator build here, and the hierarchical Verilator build of `make gate-smoke` has not
+  been run to the end. Of the unit netlists, eight leave reset with every control output known
+  in Icarus; hst, bdt, clu and out have no result.
+- The full chip at current RTL has no timing figure. Its last timing, on older hst and acc RTL,
+  failed, and acc alone now meets 360 MHz before placement.
+
+`doc/known_issues.rst` gives each of these with its best figure.
+
 ## Measured results
 
-Measured on this repository's own tests and flows; each figure names the make
-target that produced it.
+Measured on this repository's own tests and flows. Each figure names the make target that
+produced it, and the last column gives the requirement or goal it is held against.
 
-| figure | target | result |
-|---|---|---|
-| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every one of 2000 events at P = 6, 12 and 24 (L = 126, 120, 126), empty to full occupancy, measured on an earlier commit (b09c10f, when these cases ran in `make test`); `make soak` was not run on this commit, whose `make test` runs the first three orbits of each case with every word matching |
-| smallest L with every word matching | `make test-latency` | L_MIN = 115, measured on an earlier commit (114 fails at P = 12 on a design review 11 case); limit 126 |
-| means and fractions against double precision | `make test-prp` | worst error 1 LSB (limit 1) |
-| widths against double precision | `make test-prp` | worst error 1 LSB (limit 2) |
-| worst clu FIFO occupancy | `make test-clu` | 51 of 96 words |
-| readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 23 readout cases, with no lost, duplicated, refused or overflow record where the sender obeys throttle |
-| fraction of crossings with throttle high, 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier, D = 2 | `make throttle-duty` | full packets, sink ready one cycle in four between stalls of up to 2,000 cycles, 2,000 L1As per case on rdo alone (`make soak-readout`): 0.412 at P = 6 (351 full records, 234 rises), 0.228 at P = 12 (169 full, 82 rises), 0.109 at P = 24 (70 full, 16 rises), no lost, duplicated, refused or overflow record; the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As (35 full); the nine light classes: 1 of 3,066 crossings each (28 to 46 L1As) |
-| readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles; see `doc/interface.rst` |
-| deliberate test bugs | `make mutants` | 42 rows; 38 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` |
-| full-chip synthesis, bottom-up with hierarchy kept | `make synth` | 5,789,808 cells and 724 macros; setup slack at the slow corner before placement -5,291.5 ps with 38,862 failing endpoints (35,322 in hst, 3,540 in acc, none between units), on hst and acc RTL that has since been changed to remove those paths; the chip with the current RTL has no figure yet, see `syn/README.rst` |
-| line, branch and cover point coverage | `make coverage` | lines 100.00% (3,763 of 3,763), branches 99.85% (2,000 of 2,003, each RTL branch counted once; lcov's count per instance 97.12%), 68 of 68 cover points (goal 90%, all cover points) |
-| unit netlists leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for tfc, unp, twr, prp, sed, lnk and rdo; clu failed before its output bits were reset in the RTL and has not been run again; hst, acc, bdt and out not run |
-| CI wall time | `.ci/run` | 1,129 s from a clean clone with an empty HOME, eight jobs; aim 30 minutes |
+| figure | make target | result | target |
+|---|---|---|---|
+| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commit 095c86d, before the unit sizes became parameters | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
+| smallest L with every word matching | `make test-latency` | L_MIN = 115 at P = 6 and 12 (114 fails at both), on commit 095c86d | at most 126 |
+| means and fractions against double precision | `make test-prp` | worst error 1 LSB | 1 LSB |
+| widths against double precision | `make test-prp` | worst error 1 LSB | 2 LSB |
+| worst clu FIFO occupancy | `make test-clu` | 51 of 96 words | no cell lost |
+| readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 23 readout cases, with no lost, duplicated, refused or overflow record where the sender obeys throttle | every word and the throttle of every crossing |
+| throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 095c86d); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
+| readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
+| deliberate test bugs | `make mutants` | 42 rows; 38 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
+| line, branch and cover point coverage | `make coverage` | LINECOV | 90%, every cover point |
+| full-chip synthesis | `make synth` | 5,789,808 cells and 724 macros (earlier hst and acc RTL); one full-chip timing, on hst and acc RTL since changed, failed by 5,291.5 ps at 38,862 endpoints inside hst and acc; the current RTL has no full-chip timing, see `syn/README.rst` | 360 MHz at the slow corner |
+| acc alone at full size, current RTL, before placement | `make synth-timing UNIT=acc` | +345.4 ps worst setup slack at WC, 1,302,772 cells, 0 failing endpoints | 360 MHz at WC |
+| layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +1,103.3 ps at WC and +1,555.7 ps at BC, hold +26.1 ps and +11.4 ps; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; the other units at their reduced sizes stopped before or during detailed routing, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
+| netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for tfc, unp, twr, prp, sed, lnk, rdo and acc (acc: 1,303,794 cells, 12.3 GB in Icarus); no result for hst (Icarus killed by the kernel at 13.3 GB) or bdt (stopped to free memory); clu and out not run | every control output known |
+| synthesized netlist in a whole-chip case | `make gate-smoke` | not run: the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.8 million cells), and the hierarchical Verilator build was not run to the end; the smoke case itself passes on the RTL (`make test-top-smoke`) | the full-chip netlist passes one whole-chip case |
+| CI wall time | `.ci/run` | CITIME | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
 once, with up to eight jobs each, and runs `make coverage` on the data of
@@ -106,6 +128,10 @@ the targets. Outside CI, `make soak` runs the 2000-event occupancy cases and
 the readout soak runs (`make soak-readout` alone runs the latter),
 `make test-latency` measures L_MIN, `make throttle-duty` prints the throttle
 table, `make synth [UNIT=<unit>]` synthesizes and times the chip or one unit,
-and `make gate-reset GATE_UNIT=<unit>` checks a unit netlist from X through
-reset in Icarus. The tools are Verilator, slang, Yosys (with `read_slang`),
-SymbiYosys, Icarus, lcov and Python 3 with NumPy.
+`make pnr UNIT=<unit> [PART=<module>]` lays out a unit at its layout size (or
+one of its modules whole) and `make pnr-report` prints one row per layout run,
+`make gate-reset GATE_UNIT=<unit>` checks a unit netlist from X through reset
+in Icarus, and `make gate-smoke [GATE_SMOKE_UNITS=<units>]` plays the smoke
+case on the synthesized netlists in Verilator (`dv/gate/README.rst`). The tools
+are Verilator, slang, Yosys (with `read_slang`), SymbiYosys, Icarus, lcov,
+OpenROAD with its flow scripts and Python 3 with NumPy.
