@@ -20,7 +20,9 @@ Sign-off steps not complete
   bins (the least that holds the 13-term window) has 71,162 cells, so hst is laid out as its two
   slice modules, whole and at full size, and its own logic (row engine, store and merge) has no
   layout. rdo at its smallest depths still has 90,443 cells (its 1,024-bit tower rows do not
-  shrink with a parameter) and has no layout size. prp is laid out with one lane and one mean,
+  shrink with a parameter), so it has size lines for two parts, the readout path and the tower
+  ring, neither of which was run, and its APB slave, register file, pointer table and throttle
+  are in no part. prp is laid out with one lane and one mean,
   fraction and width. clu's 16-seed window has one middle compare level instead of two, bdt's
   score sum folds to one adder at two trees, and acc's sort, prefix and route networks are one
   level deep.
