@@ -26,6 +26,9 @@ Sign-off steps not complete
   fraction and width. clu's 16-seed window has one middle compare level instead of two, bdt's
   score sum folds to one adder at two trees, and acc's sort, prefix and route networks are one
   level deep.
+- The hst slice layouts hold every port to the 800 ps budgets, so they include no wire between
+  slices or from the store's read port, and hst's merge, row engine and store have no layout
+  figure.
 - The reduced sizes were checked with Verilator lint and slang only. No unit testbench was run at
   a reduced size, because the testbenches are written for the chip's widths. The full-size RTL
   after the change passed every test of ``make test``. The parameterized acc send, seeds, bank,
