@@ -30,10 +30,11 @@ Sign-off steps not complete
   slices or from the store's read port, and hst's merge, row engine and store have no layout
   figure.
 - The reduced sizes were checked with Verilator lint and slang only. No unit testbench was run at
-  a reduced size, because the testbenches are written for the chip's widths. The full-size RTL
-  after the change passed every test of ``make test``. The parameterized acc send, seeds, bank,
-  route and sort network were proved equal to the earlier RTL by Yosys at the default sizes; the
-  acc merge timed out and the other units were not compared this way.
+  a reduced size, because the testbenches and the model are written for the chip's widths. At
+  full size, Yosys proved the parameterized unp, twr (its top with a stub slot, and the slot),
+  and acc's send, seeds, bank, route and sort network equal to the RTL before the change. acc's
+  merge timed out, and hst, sed, clu, prp, bdt, out, lnk and rdo were not compared this way;
+  they rest on their unit tests and ``make test``.
 - Core inputs are timed from a virtual clock whose 200 ps source latency stands for the clock
   tree of a neighbouring unit. It is a single estimate: the tree of tfc measured 183 to 206 ps and
   that of out about 450 ps, so a large block still needs hold buffers on its inputs. The layout
