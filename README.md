@@ -93,7 +93,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | line, branch and cover point coverage | `make coverage` | LINECOV | 90%, every cover point |
 | full-chip synthesis | `make synth` | 5,789,808 cells and 724 macros (earlier hst and acc RTL); one full-chip timing, on hst and acc RTL since changed, failed by 5,291.5 ps at 38,862 endpoints inside hst and acc; the current RTL has no full-chip timing, see `syn/README.rst` | 360 MHz at the slow corner |
 | acc alone at full size, current RTL, before placement | `make synth-timing UNIT=acc` | +345.4 ps worst setup slack at WC, 1,302,772 cells, 0 failing endpoints | 360 MHz at WC |
-| layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +1,103.3 ps at WC and +1,555.7 ps at BC, hold +26.1 ps and +11.4 ps; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; the other units at their reduced sizes stopped before or during detailed routing, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
+| layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +978.7 ps at WC and +1,388.0 ps at BC, hold +49.9 ps and +14.7 ps; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; the other units at their reduced sizes stopped before or during detailed routing, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for tfc, unp, twr, prp, sed, lnk, rdo and acc (acc: 1,303,794 cells, 12.3 GB in Icarus); no result for hst (Icarus killed by the kernel at 13.3 GB) or bdt (stopped to free memory); clu and out not run | every control output known |
 | synthesized netlist in a whole-chip case | `make gate-smoke` | not run: the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.8 million cells), and the hierarchical Verilator build was not run to the end; the smoke case itself passes on the RTL (`make test-top-smoke`) | the full-chip netlist passes one whole-chip case |
 | CI wall time | `.ci/run` | CITIME | 30 minutes |
