@@ -56,10 +56,14 @@ Failing tests and missed coverage
 ---------------------------------
 
 No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. One
-``.ci/run`` from a clean clone passed 83 tests of ``make test`` with 0 failures,
-and ``make coverage`` gave lines 100.00% (3,763 of 3,763), branches 99.85%
-(2,000 of 2,003, each RTL branch counted once) and 68 of 68 cover points. The
-rule for counting branches and the exclusions are in ``doc/test_plan.rst``.
+``.ci/run`` from a clean clone of commit 293d682 passed 85 tests of
+``make test`` with 0 failures, 40 mutant rows with none surviving unproved, and
+``make coverage`` gave lines 99.79% (3,769 of 3,777), branches 99.85% (2,009 of
+2,012, each RTL branch counted once) and 68 of 68 cover points. The eight unhit
+lines are ``level_count`` in ``rtl/out/abd_out_energy_sum.v``, a constant
+function that only elaboration calls, like those excluded in
+``dv/tests/coverage_exclusions.vlt``; it is not excluded. The rule for counting
+branches and the exclusions are in ``doc/test_plan.rst``.
 
 Deviations and weaknesses
 -------------------------
