@@ -837,6 +837,11 @@ checkers (68 of 68) is hit in it.
      - 100.00% (3,763 of 3,763)
      - 99.85% (2,000 of 2,003)
      - 97.12% (10,975 of 11,300)
+   * - ``.ci/run`` at commit ``293d682``, ``make test`` (85 tests) and
+       ``make coverage``
+     - 99.79% (3,769 of 3,777)
+     - 99.85% (2,009 of 2,012)
+     - 97.00% (11,013 of 11,354)
 
 Of the 531 arms missed in the second row, 517 sat in the constant functions and
 4 in the seed table's default arm, the width clamp and the seed row
@@ -844,11 +849,16 @@ fall-through, all of which are now excluded. The bank-0 table writes and reads
 of unp (5 arms) and the capped ``OUT_COUNT`` of out (1 arm) are now reached by
 their unit tests. The 157 lines missed before were 150 lines of the constant
 functions, the seed table's default line and 6 lines of the unp bank-0 paths.
+The eight lines missed in the last row are ``level_count`` of
+``abd_out_energy_sum.v``, a constant function added when out's sizes became
+parameters, which only elaboration calls and which is not excluded.
 
 Branches still missed
 ~~~~~~~~~~~~~~~~~~~~~
 
-These three arms were reached by no run of ``make test`` in the CI run above:
+These three arms were reached by no run of ``make test`` in the CI runs above
+(line numbers of commit ``4b228af``; the unit sizes have since become parameters
+and moved them to 128, 173 and 465):
 
 - ``abd_unp_tables.v`` line 114, the dropped-record counter held at
   ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.
