@@ -11,8 +11,9 @@ Sign-off steps not complete
   ``abd_hst_scatter_bin``, whole at full size) only. Every other unit stopped before
   or during detailed routing, so it has no DRC count and no routed slack at either corner, and
   the requirements' layout check is not met. Detailed routing took 6 to 10 GB at eight threads
-  for 22,000 to 32,000 cells, so two routers filled the 23 GB machine, the kernel killed five
-  routes, and the routes still running at the end of the session were stopped. The best figure
+  for 22,000 to 32,000 cells, so two routers filled the 23 GB machine, the kernel killed four
+  routes, and the routes still running were stopped unfinished so that CI could run alone. The
+  best figure
   of each unit, at the last stage it reached, is in ``syn/README.rst`` (Layout).
 - The layout sizes are larger than planned and some break the rule of two of every slice. The
   smallest size of acc that keeps two of each has 45,011 cells, above the 40,000 at which a
