@@ -64,7 +64,8 @@ its sign-off steps outside CI are not complete:
 - `make pnr` has routed tfc whole and the smoothing and scatter slices of hst, with no DRC
   violation and no negative slack at either corner. The other units, laid out at reduced sizes
   of the same RTL, stopped before or during detailed routing on a machine that could hold only
-  one or two routers in memory, and rdo has no layout size under 90,000 cells.
+  one or two routers in memory. rdo, 90,000 cells at its smallest depths, has two part sizes
+  that were not run.
 - The synthesized netlist of the full chip has not passed a whole-chip case: it does not fit a
   flat simulator build here, and the hierarchical Verilator build of `make gate-smoke` has not
   been run to the end. Of the unit netlists, eight leave reset with every control output known
