@@ -31,6 +31,7 @@ PNR_NAME = $(UNIT)$(if $(PART),_$(PART))
 PNR_TOP = abd_$(PNR_NAME)
 PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_NAME))
+PNR_FLOW = $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) WORK_HOME=$(abspath $(PNR_WORK))
 
 .PHONY: pnr pnr-report
 
@@ -48,14 +49,12 @@ pnr:
 	echo "$(PNR_PARAMS)" > $(PNR_WORK)/params; \
 	for stage in grt finish; do \
 	  wrap=; if [ $$stage = finish ]; then wrap="$(PNR_ROUTE_WRAP)"; fi; \
-	  TMPDIR=/tmp timeout $(PNR_TIMEOUT) $$wrap $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) \
-	    WORK_HOME=$(abspath $(PNR_WORK)) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=0 \
-	    $$stage >> $(PNR_WORK)/flow.log 2>&1 || { status=$$?; break; }; \
+	  TMPDIR=/tmp timeout $(PNR_TIMEOUT) $$wrap $(PNR_FLOW) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" \
+	    SYNTH_HIERARCHICAL=0 $$stage >> $(PNR_WORK)/flow.log 2>&1 || { status=$$?; break; }; \
 	done; \
 	echo "$$(( $$(date +%s) - start )) $$status" > $(PNR_WORK)/flow.status; \
 	if [ $$status -eq 0 ]; then \
-	  TMPDIR=/tmp ABD_PNR_REPORT=$(abspath $(PNR_WORK))/corners.rpt timeout 1800 \
-	    $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) WORK_HOME=$(abspath $(PNR_WORK)) \
+	  TMPDIR=/tmp ABD_PNR_REPORT=$(abspath $(PNR_WORK))/corners.rpt timeout 1800 $(PNR_FLOW) \
 	    run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl > $(PNR_WORK)/corners.log 2>&1 || status=$$?; \
 	fi; \
 	python3 syn/pnr_report.py $(PNR_WORK) || status=1; \
