@@ -1,5 +1,7 @@
 module abd_hst_checker #(
-    parameter int RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE
+    parameter int RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE,
+    parameter int TOTAL_COPIES = 1,
+    parameter int TOTALS_WIDTH = RECORDS_PER_CYCLE * (`ABD_ENERGY_WIDTH + 5)
 ) (
     input logic                                              clk,
     input logic                                              rst,
@@ -31,6 +33,7 @@ module abd_hst_checker #(
     input logic [1:0]                                        upcoming_low_slot,
     input logic [1:0]                                        upcoming_high_slot,
     input logic [2:0]                                        upcoming_taken,
+    input logic [TOTAL_COPIES*TOTALS_WIDTH-1:0]              merged_total,
     input logic [1:0]                                        write_lane_valid,
     input logic                                              store_half_reg,
     input logic [1:0]                                        read_lane_valid_reg,
@@ -120,6 +123,16 @@ module abd_hst_checker #(
   event_handover :
   assert property (@(posedge clk) disable iff (rst)
     event_start |-> !engine_active_reg || engine_end);
+
+  // MERGED TOTAL COPIES
+  // Each group of scatter slices reads its own register copy of the merged totals
+  generate
+    for (genvar copy = 1; copy < TOTAL_COPIES; copy++) begin : g_total_copy
+      total_copy_matches_first :
+      assert property (@(posedge clk) disable iff (rst)
+        merged_total[copy*TOTALS_WIDTH+:TOTALS_WIDTH] == merged_total[0+:TOTALS_WIDTH]);
+    end
+  endgenerate
 
   // HISTOGRAM STORE PORTS
   // Each bank is one 1R1W macro array, so a bank takes at most one write and one read per cycle.
@@ -275,7 +288,9 @@ module abd_hst_checker #(
 endmodule
 
 bind abd_hst abd_hst_checker #(
-    .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE)
+    .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE),
+    .TOTAL_COPIES(TOTAL_COPIES),
+    .TOTALS_WIDTH(TOTALS_WIDTH)
 ) u_abd_hst_checker (
     .clk(clk),
     .rst(rst),
@@ -307,6 +322,7 @@ bind abd_hst abd_hst_checker #(
     .upcoming_low_slot(upcoming_low_slot),
     .upcoming_high_slot(upcoming_high_slot),
     .upcoming_taken(upcoming_taken),
+    .merged_total(merged_total),
     .write_lane_valid(write_lane_valid),
     .store_half_reg(store_half_reg),
     .read_lane_valid_reg(read_lane_valid_reg),

@@ -160,14 +160,20 @@ module abd_hst #(
   endgenerate
 
   // MERGE EQUAL BINS
+  // Every group of scatter slices reads its own register copy of the merged totals
+  localparam SLICES_PER_COPY = 16;
+  localparam TOTAL_COPIES = (BINS + SLICES_PER_COPY - 1) / SLICES_PER_COPY;
+  localparam TOTALS_WIDTH = ENTRIES * TOTAL_WIDTH;  // one copy
+
   wire [ENTRIES-1:0] merged_end;
   wire [ENTRIES*KEY_WIDTH-1:0] merged_key;
-  wire [ENTRIES*TOTAL_WIDTH-1:0] merged_total;
+  wire [TOTAL_COPIES*TOTALS_WIDTH-1:0] merged_total;  // copy c at bits c*TOTALS_WIDTH
 
   abd_hst_merge #(
       .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE),
       .KEY_WIDTH(KEY_WIDTH),
-      .TOTAL_WIDTH(TOTAL_WIDTH)
+      .TOTAL_WIDTH(TOTAL_WIDTH),
+      .COPIES(TOTAL_COPIES)
   ) u_merge (
       .clk(clk),
       .rst(rst),
@@ -396,6 +402,8 @@ module abd_hst #(
 
   generate
     for (phi_bin = 0; phi_bin < BINS; phi_bin = phi_bin + 1) begin : g_bin
+      localparam COPY = phi_bin / SLICES_PER_COPY;
+
       wire [SLOTS*HIST_WIDTH-1:0] bin_accumulator;
 
       abd_hst_scatter_bin #(
@@ -405,7 +413,7 @@ module abd_hst #(
           .rst(rst),
           .s_lower_match(bin_match[(phi_bin*2)*ENTRIES+:ENTRIES]),
           .s_upper_match(bin_match[(phi_bin*2+1)*ENTRIES+:ENTRIES]),
-          .s_total(merged_total),
+          .s_total(merged_total[COPY*TOTALS_WIDTH+:TOTALS_WIDTH]),
           .s_next_accumulate(upcoming_accumulate),
           .s_next_low_slot(upcoming_low_slot),
           .s_next_high_slot(upcoming_high_slot),

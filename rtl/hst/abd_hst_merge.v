@@ -4,16 +4,17 @@
 module abd_hst_merge #(
     parameter RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE,
     parameter KEY_WIDTH = 9,
-    parameter TOTAL_WIDTH = 21
+    parameter TOTAL_WIDTH = 21,
+    parameter COPIES = 1
 ) (
-    input                                                clk,
-    input                                                rst,
-    input      [                  RECORDS_PER_CYCLE-1:0] s_valid,
-    input      [        RECORDS_PER_CYCLE*KEY_WIDTH-1:0] s_key,
-    input      [RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] s_energy,
-    output reg [                  RECORDS_PER_CYCLE-1:0] m_end,
-    output reg [        RECORDS_PER_CYCLE*KEY_WIDTH-1:0] m_key,
-    output reg [      RECORDS_PER_CYCLE*TOTAL_WIDTH-1:0] m_total
+    input                                                 clk,
+    input                                                 rst,
+    input      [                   RECORDS_PER_CYCLE-1:0] s_valid,
+    input      [         RECORDS_PER_CYCLE*KEY_WIDTH-1:0] s_key,
+    input      [ RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] s_energy,
+    output reg [                   RECORDS_PER_CYCLE-1:0] m_end,
+    output reg [         RECORDS_PER_CYCLE*KEY_WIDTH-1:0] m_key,
+    output     [COPIES*RECORDS_PER_CYCLE*TOTAL_WIDTH-1:0] m_total
 );
 
   localparam ENTRIES = RECORDS_PER_CYCLE;
@@ -155,8 +156,21 @@ module abd_hst_merge #(
   end
 
   always @(posedge clk) begin
-    m_key   <= reduced_key_reg;
-    m_total <= total_next;
+    m_key <= reduced_key_reg;
   end
+
+  // TOTAL COPIES
+  // Each group of scatter slices gets its own register copy of the totals, because one driver
+  // cannot reach every slice across the kept slice boundaries in a cycle. The copies share their
+  // input, so Yosys merges them unless their always block is marked keep (keep on the register
+  // alone does not stop it).
+  (* keep *) reg [COPIES*ENTRIES*TOTAL_WIDTH-1:0] total_copy_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    total_copy_reg <= {COPIES{total_next}};
+  end
+
+  assign m_total = total_copy_reg;
 
 endmodule
