@@ -67,6 +67,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc.v" -match "*'s_sed_rows_done
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc.v" -match "*'record'*"
 // The low bits of a seed ID equal the table column by construction
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_seeds.v" -match "*'id'*"
+// The bank copies take only the tag bits of the next send sequence number
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_send.v" -match "*'send_seq_next'*"
 // The accumulator checker binds its bank, seed and hand-off parts to the submodules they watch
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_acc_checker.sv"
 // The accumulator checks read the slot, energy and count fields of wider words
@@ -75,6 +77,8 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'da
 lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'increment'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'csum'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'s_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'send_seq'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'group_reg'*"
 
 // The register file testbench reads only the fields it checks of the words it receives
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/rdo/tb_rdo.sv"

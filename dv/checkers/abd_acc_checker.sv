@@ -294,23 +294,34 @@ module abd_acc_seeds_checker (
 
 endmodule
 
-module abd_acc_send_checker (
-    input logic                        clk,
-    input logic                        rst,
-    input logic                        end_valid,
-    input logic                        end_half,
-    input logic [`ABD_SEQ_WIDTH-1:0]   end_seq,
-    input logic                        word_valid,
-    input logic [`ABD_SEQ_WIDTH-1:0]   word_seq,
-    input logic [1:0]                  ended_reg,
-    input logic [1:0]                  seed_live,
-    input logic [2*`ABD_SEQ_WIDTH-1:0] seed_seq,
-    input logic [1:0]                  seed_count_final,
-    input logic [2*8-1:0]              seed_known_count,
-    input logic [2*8-1:0]              seed_count,
-    input logic                        send_end,
-    input logic                        half
+module abd_acc_send_checker #(
+    parameter int BANKS = `ABD_ACC_BANKS,
+    parameter int LANES = `ABD_ACC_SEND_LANES,
+    parameter int SLOT_WIDTH = `ABD_ACC_SLOT_WIDTH
+) (
+    input logic                                      clk,
+    input logic                                      rst,
+    input logic                                      end_valid,
+    input logic                                      end_half,
+    input logic [`ABD_SEQ_WIDTH-1:0]                 end_seq,
+    input logic                                      word_valid,
+    input logic [`ABD_SEQ_WIDTH-1:0]                 word_seq,
+    input logic [1:0]                                ended_reg,
+    input logic [1:0]                                seed_live,
+    input logic [2*`ABD_SEQ_WIDTH-1:0]               seed_seq,
+    input logic [1:0]                                seed_count_final,
+    input logic [2*8-1:0]                            seed_known_count,
+    input logic [2*8-1:0]                            seed_count,
+    input logic                                      send_end,
+    input logic                                      half,
+    input logic [`ABD_SEQ_WIDTH-1:0]                 send_seq,
+    input logic [`ABD_SEED_ID_WIDTH-$clog2(LANES):0] group_reg,
+    input logic [BANKS*`ABD_ACC_TAG_WIDTH-1:0]       tag_copy_reg,
+    input logic [BANKS*SLOT_WIDTH-1:0]               slot_copy_reg
 );
+
+  localparam int TAG_WIDTH = `ABD_ACC_TAG_WIDTH;
+  localparam int COLUMN_BITS = $clog2(BANKS / LANES);
 
   // An event ends on the clu side only after its seed stream has ended
   seeds_final_at_event_end :
@@ -328,6 +339,18 @@ module abd_acc_send_checker (
   assert property (@(posedge clk) disable iff (rst)
       word_valid |-> seed_live[word_seq[0]] && seed_seq[word_seq[0]*16+:16] == word_seq);
 
+  // BANK COPIES
+  // Every bank's copy of the tag and slot equals the send state, from the first cycle after reset
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_copy
+    tag_copy_matches_send_seq :
+    assert property (@(posedge clk) disable iff (rst)
+        tag_copy_reg[bank*TAG_WIDTH+:TAG_WIDTH] == send_seq[TAG_WIDTH-1:0]);
+
+    slot_copy_matches_group :
+    assert property (@(posedge clk) disable iff (rst)
+        slot_copy_reg[bank*SLOT_WIDTH+:SLOT_WIDTH] == group_reg[COLUMN_BITS+:SLOT_WIDTH]);
+  end
+
 endmodule
 
 bind abd_acc abd_acc_checker u_checker (.*);
@@ -336,4 +359,10 @@ bind abd_acc_bank abd_acc_bank_checker u_bank_checker (.*);
 
 bind abd_acc_seeds abd_acc_seeds_checker u_seeds_checker (.*);
 
-bind abd_acc_send abd_acc_send_checker u_send_checker (.*);
+bind abd_acc_send abd_acc_send_checker #(
+    .BANKS(BANKS),
+    .LANES(LANES),
+    .SLOT_WIDTH(SLOT_WIDTH)
+) u_send_checker (
+    .*
+);

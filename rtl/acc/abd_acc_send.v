@@ -126,6 +126,8 @@ module abd_acc_send #(
   reg armed_next;
   reg half_next;
   reg [GROUP_WIDTH-1:0] group_next;
+  reg [SEQ_WIDTH-1:0] word_seq_next[0:1];
+  reg [SEQ_WIDTH-1:0] ended_seq_next[0:1];
 
   always @(*) begin
     word_live_next = word_live_reg;
@@ -133,6 +135,10 @@ module abd_acc_send #(
     armed_next = armed_reg;
     half_next = half_reg;
     group_next = group_reg;
+    word_seq_next[0] = word_seq_reg[0];
+    word_seq_next[1] = word_seq_reg[1];
+    ended_seq_next[0] = ended_seq_reg[0];
+    ended_seq_next[1] = ended_seq_reg[1];
 
     if (send_group) group_next = group_reg + GROUP_ONE;
     if (send_end) begin
@@ -141,10 +147,14 @@ module abd_acc_send #(
       group_next = {GROUP_WIDTH{1'b0}};
     end
 
-    if (word_valid) word_live_next[word_half] = 1'b1;
+    if (word_valid) begin
+      word_live_next[word_half] = 1'b1;
+      word_seq_next[word_half]  = word_seq;
+    end
     if (end_valid) begin
       word_live_next[end_half] = 1'b0;
       ended_next[end_half] = 1'b1;
+      ended_seq_next[end_half] = end_seq;
     end
 
     // The first event after reset decides which half is sent first
@@ -192,13 +202,15 @@ module abd_acc_send #(
   end
 
   always @(posedge clk) begin
+    word_seq_reg[0]  <= word_seq_next[0];
+    word_seq_reg[1]  <= word_seq_next[1];
+    ended_seq_reg[0] <= ended_seq_next[0];
+    ended_seq_reg[1] <= ended_seq_next[1];
     if (word_valid) begin
-      word_seq_reg[word_half] <= word_seq;
       floor_reg[word_half] <= word_floor;
       unclustered_reg[word_half] <= word_total;
     end
     if (end_valid) begin
-      ended_seq_reg[end_half] <= end_seq;
       ended_count_reg[end_half] <= seed_count[end_half*8+:8];
       ended_seed_cap_reg[end_half] <= seed_cap[end_half];
       ended_window_cap_reg[end_half] <= seed_window_cap[end_half];
@@ -230,20 +242,19 @@ module abd_acc_send #(
   // Every bank gets its own register copy of the tag and slot, because one driver cannot reach
   // the 32 banks of the full size in a cycle and no buffer tree can be built across the kept bank boundaries. The
   // copies load the values that send_seq and group_reg will have, so they add no latency.
+  // Reset is applied here and not in half_next and group_next, because those also drive the seed
+  // read port.
   wire half_after = rst ? 1'b0 : half_next;
   wire [1:0] ended_after = rst ? 2'b00 : ended_next;
-  wire [TAG_WIDTH-1:0] ended_tag_after = end_valid && end_half == half_after ?
-      end_seq[TAG_WIDTH-1:0] : ended_seq_reg[half_after][TAG_WIDTH-1:0];
-  wire [TAG_WIDTH-1:0] word_tag_after = word_valid && word_half == half_after ?
-      word_seq[TAG_WIDTH-1:0] : word_seq_reg[half_after][TAG_WIDTH-1:0];
-  wire [TAG_WIDTH-1:0] tag_after = ended_after[half_after] ? ended_tag_after : word_tag_after;
+  wire [SEQ_WIDTH-1:0] send_seq_next =
+      ended_after[half_after] ? ended_seq_next[half_after] : word_seq_next[half_after];
   wire [SLOT_WIDTH-1:0] slot_after = rst ? {SLOT_WIDTH{1'b0}} : group_next[COLUMN_BITS+:SLOT_WIDTH];
 
   (* keep *) reg [BANKS*TAG_WIDTH-1:0] tag_copy_reg;
   (* keep *) reg [BANKS*SLOT_WIDTH-1:0] slot_copy_reg;
 
   always @(posedge clk) begin
-    tag_copy_reg  <= {BANKS{tag_after}};
+    tag_copy_reg  <= {BANKS{send_seq_next[TAG_WIDTH-1:0]}};
     slot_copy_reg <= {BANKS{slot_after}};
   end
 
