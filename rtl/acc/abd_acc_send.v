@@ -241,9 +241,10 @@ module abd_acc_send #(
 
   // Every bank gets its own register copy of the tag and slot, because one driver cannot reach
   // the 32 banks of the full size in a cycle and no buffer tree can be built across the kept bank boundaries. The
-  // copies load the values that send_seq and group_reg will have, so they add no latency.
-  // Reset is applied here and not in half_next and group_next, because those also drive the seed
-  // read port.
+  // copies load the values that send_seq and group_reg will have, so they add no latency. The
+  // copies share their input, so Yosys merges them unless their always block is marked keep (keep
+  // on the registers alone does not stop it). Reset is applied here and not in half_next and
+  // group_next, because those also drive the seed read port.
   wire half_after = rst ? 1'b0 : half_next;
   wire [1:0] ended_after = rst ? 2'b00 : ended_next;
   wire [SEQ_WIDTH-1:0] send_seq_next =
@@ -253,6 +254,7 @@ module abd_acc_send #(
   (* keep *) reg [BANKS*TAG_WIDTH-1:0] tag_copy_reg;
   (* keep *) reg [BANKS*SLOT_WIDTH-1:0] slot_copy_reg;
 
+  (* keep *)
   always @(posedge clk) begin
     tag_copy_reg  <= {BANKS{send_seq_next[TAG_WIDTH-1:0]}};
     slot_copy_reg <= {BANKS{slot_after}};
