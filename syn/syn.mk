@@ -48,8 +48,8 @@ fi
 endef
 
 # The report must hold every section, or the run counts as failed
-SYN_SECTIONS := '^design ' '^corner ' '^cells ' '^worst setup slack ' '^failing endpoints ' '^path 1 ' \
-  '^path classes' $(if $(UNIT),,'^unit cells' '^failing endpoints by unit')
+SYN_SECTIONS := '^design ' '^corner ' '^cells ' '^worst setup slack ' '^failing endpoints ' \
+  '^nets over 64 loads' '^path 1 ' '^path classes' $(if $(UNIT),,'^unit cells' '^failing endpoints by unit')
 
 # $(call syn_close,STEP,STATUS,START) adds the outcome to the report, prints it and sets the exit status
 define syn_close

@@ -111,6 +111,77 @@ if {$linked != $cells} {
   error "the linked netlist holds $linked instances, the synthesis statistics $cells"
 }
 
+# NETS OVER 64 LOADS
+# abc buffers a net only inside its own kept module, so a net whose loads sit in other kept
+# modules keeps a single driver. Such nets are listed before repair_design resizes their drivers.
+# The kept module of a cell is its hierarchical name without the cell, and the top counts as one.
+proc kept_module {name} {
+  set parts [split $name /]
+  return [join [lrange $parts 0 end-2] /]
+}
+
+proc fanout_lines {fanout_limit listed} {
+  set check_file [file rootname $::report_file].fanout
+  set_max_fanout $fanout_limit [current_design]
+  report_check_types -max_fanout -violators -no_line_splits > $check_file
+  set channel [open $check_file]
+  set text [read $channel]
+  close $channel
+  file delete $check_file
+  set rows {}
+  set crossing 0
+  foreach {match name} [regexp -all -inline -line {^(\S+)\s+\S+\s+\S+\s+\S+ \(VIOLATED\)$} $text] {
+    set driver [get_pins -quiet $name]
+    if {[llength $driver]} {
+      set instance [get_cells -of_objects $driver]
+      if {[get_property $instance is_macro]} {
+        set kind macro
+      } elseif {[llength [get_pins -quiet -of_objects $instance -filter is_register_clock]]} {
+        set kind register
+      } else {
+        set kind logic
+      }
+      set home [kept_module $name]
+    } else {
+      set kind "input port"
+      set home ""
+    }
+    # A port's net carries the port's name
+    set net [expr {$kind eq "input port" ? [get_nets $name] : [get_nets -of_objects $driver]}]
+    set modules [dict create]
+    set loads 0
+    foreach pin [get_pins -quiet -of_objects $net -filter "direction == input"] {
+      dict set modules [kept_module [get_full_name $pin]] 1
+      incr loads
+    }
+    foreach port [get_ports -quiet -of_objects $net -filter "direction == output"] {
+      dict set modules "" 1
+      incr loads
+    }
+    set kept [dict size $modules]
+    set crosses [expr {$kept > 1 || ![dict exists $modules $home]}]
+    incr crossing $crosses
+    lappend rows [list $loads $kept $kind [expr {$crosses ? "yes" : "no"}] $name]
+  }
+  # The limit only finds the nets, so it is lifted again before repair_design sees it
+  set_max_fanout 1e9 [current_design]
+
+  set lines [list "nets over $fanout_limit loads"]
+  lappend lines "  [llength $rows] nets, $crossing with loads outside the driver's kept module"
+  lappend lines [format "  %7s %6s %-10s %-8s %s" loads kept driver crosses "driver pin"]
+  set rows [lsort -integer -decreasing -index 0 [lsort -dictionary -index 4 $rows]]
+  foreach row [lrange $rows 0 [expr {$listed - 1}]] {
+    lappend lines [format "  %7d %6d %-10s %-8s %s" {*}$row]
+  }
+  if {$rows eq ""} {
+    lappend lines "  none"
+  }
+  return $lines
+}
+
+set fanout_report [fanout_lines 64 50]
+puts [join $fanout_report \n]
+
 # REPAIR
 # Before placement no net has a buffer tree, and abc cannot buffer a net whose loads sit in other
 # kept modules. The nets are repaired for slew, capacitance and fanout as the flow does after
@@ -136,6 +207,8 @@ puts $report [format "worst setup slack %.1f ps" [sta::worst_slack -max -corner 
 puts $report [format "total negative slack %.1f ps" [sta::total_negative_slack -max -corner WC]]
 set violations [sta::endpoint_violation_count max]
 puts $report "failing endpoints $violations"
+puts $report ""
+puts $report [join $fanout_report \n]
 puts $report ""
 
 # UNITS
