@@ -21,6 +21,8 @@ module abd_clu_checker (
     input logic                                               cfg_hit,
     input logic                                               store_valid,
     input logic [6:0]                                         store_address,
+    input logic                                               write_valid_reg,
+    input logic [6:0]                                         write_address_reg,
     input logic                                               send_valid,
     input logic [6:0]                                         send_address,
     input logic [15:0]                                        send_seq,
@@ -28,6 +30,8 @@ module abd_clu_checker (
     input logic [15:0]                                        end_seq,
     input logic                                               s3_valid_reg,
     input logic [15:0]                                        s3_seq_reg,
+    input logic                                               s4_valid_reg,
+    input logic [6:0]                                         s4_address_reg,
     input logic [`ABD_SEED_ID_WIDTH-1:0]                      window_base,
     input logic [`ABD_SEED_WINDOW-1:0]                        window_seed_valid,
     input logic                                               m_clu_valid,
@@ -45,7 +49,8 @@ module abd_clu_checker (
   // HANDSHAKES
   no_x_after_reset :
   assert property (@(posedge clk) disable iff (rst)
-    !$isunknown({m_clu_valid, m_clu_event_end, store_valid, send_valid, end_valid}));
+    !$isunknown({m_clu_valid, m_clu_event_end, store_valid, write_valid_reg, send_valid,
+                 end_valid}));
 
   cfg_answer_next_cycle :
   assert property (@(posedge clk) disable iff (rst) cfg_hit |-> $past(cfg_valid));
@@ -53,6 +58,19 @@ module abd_clu_checker (
   no_read_of_word_being_written :
   assert property (@(posedge clk) disable iff (rst)
     send_valid && store_valid |-> send_address != store_address);
+
+  // The RAMs write a stored word one cycle late, so neither read port may meet it in the register
+  no_read_of_word_in_write_register :
+  assert property (@(posedge clk) disable iff (rst)
+    send_valid && write_valid_reg |-> send_address != write_address_reg);
+
+  no_payload_read_of_word_in_write_register :
+  assert property (@(posedge clk) disable iff (rst)
+    s4_valid_reg && write_valid_reg |-> s4_address_reg != write_address_reg);
+
+  write_register_follows_store :
+  assert property (@(posedge clk) disable iff (rst)
+    store_valid |=> write_valid_reg && write_address_reg == $past(store_address));
 
   window_follows_send :
   assert property (@(posedge clk) disable iff (rst) send_valid |-> ##3 s3_valid_reg);
@@ -307,6 +325,8 @@ bind abd_clu abd_clu_checker u_checker (
     .cfg_hit(cfg_hit),
     .store_valid(store_valid),
     .store_address(store_address),
+    .write_valid_reg(write_valid_reg),
+    .write_address_reg(write_address_reg),
     .send_valid(send_valid),
     .send_address(send_address),
     .send_seq(send_seq),
@@ -314,6 +334,8 @@ bind abd_clu abd_clu_checker u_checker (
     .end_seq(end_seq),
     .s3_valid_reg(s3_valid_reg),
     .s3_seq_reg(s3_seq_reg),
+    .s4_valid_reg(s4_valid_reg),
+    .s4_address_reg(s4_address_reg),
     .window_base(window_base),
     .window_seed_valid(window_seed_valid),
     .m_clu_valid(m_clu_valid),

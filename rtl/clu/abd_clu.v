@@ -146,15 +146,38 @@ module abd_clu #(
     end
   end
 
+  // WRITE REGISTER
+  // Stored words reach the RAMs one cycle late, so the admission decision drives no macro pin. The
+  // releasable count is taken from the registered row counters and registered again, so a word is
+  // read two cycles after its store at the earliest and never while it waits here.
+  reg                          write_valid_reg;
+  reg [        ADDR_WIDTH-1:0] write_address_reg;
+  reg [        WORD_WIDTH-1:0] write_word_reg;
+  reg [PAYLOAD_WORD_WIDTH-1:0] write_payload_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_valid_reg <= 1'b0;
+    end else begin
+      write_valid_reg <= store_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    write_address_reg <= store_address;
+    write_word_reg <= {s_unp_open_row, s_unp_pair, s_unp_cell_valid, store_position};
+    write_payload_reg <= store_payload;
+  end
+
   abd_ram_1r1w #(
       .WIDTH(WORD_WIDTH),
       .DEPTH(`ABD_CLU_FIFO_DEPTH),
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_word_ram (
       .clk(clk),
-      .write_enable(store_valid),
-      .write_address(store_address),
-      .write_data({s_unp_open_row, s_unp_pair, s_unp_cell_valid, store_position}),
+      .write_enable(write_valid_reg),
+      .write_address(write_address_reg),
+      .write_data(write_word_reg),
       .read_enable(send_valid && !rst),
       .read_address(send_address),
       .read_data(word_read)
@@ -347,9 +370,9 @@ module abd_clu #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_payload_ram (
       .clk(clk),
-      .write_enable(store_valid),
-      .write_address(store_address),
-      .write_data(store_payload),
+      .write_enable(write_valid_reg),
+      .write_address(write_address_reg),
+      .write_data(write_payload_reg),
       .read_enable(s4_valid_reg && !rst),
       .read_address(s4_address_reg),
       .read_data(payload_read)
