@@ -167,7 +167,11 @@ Clustering
 We keep each input word whole in a 96-word FIFO made of two ``abd_ram_1r1w``
 instances. Positions, valid mask, pair and floor (685 bits) are read on the
 release decision, and the rest of the cells (1088 bits) four cycles later, so the
-search pipeline carries 20 bits per cell instead of 54.
+search pipeline carries 20 bits per cell instead of 54. Both RAMs are written
+from a register one cycle after the admission decision, which comes late from
+the unp inputs and cannot also drive the write enables of the 28 macros. This is
+safe because the releasable count is registered from the registered row
+counters, so a word is read two cycles after its store at the earliest.
 
 Release never searches the FIFO. Each of two event slots holds 64 counters of
 stored words by release row and the open row delayed by S. The releasable count
