@@ -15,6 +15,7 @@ module abd_acc_checker (
     input logic [31:0]                                  update_valid,
     input logic [32*(2+`ABD_ACC_INC_WIDTH)-1:0]         update_data,
     input logic [`ABD_SEQ_WIDTH-1:0]                    word_seq,
+    input logic [4*`ABD_ACC_TAG_WIDTH-1:0]              bank_tag_copy_reg,
     input logic                                         m_acc_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]                    m_acc_seq,
     input logic [`ABD_SEED_ID_WIDTH-1:0]                m_acc_base_id,
@@ -29,6 +30,14 @@ module abd_acc_checker (
   localparam int ROUTE_WIDTH = 2 + `ABD_ACC_INC_WIDTH;
   localparam logic [`ABD_FLAG_WIDTH-1:0] END_FLAGS =
       (1 << `ABD_FLAG_SEED_CAP) | (1 << `ABD_FLAG_WINDOW_CAP) | (1 << `ABD_FLAG_Q_CAP);
+
+  // BANK TAG COPIES
+  for (genvar copy = 0; copy < 4; copy++) begin : g_tag_copy
+    tag_copy_matches_word_seq :
+    assert property (@(posedge clk) disable iff (rst)
+        bank_tag_copy_reg[copy*`ABD_ACC_TAG_WIDTH+:`ABD_ACC_TAG_WIDTH] ==
+        word_seq[`ABD_ACC_TAG_WIDTH-1:0]);
+  end
 
   // INPUT CONTRACT
   seed_lanes_are_a_prefix :

@@ -263,6 +263,24 @@ module abd_acc #(
   wire [ENERGY_WIDTH+4:0] word_unclustered =
       unclustered_delay_reg[(UPDATE_DELAY-TREE_LEVELS-1)*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5];
 
+  // BANK TAG COPIES
+  // Every eight banks take their own copy of the word's tag, because one register cannot reach
+  // the kept banks in a cycle. The copies load with the last side band stage, so they add no
+  // latency.
+  localparam BANKS_PER_TAG = 8;
+  localparam TAG_COPIES = (BANKS + BANKS_PER_TAG - 1) / BANKS_PER_TAG;
+  localparam TAG_WIDTH = `ABD_ACC_TAG_WIDTH;
+
+  // The tag of the word in the stage before the last
+  wire [TAG_WIDTH-1:0] tag_before = side_reg[(UPDATE_DELAY-1)*SIDE_WIDTH-SEQ_WIDTH+:TAG_WIDTH];
+
+  (* keep *) reg [TAG_COPIES*TAG_WIDTH-1:0] bank_tag_copy_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    bank_tag_copy_reg <= {TAG_COPIES{tag_before}};
+  end
+
   // SEEDS
   wire [1:0] seed_live;
   wire [2*SEQ_WIDTH-1:0] seed_seq;
@@ -318,7 +336,7 @@ module abd_acc #(
           .clk(clk),
           .rst(rst),
           .s_valid(update_valid[bank]),
-          .s_tag(word_seq[`ABD_ACC_TAG_WIDTH-1:0]),
+          .s_tag(bank_tag_copy_reg[(bank/BANKS_PER_TAG)*TAG_WIDTH+:TAG_WIDTH]),
           .s_slot(update_data[bank*ROUTE_WIDTH+INC_WIDTH+:SLOT_WIDTH]),
           .s_increment(update_data[bank*ROUTE_WIDTH+:INC_WIDTH]),
           .send_valid(bank_send_valid[bank]),
