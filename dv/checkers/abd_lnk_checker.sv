@@ -1,24 +1,48 @@
 `include "abd_ctp_defs.vh"
 
-module abd_lnk_checker (
-    input logic                             clk,
-    input logic                             rst,
-    input logic                             s_sch_valid,
-    input logic [`ABD_WORD_INDEX_WIDTH-1:0] s_sch_word,
-    input logic                             m_lnk_valid,
-    input logic [`ABD_WORD_INDEX_WIDTH-1:0] m_lnk_word,
-    input logic                             m_lnk_first,
-    input logic                             m_lnk_last,
-    input logic [           `ABD_LANES-1:0] m_lnk_lane_usable,
-    input logic [           `ABD_LANES-1:0] m_lnk_lane_tc,
-    input logic [           `ABD_LANES-1:0] m_lnk_lane_tower,
-    input logic [           `ABD_LANES-1:0] m_lnk_lane_header_error,
-    input logic [           `ABD_LANES-1:0] m_lnk_lane_crc_error,
-    input logic [           `ABD_LANES-1:0] m_lnk_lane_align_error,
-    input logic                             cfg_valid,
-    input logic                             cfg_write,
-    input logic [  `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    input logic                             cfg_hit
+module abd_lnk_checker #(
+    parameter int COPIES = 1
+) (
+    input logic                                    clk,
+    input logic                                    rst,
+    input logic                                    s_sch_valid,
+    input logic [       `ABD_WORD_INDEX_WIDTH-1:0] s_sch_word,
+    input logic [                `ABD_P_WIDTH-1:0] s_sch_p,
+    input logic                                    m_lnk_valid,
+    input logic [       `ABD_WORD_INDEX_WIDTH-1:0] m_lnk_word,
+    input logic                                    m_lnk_first,
+    input logic                                    m_lnk_last,
+    input logic [                  `ABD_LANES-1:0] m_lnk_lane_usable,
+    input logic [                  `ABD_LANES-1:0] m_lnk_lane_tc,
+    input logic [                  `ABD_LANES-1:0] m_lnk_lane_tower,
+    input logic [                  `ABD_LANES-1:0] m_lnk_lane_header_error,
+    input logic [                  `ABD_LANES-1:0] m_lnk_lane_crc_error,
+    input logic [                  `ABD_LANES-1:0] m_lnk_lane_align_error,
+    input logic                                    cfg_valid,
+    input logic                                    cfg_write,
+    input logic [         `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    input logic                                    cfg_hit,
+    input logic                                    check_valid_reg,
+    input logic                                    check_first_reg,
+    input logic                                    check_last_reg,
+    input logic [            `ABD_BUNCH_WIDTH-1:0] check_bunch,
+    input logic                                    usable_valid_reg,
+    input logic                                    usable_first_reg,
+    input logic                                    out_valid_reg,
+    input logic                                    out_first_reg,
+    input logic                                    out_last_reg,
+    input logic [       `ABD_WORD_INDEX_WIDTH-1:0] out_word_reg,
+    input logic [                      COPIES-1:0] check_valid_copy,
+    input logic [                      COPIES-1:0] check_first_copy,
+    input logic [                      COPIES-1:0] check_last_copy,
+    input logic [     COPIES*`ABD_BUNCH_WIDTH-1:0] check_bunch_copy,
+    input logic [                    COPIES*8-1:0] check_limit_copy,
+    input logic [                      COPIES-1:0] usable_valid_copy,
+    input logic [                      COPIES-1:0] usable_first_copy,
+    input logic [                      COPIES-1:0] out_valid_copy,
+    input logic [                      COPIES-1:0] out_first_copy,
+    input logic [                      COPIES-1:0] out_last_copy,
+    input logic [COPIES*`ABD_WORD_INDEX_WIDTH-1:0] out_word_copy
 );
 
   localparam int LATENCY = 4;
@@ -79,6 +103,50 @@ module abd_lnk_checker (
   assert property (m_lnk_valid && !m_lnk_first |-> (m_lnk_lane_usable & ~$past(
       m_lnk_lane_usable
   )) == 0);
+
+  // LANE STAGE COPIES
+  // Each group's copy equals its stage register from the first cycle after reset. The limit has no
+  // register of its own, so copy 0 is held to 9P - 2 of the read before.
+  localparam int BUNCH_WIDTH = `ABD_BUNCH_WIDTH;
+  localparam int WORD_WIDTH = `ABD_WORD_INDEX_WIDTH;
+
+  check_limit_is_nine_p :
+  assert property (check_limit_copy[0+:8] == 8'(9 * $past(s_sch_p) - 2));
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    check_valid_copy_matches :
+    assert property (check_valid_copy[copy] == check_valid_reg);
+
+    check_first_copy_matches :
+    assert property (check_first_copy[copy] == check_first_reg);
+
+    check_last_copy_matches :
+    assert property (check_last_copy[copy] == check_last_reg);
+
+    check_bunch_copy_matches :
+    assert property (check_bunch_copy[copy*BUNCH_WIDTH+:BUNCH_WIDTH] == check_bunch);
+
+    check_limit_copy_matches_first :
+    assert property (check_limit_copy[copy*8+:8] == check_limit_copy[0+:8]);
+
+    usable_valid_copy_matches :
+    assert property (usable_valid_copy[copy] == usable_valid_reg);
+
+    usable_first_copy_matches :
+    assert property (usable_first_copy[copy] == usable_first_reg);
+
+    out_valid_copy_matches :
+    assert property (out_valid_copy[copy] == out_valid_reg);
+
+    out_first_copy_matches :
+    assert property (out_first_copy[copy] == out_first_reg);
+
+    out_last_copy_matches :
+    assert property (out_last_copy[copy] == out_last_reg);
+
+    out_word_copy_matches :
+    assert property (out_word_copy[copy*WORD_WIDTH+:WORD_WIDTH] == out_word_reg);
+  end
 
   // COVER POINTS
   cover_header_error :
@@ -216,11 +284,14 @@ module abd_lnk_lane_checker (
 
 endmodule
 
-bind abd_lnk abd_lnk_checker u_checker (
+bind abd_lnk abd_lnk_checker #(
+    .COPIES(COPIES)
+) u_checker (
     .clk(clk),
     .rst(rst),
     .s_sch_valid(s_sch_valid),
     .s_sch_word(s_sch_word),
+    .s_sch_p(s_sch_p),
     .m_lnk_valid(m_lnk_valid),
     .m_lnk_word(m_lnk_word),
     .m_lnk_first(m_lnk_first),
@@ -234,7 +305,28 @@ bind abd_lnk abd_lnk_checker u_checker (
     .cfg_valid(cfg_valid),
     .cfg_write(cfg_write),
     .cfg_rdata(cfg_rdata),
-    .cfg_hit(cfg_hit)
+    .cfg_hit(cfg_hit),
+    .check_valid_reg(check_valid_reg),
+    .check_first_reg(check_first_reg),
+    .check_last_reg(check_last_reg),
+    .check_bunch(check_tag_reg[`ABD_ORBIT_WIDTH+:`ABD_BUNCH_WIDTH]),
+    .usable_valid_reg(usable_valid_reg),
+    .usable_first_reg(usable_first_reg),
+    .out_valid_reg(out_valid_reg),
+    .out_first_reg(out_first_reg),
+    .out_last_reg(out_last_reg),
+    .out_word_reg(out_word_reg),
+    .check_valid_copy(check_valid_copy),
+    .check_first_copy(check_first_copy),
+    .check_last_copy(check_last_copy),
+    .check_bunch_copy(check_bunch_copy),
+    .check_limit_copy(check_limit_copy),
+    .usable_valid_copy(usable_valid_copy),
+    .usable_first_copy(usable_first_copy),
+    .out_valid_copy(out_valid_copy),
+    .out_first_copy(out_first_copy),
+    .out_last_copy(out_last_copy),
+    .out_word_copy(out_word_copy)
 );
 
 bind abd_lnk_lane abd_lnk_lane_checker u_checker (

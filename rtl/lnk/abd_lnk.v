@@ -69,6 +69,7 @@ module abd_lnk #(
   wire [LANES-1:0] read_active = s_sch_valid ? read_mask : mask_hold_reg;
   wire read_bc0_slot = s_sch_first && s_sch_bunch == {`ABD_BUNCH_WIDTH{1'b0}};
   wire [7:0] nine_p = {s_sch_p, 3'b000} + {3'b000, s_sch_p};
+  wire [7:0] check_limit_next = nine_p - 8'd2;
   wire [TAG_WIDTH-1:0] read_tag = {s_sch_seq, s_sch_epoch, s_sch_p, s_sch_bunch, s_sch_orbit};
 
   always @(posedge clk) begin
@@ -81,7 +82,6 @@ module abd_lnk #(
   reg                  check_first_reg;
   reg                  check_last_reg;
   reg [WORD_WIDTH-1:0] check_word_reg;
-  reg [           7:0] check_limit_reg;
   reg [     LANES-1:0] check_mask_reg;
   reg [ TAG_WIDTH-1:0] check_tag_reg;
 
@@ -98,13 +98,10 @@ module abd_lnk #(
   end
 
   always @(posedge clk) begin
-    check_word_reg  <= s_sch_word;
-    check_limit_reg <= nine_p - 8'd2;
-    check_mask_reg  <= read_mask;
-    check_tag_reg   <= read_tag;
+    check_word_reg <= s_sch_word;
+    check_mask_reg <= read_mask;
+    check_tag_reg  <= read_tag;
   end
-
-  wire [`ABD_BUNCH_WIDTH-1:0] check_bunch = check_tag_reg[`ABD_BUNCH_WIDTH+`ABD_ORBIT_WIDTH-1:`ABD_ORBIT_WIDTH];
 
   // USABLE STAGE
   reg usable_valid_reg;
@@ -158,7 +155,89 @@ module abd_lnk #(
     out_tag_reg  <= usable_tag_reg;
   end
 
+  // LANE STAGE COPIES
+  // Each group of four lanes reads its own register copy of the stage signals, because one driver
+  // cannot reach every kept lane in a cycle and no buffer tree can be built across the lane
+  // boundaries. The copies load the same values as the stage registers. Each copy is a register
+  // of its own with a keep always block, because Yosys merges copies that share their input and
+  // shrinks a register whose input bits repeat.
+  localparam GROUP_LANES = 4;
+  localparam COPIES = (LANES + GROUP_LANES - 1) / GROUP_LANES;
+
+  wire [                 COPIES-1:0] check_valid_copy;
+  wire [                 COPIES-1:0] check_first_copy;
+  wire [                 COPIES-1:0] check_last_copy;
+  wire [COPIES*`ABD_BUNCH_WIDTH-1:0] check_bunch_copy;
+  wire [               COPIES*8-1:0] check_limit_copy;
+  wire [                 COPIES-1:0] usable_valid_copy;
+  wire [                 COPIES-1:0] usable_first_copy;
+  wire [                 COPIES-1:0] out_valid_copy;
+  wire [                 COPIES-1:0] out_first_copy;
+  wire [                 COPIES-1:0] out_last_copy;
+  wire [      COPIES*WORD_WIDTH-1:0] out_word_copy;
+
+  genvar group;
+  generate
+    for (group = 0; group < COPIES; group = group + 1) begin : g_group
+      (* keep *) reg check_valid_copy_reg;
+      (* keep *) reg check_first_copy_reg;
+      (* keep *) reg check_last_copy_reg;
+      (* keep *) reg usable_valid_copy_reg;
+      (* keep *) reg usable_first_copy_reg;
+      (* keep *) reg out_valid_copy_reg;
+      (* keep *) reg out_first_copy_reg;
+      (* keep *) reg out_last_copy_reg;
+      (* keep *) reg [`ABD_BUNCH_WIDTH-1:0] check_bunch_copy_reg;
+      (* keep *) reg [7:0] check_limit_copy_reg;
+      (* keep *) reg [WORD_WIDTH-1:0] out_word_copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          check_valid_copy_reg  <= 1'b0;
+          check_first_copy_reg  <= 1'b0;
+          check_last_copy_reg   <= 1'b0;
+          usable_valid_copy_reg <= 1'b0;
+          usable_first_copy_reg <= 1'b0;
+          out_valid_copy_reg    <= 1'b0;
+          out_first_copy_reg    <= 1'b0;
+          out_last_copy_reg     <= 1'b0;
+        end else begin
+          check_valid_copy_reg  <= s_sch_valid;
+          check_first_copy_reg  <= s_sch_valid && s_sch_first;
+          check_last_copy_reg   <= s_sch_valid && s_sch_last;
+          usable_valid_copy_reg <= check_valid_reg;
+          usable_first_copy_reg <= check_first_reg;
+          out_valid_copy_reg    <= usable_valid_reg;
+          out_first_copy_reg    <= usable_first_reg;
+          out_last_copy_reg     <= usable_last_reg;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        check_bunch_copy_reg <= s_sch_bunch;
+        check_limit_copy_reg <= check_limit_next;
+        out_word_copy_reg    <= usable_word_reg;
+      end
+
+      assign check_valid_copy[group] = check_valid_copy_reg;
+      assign check_first_copy[group] = check_first_copy_reg;
+      assign check_last_copy[group] = check_last_copy_reg;
+      assign check_bunch_copy[group*`ABD_BUNCH_WIDTH+:`ABD_BUNCH_WIDTH] = check_bunch_copy_reg;
+      assign check_limit_copy[group*8+:8] = check_limit_copy_reg;
+      assign usable_valid_copy[group] = usable_valid_copy_reg;
+      assign usable_first_copy[group] = usable_first_copy_reg;
+      assign out_valid_copy[group] = out_valid_copy_reg;
+      assign out_first_copy[group] = out_first_copy_reg;
+      assign out_last_copy[group] = out_last_copy_reg;
+      assign out_word_copy[group*WORD_WIDTH+:WORD_WIDTH] = out_word_copy_reg;
+    end
+  endgenerate
+
   // LANES
+  localparam LANE_STAT_WIDTH = 5 * 32 + 2;  // five counters and two status bits
+
   wire [              LANES*8-1:0] tc_count;
   wire [                LANES-1:0] lane_vote_loss;
   wire [LANES*`ABD_LANE_WIDTH-1:0] lane_data;
@@ -168,11 +247,19 @@ module abd_lnk #(
   wire [                LANES-1:0] lane_header_error;
   wire [                LANES-1:0] lane_crc_error;
   wire [                LANES-1:0] lane_align_error;
-  wire [             LANES*32-1:0] lane_stat;
+  wire [LANES*LANE_STAT_WIDTH-1:0] lane_stat;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [31:0] words;
+      wire [31:0] packets;
+      wire [31:0] header_errors;
+      wire [31:0] crc_errors;
+      wire [31:0] align_losses;
+      wire        aligned;
+      wire        usable;
+
       abd_lnk_lane #(
           .DEPTH(DESKEW_DEPTH)
       ) u_lane (
@@ -185,20 +272,20 @@ module abd_lnk #(
           .read_valid(s_sch_valid),
           .read_bc0_slot(read_bc0_slot),
           .read_active(read_active[lane]),
-          .check_valid(check_valid_reg),
-          .check_first(check_first_reg),
-          .check_last(check_last_reg),
-          .check_bunch(check_bunch),
-          .check_limit(check_limit_reg),
+          .check_valid(check_valid_copy[lane/GROUP_LANES]),
+          .check_first(check_first_copy[lane/GROUP_LANES]),
+          .check_last(check_last_copy[lane/GROUP_LANES]),
+          .check_bunch(check_bunch_copy[lane/GROUP_LANES*`ABD_BUNCH_WIDTH+:`ABD_BUNCH_WIDTH]),
+          .check_limit(check_limit_copy[lane/GROUP_LANES*8+:8]),
           .check_active(check_mask_reg[lane]),
-          .usable_valid(usable_valid_reg),
-          .usable_first(usable_first_reg),
+          .usable_valid(usable_valid_copy[lane/GROUP_LANES]),
+          .usable_first(usable_first_copy[lane/GROUP_LANES]),
           .usable_active(usable_mask_reg[lane]),
-          .out_valid(out_valid_reg),
-          .out_first(out_first_reg),
-          .out_last(out_last_reg),
+          .out_valid(out_valid_copy[lane/GROUP_LANES]),
+          .out_first(out_first_copy[lane/GROUP_LANES]),
+          .out_last(out_last_copy[lane/GROUP_LANES]),
           .out_active(out_mask_reg[lane]),
-          .out_word(out_word_reg),
+          .out_word(out_word_copy[lane/GROUP_LANES*WORD_WIDTH+:WORD_WIDTH]),
           .out_data(lane_data[lane*`ABD_LANE_WIDTH+:`ABD_LANE_WIDTH]),
           .out_usable(lane_usable[lane]),
           .out_tc(lane_tc[lane]),
@@ -208,9 +295,18 @@ module abd_lnk #(
           .out_align_error(lane_align_error[lane]),
           .out_tc_count(tc_count[lane*8+:8]),
           .vote_loss(lane_vote_loss[lane]),
-          .stat_index(cfg_addr[2:0]),
-          .stat_value(lane_stat[lane*32+:32])
+          .stat_words(words),
+          .stat_packets(packets),
+          .stat_header_errors(header_errors),
+          .stat_crc_errors(crc_errors),
+          .stat_align_losses(align_losses),
+          .stat_aligned(aligned),
+          .stat_usable(usable)
       );
+
+      assign lane_stat[lane*LANE_STAT_WIDTH+:LANE_STAT_WIDTH] = {
+        usable, aligned, align_losses, crc_errors, header_errors, packets, words
+      };
     end
   endgenerate
 
@@ -300,7 +396,9 @@ module abd_lnk #(
   assign m_lnk_lane_align_error = m_align_error_reg;
 
   // CONFIGURATION PORT
-  // LANE_STAT[k][i] sits at word address 0x200 + 8k + i. Index 5 belongs to the unpacker.
+  // LANE_STAT[k][i] sits at word address 0x200 + 8k + i. Index 5 belongs to the unpacker. The lane
+  // is selected before the index, so that the address drives one multiplexer and not one in
+  // every lane.
   localparam [`ABD_CFG_ADDR_WIDTH-1:0] LANE_STAT_BASE = `ABD_ADDR_LANE_STAT_BASE;
   localparam [6:0] LANE_STAT_PAGE = LANE_STAT_BASE[13:7];
 
@@ -310,17 +408,41 @@ module abd_lnk #(
   wire [3:0] cfg_lane = cfg_addr[6:3];
   wire [2:0] cfg_index = cfg_addr[2:0];
   wire cfg_select = cfg_addr[13:7] == LANE_STAT_PAGE && cfg_index != 3'd5 && cfg_index != 3'd7;
-  wire [`ABD_CFG_DATA_WIDTH-1:0] cfg_lane_stat;
+  wire [LANE_STAT_WIDTH-1:0] cfg_lane_stat;
 
   // A unit built with fewer lanes reads zero from the statistics of the lanes it lacks
   generate
     if (LANES == MAX_LANES) begin : g_stat_all
-      assign cfg_lane_stat = lane_stat[cfg_lane*32+:32];
+      assign cfg_lane_stat = lane_stat[cfg_lane*LANE_STAT_WIDTH+:LANE_STAT_WIDTH];
     end else begin : g_stat_some
-      assign cfg_lane_stat = cfg_lane < LANES[3:0] ? lane_stat[cfg_lane*32+:32]
-                                                      : {`ABD_CFG_DATA_WIDTH{1'b0}};
+      assign cfg_lane_stat = cfg_lane < LANES[3:0] ? lane_stat[cfg_lane*LANE_STAT_WIDTH+:LANE_STAT_WIDTH]
+                                                      : {LANE_STAT_WIDTH{1'b0}};
     end
   endgenerate
+
+  wire [                   31:0] cfg_words;
+  wire [                   31:0] cfg_packets;
+  wire [                   31:0] cfg_header_errors;
+  wire [                   31:0] cfg_crc_errors;
+  wire [                   31:0] cfg_align_losses;
+  wire                           cfg_aligned;
+  wire                           cfg_usable;
+  reg  [`ABD_CFG_DATA_WIDTH-1:0] cfg_stat;
+
+  assign {cfg_usable, cfg_aligned, cfg_align_losses, cfg_crc_errors, cfg_header_errors, cfg_packets,
+          cfg_words} = cfg_lane_stat;
+
+  always @* begin
+    case (cfg_index)
+      3'd0: cfg_stat = cfg_words;
+      3'd1: cfg_stat = cfg_packets;
+      3'd2: cfg_stat = cfg_header_errors;
+      3'd3: cfg_stat = cfg_crc_errors;
+      3'd4: cfg_stat = cfg_align_losses;
+      3'd6: cfg_stat = {30'd0, cfg_usable, cfg_aligned};
+      default: cfg_stat = {`ABD_CFG_DATA_WIDTH{1'b0}};
+    endcase
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -328,7 +450,7 @@ module abd_lnk #(
       cfg_rdata_reg <= {`ABD_CFG_DATA_WIDTH{1'b0}};
     end else begin
       cfg_hit_reg <= cfg_valid && cfg_select;
-      cfg_rdata_reg <= cfg_valid && cfg_select && !cfg_write ? cfg_lane_stat
+      cfg_rdata_reg <= cfg_valid && cfg_select && !cfg_write ? cfg_stat
                                                            : {`ABD_CFG_DATA_WIDTH{1'b0}};
     end
   end

@@ -45,9 +45,14 @@ module abd_lnk_lane #(
     output wire [                      7:0] out_tc_count,      // T when usable at word 0, else 0
     output wire                             vote_loss,         // withdraws the word behind out
 
-    // Statistics read
-    input  wire [ 2:0] stat_index,
-    output reg  [31:0] stat_value
+    // Statistics
+    output wire [31:0] stat_words,
+    output wire [31:0] stat_packets,
+    output wire [31:0] stat_header_errors,
+    output wire [31:0] stat_crc_errors,
+    output wire [31:0] stat_align_losses,
+    output wire        stat_aligned,
+    output wire        stat_usable
 );
 
   localparam ADDR_WIDTH = $clog2(DEPTH);
@@ -571,16 +576,12 @@ module abd_lnk_lane #(
   // A lane waiting for a pulse after a failed header already shows the loss
   wire status_aligned = aligned && !deferred_reg;
 
-  always @* begin
-    case (stat_index)
-      3'd0: stat_value = words_reg;
-      3'd1: stat_value = packets_reg;
-      3'd2: stat_value = header_errors_reg;
-      3'd3: stat_value = crc_errors_reg;
-      3'd4: stat_value = align_losses_reg;
-      3'd6: stat_value = {30'd0, usable_event_reg && status_aligned, status_aligned};
-      default: stat_value = {STAT_WIDTH{1'b0}};
-    endcase
-  end
+  assign stat_words = words_reg;
+  assign stat_packets = packets_reg;
+  assign stat_header_errors = header_errors_reg;
+  assign stat_crc_errors = crc_errors_reg;
+  assign stat_align_losses = align_losses_reg;
+  assign stat_aligned = status_aligned;
+  assign stat_usable = usable_event_reg && status_aligned;
 
 endmodule
