@@ -1381,7 +1381,10 @@ top level.
   ``cfg_addr`` (word address), ``cfg_wdata``, ``cfg_bank``; each unit answers
   ``cfg_rdata`` and ``cfg_hit`` one cycle later. ``cfg_copy`` with ``cfg_bank``
   copies the other bank into ``cfg_bank`` in one cycle. Scalar registers of both
-  banks are exported by rdo as ``cfg_scalars0`` and ``cfg_scalars1``.
+  banks are exported by rdo as ``cfg_scalars0`` and ``cfg_scalars1``. rdo
+  drives every unit with its own register copy of ``cfg_valid``, ``cfg_write``,
+  ``cfg_addr``, ``cfg_wdata``, ``cfg_bank``, ``cfg_copy`` and ``stat_clear``,
+  and all copies carry the same values on the same cycles.
 * ``lnk_*`` (lnk to unp): the 16 words of a read cycle, the per-lane usable,
   TC-word and tower-word bits, the event's ``T_max`` and per-lane error bits.
 * ``unp_lane_misaligned`` (unp to lnk): a one-cycle pulse per lane, registered

@@ -118,6 +118,18 @@
 `define ABD_CFG_ADDR_WIDTH 14               // word address, byte address bits 15:2
 `define ABD_CFG_DATA_WIDTH 32
 
+// Configuration port copy of each unit
+`define ABD_CFG_UNIT_TFC 0
+`define ABD_CFG_UNIT_LNK 1
+`define ABD_CFG_UNIT_UNP 2
+`define ABD_CFG_UNIT_TWR 3
+`define ABD_CFG_UNIT_HST 4
+`define ABD_CFG_UNIT_SED 5
+`define ABD_CFG_UNIT_CLU 6
+`define ABD_CFG_UNIT_BDT 7
+`define ABD_CFG_UNIT_OUT 8
+`define ABD_CFG_UNITS 9
+
 // SCALAR CONFIGURATION VECTOR, one per bank
 `define ABD_CS_P 4:0
 `define ABD_CS_LATENCY 11:5

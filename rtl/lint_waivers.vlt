@@ -102,3 +102,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo_ring.v" -match "*'overflow'*
 
 // The readout checker binds its copy-time part to the copy engine
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_rdo_readout_checker.sv"
+
+// Every unit has its own copy of the whole configuration port, and the units that take no writes,
+// bank copies or statistics clears leave those bits of their copy open
+lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'cfg_wdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'cfg_bank'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'cfg_copy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'stat_clear'*"

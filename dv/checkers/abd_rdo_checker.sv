@@ -29,6 +29,15 @@ module abd_rdo_checker (
     input logic cfg_bank,
     input logic cfg_copy,
     input logic stat_clear,
+    input logic [`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input logic [2:0] regs_state,
+    input logic [`ABD_CFG_UNITS-1:0] unit_cfg_valid,
+    input logic [`ABD_CFG_UNITS-1:0] unit_cfg_write,
+    input logic [`ABD_CFG_UNITS*`ABD_CFG_ADDR_WIDTH-1:0] unit_cfg_addr,
+    input logic [`ABD_CFG_UNITS*32-1:0] unit_cfg_wdata,
+    input logic [`ABD_CFG_UNITS-1:0] unit_cfg_bank,
+    input logic [`ABD_CFG_UNITS-1:0] unit_cfg_copy,
+    input logic [`ABD_CFG_UNITS-1:0] unit_stat_clear,
     input logic commit_req,
     input logic active_epoch,
     input logic m_throttle,
@@ -156,6 +165,42 @@ module abd_rdo_checker (
   write_to_shadow :
   assert property (@(posedge clk) disable iff (rst)
       cfg_valid && cfg_write |-> cfg_bank == !active_epoch);
+
+  // UNIT COPIES
+  // Copy 0 equals the registers that rdo keeps for itself, and every other copy equals copy 0. The
+  // access fields have no reset, so they are compared from the first access decode after a reset.
+  localparam int UNITS = `ABD_CFG_UNITS;
+  localparam int ADDR_WIDTH = `ABD_CFG_ADDR_WIDTH;
+  localparam logic [2:0] REGS_DECODE = 3'd1;
+  logic fields_loaded;
+
+  always @(posedge clk) begin
+    if (rst) fields_loaded <= 1'b0;
+    else if (regs_state == REGS_DECODE) fields_loaded <= 1'b1;
+  end
+
+  unit_copy_zero_matches_port :
+  assert property (@(posedge clk) disable iff (rst)
+      unit_cfg_valid[0] == cfg_valid && unit_cfg_bank[0] == cfg_bank &&
+      unit_cfg_copy[0] == cfg_copy && unit_stat_clear[0] == stat_clear);
+  unit_fields_zero_match_port :
+  assert property (@(posedge clk) disable iff (rst) fields_loaded |->
+      unit_cfg_write[0] == cfg_write && unit_cfg_addr[0+:ADDR_WIDTH] == cfg_addr);
+
+  generate
+    for (genvar unit = 1; unit < UNITS; unit++) begin : g_unit_copy
+      unit_copy_matches_first :
+      assert property (@(posedge clk) disable iff (rst)
+          unit_cfg_valid[unit] == unit_cfg_valid[0] && unit_cfg_bank[unit] == unit_cfg_bank[0] &&
+          unit_cfg_copy[unit] == unit_cfg_copy[0] && unit_stat_clear[unit] == unit_stat_clear[0]);
+      unit_fields_match_first :
+      assert property (@(posedge clk) disable iff (rst) fields_loaded |->
+          unit_cfg_write[unit] == unit_cfg_write[0] &&
+          unit_cfg_addr[unit*ADDR_WIDTH+:ADDR_WIDTH] == unit_cfg_addr[0+:ADDR_WIDTH] &&
+          unit_cfg_wdata[unit*32+:32] == unit_cfg_wdata[0+:32]);
+    end
+  endgenerate
+
   // Throttle raised through a core reset, and moved only on the last cycle of a crossing
   throttle_in_reset :
   assert property (@(posedge clk) rst |=> m_throttle);
@@ -411,11 +456,20 @@ bind abd_rdo abd_rdo_checker u_checker (
     .m_ack(u_regs.m_ack),
     .m_rdata(u_regs.m_rdata),
     .m_error(u_regs.m_error),
-    .cfg_valid(cfg_valid),
-    .cfg_write(cfg_write),
-    .cfg_bank(cfg_bank),
-    .cfg_copy(cfg_copy),
-    .stat_clear(stat_clear),
+    .cfg_valid(u_regs.cfg_valid),
+    .cfg_write(u_regs.cfg_write),
+    .cfg_bank(u_regs.cfg_bank),
+    .cfg_copy(u_regs.cfg_copy),
+    .stat_clear(u_regs.stat_clear),
+    .cfg_addr(u_regs.cfg_addr),
+    .regs_state(u_regs.state_reg),
+    .unit_cfg_valid(cfg_valid),
+    .unit_cfg_write(cfg_write),
+    .unit_cfg_addr(cfg_addr),
+    .unit_cfg_wdata(cfg_wdata),
+    .unit_cfg_bank(cfg_bank),
+    .unit_cfg_copy(cfg_copy),
+    .unit_stat_clear(stat_clear),
     .commit_req(commit_req),
     .active_epoch(active_epoch),
     .m_throttle(m_throttle),

@@ -23,7 +23,7 @@ prep -top handshake_harness
 flatten
 # Data and the scalar banks do not steer the handshake, so they are left free
 cutpoint w:u_regs.cfg_scalars0 w:u_regs.cfg_scalars1 w:u_regs.op_wdata_reg w:u_regs.m_rdata
-cutpoint w:u_regs.cfg_wdata w:u_apb.s_apb_prdata w:u_apb.m_wdata w:pwdata
+cutpoint w:u_regs.unit_cfg_wdata_reg w:u_apb.s_apb_prdata w:u_apb.m_wdata w:pwdata
 opt_clean
 
 [files]

@@ -118,9 +118,6 @@ module handshake_harness (
   wire                            cfg_valid;
   wire                            cfg_write;
   wire [`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr;
-  wire [`ABD_CFG_DATA_WIDTH-1:0] cfg_wdata;
-  wire                            cfg_bank;
-  wire                            cfg_copy;
   wire                            stat_clear;
   wire [      `ABD_CS_WIDTH-1:0] cfg_scalars0;
   wire [      `ABD_CS_WIDTH-1:0] cfg_scalars1;
@@ -165,9 +162,6 @@ module handshake_harness (
       .cfg_valid        (cfg_valid),
       .cfg_write        (cfg_write),
       .cfg_addr         (cfg_addr),
-      .cfg_wdata        (cfg_wdata),
-      .cfg_bank         (cfg_bank),
-      .cfg_copy         (cfg_copy),
       .stat_clear       (stat_clear),
       .cfg_rdata        (cfg_rdata),
       .cfg_hit          (cfg_hit),

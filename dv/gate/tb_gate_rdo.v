@@ -8,9 +8,9 @@ module tb_gate_rdo;
   wire rst;
   wire s_apb_pready;
   wire s_apb_pslverr;
-  wire cfg_valid;
-  wire cfg_copy;
-  wire stat_clear;
+  wire [`ABD_CFG_UNITS-1:0] cfg_valid;
+  wire [`ABD_CFG_UNITS-1:0] cfg_copy;
+  wire [`ABD_CFG_UNITS-1:0] stat_clear;
   wire commit_req;
   wire m_rdo_valid;
   wire m_rdo_last;
@@ -80,9 +80,9 @@ module tb_gate_rdo;
       .control({
         s_apb_pready,
         s_apb_pslverr,
-        cfg_valid,
-        cfg_copy,
-        stat_clear,
+        cfg_valid[0],
+        cfg_copy[0],
+        stat_clear[0],
         commit_req,
         m_rdo_valid,
         m_rdo_last,

@@ -2,40 +2,45 @@
 `include "abd_ctp_defs.vh"
 
 module abd_rdo_regs (
-    input                                clk,
-    input                                rst,
-    input                                presetn,
-    input                                s_core_reset_seen,
-    input                                s_busy,
-    input                                s_req,
-    input      [`ABD_CFG_ADDR_WIDTH-1:0] s_addr,
-    input      [`ABD_CFG_DATA_WIDTH-1:0] s_wdata,
-    input                                s_write,
-    output reg                           m_ack,
-    output reg [`ABD_CFG_DATA_WIDTH-1:0] m_rdata,
-    output reg                           m_error,
-    output reg                           cfg_valid,
-    output reg                           cfg_write,
-    output reg [`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    output reg [`ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
-    output reg                           cfg_bank,
-    output reg                           cfg_copy,
-    output reg                           stat_clear,
-    input      [`ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    input                                cfg_hit,
-    output reg [      `ABD_CS_WIDTH-1:0] cfg_scalars0,
-    output reg [      `ABD_CS_WIDTH-1:0] cfg_scalars1,
-    output reg                           commit_req,
-    input                                commit_pending,
-    input                                commit_busy,
-    input                                commit_done,
-    input                                active_epoch,
-    input                                sched_locked
+    input                                               clk,
+    input                                               rst,
+    input                                               presetn,
+    input                                               s_core_reset_seen,
+    input                                               s_busy,
+    input                                               s_req,
+    input      [               `ABD_CFG_ADDR_WIDTH-1:0] s_addr,
+    input      [               `ABD_CFG_DATA_WIDTH-1:0] s_wdata,
+    input                                               s_write,
+    output reg                                          m_ack,
+    output reg [               `ABD_CFG_DATA_WIDTH-1:0] m_rdata,
+    output reg                                          m_error,
+    output reg                                          cfg_valid,
+    output reg                                          cfg_write,
+    output reg [               `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    output reg                                          stat_clear,
+    output     [                    `ABD_CFG_UNITS-1:0] unit_cfg_valid,
+    output     [                    `ABD_CFG_UNITS-1:0] unit_cfg_write,
+    output     [`ABD_CFG_UNITS*`ABD_CFG_ADDR_WIDTH-1:0] unit_cfg_addr,
+    output     [`ABD_CFG_UNITS*`ABD_CFG_DATA_WIDTH-1:0] unit_cfg_wdata,
+    output     [                    `ABD_CFG_UNITS-1:0] unit_cfg_bank,
+    output     [                    `ABD_CFG_UNITS-1:0] unit_cfg_copy,
+    output     [                    `ABD_CFG_UNITS-1:0] unit_stat_clear,
+    input      [               `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    input                                               cfg_hit,
+    output reg [                     `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    output reg [                     `ABD_CS_WIDTH-1:0] cfg_scalars1,
+    output reg                                          commit_req,
+    input                                               commit_pending,
+    input                                               commit_busy,
+    input                                               commit_done,
+    input                                               active_epoch,
+    input                                               sched_locked
 );
 
   localparam ADDR_WIDTH = `ABD_CFG_ADDR_WIDTH;
   localparam DATA_WIDTH = `ABD_CFG_DATA_WIDTH;
   localparam CS_WIDTH = `ABD_CS_WIDTH;
+  localparam UNITS = `ABD_CFG_UNITS;
 
   localparam [6:0] LATENCY_MIN = `ABD_LATENCY_MIN;
 
@@ -127,6 +132,8 @@ module abd_rdo_regs (
   reg  [ADDR_WIDTH-1:0] op_addr_reg;
   reg  [DATA_WIDTH-1:0] op_wdata_reg;
   reg                   op_write_reg;
+  reg                   cfg_bank;
+  reg                   cfg_copy;
 
   // Multi-bit access fields are stable while the request is high, so they are sampled directly
   wire                  accept = (state_reg == STATE_IDLE) && req && armed_reg && !apb_reset;
@@ -358,9 +365,61 @@ module abd_rdo_regs (
     if (state_reg == STATE_DECODE) begin
       cfg_write <= op_write_reg;
       cfg_addr  <= op_addr_reg;
-      cfg_wdata <= op_wdata_reg;
     end
   end
+
+  // UNIT COPIES
+  // Every unit gets its own copy of the port, because the port reaches kept modules in every unit
+  // and one driver cannot be buffered across them before placement. The copies load from the same
+  // next state as the registers above, so Yosys would merge them if their always blocks were not
+  // marked keep.
+  (* keep *) reg [UNITS-1:0] unit_cfg_valid_reg;
+  (* keep *) reg [UNITS-1:0] unit_cfg_write_reg;
+  (* keep *) reg [UNITS*ADDR_WIDTH-1:0] unit_cfg_addr_reg;
+  (* keep *) reg [UNITS*DATA_WIDTH-1:0] unit_cfg_wdata_reg;
+  (* keep *) reg [UNITS-1:0] unit_cfg_bank_reg;
+  (* keep *) reg [UNITS-1:0] unit_cfg_copy_reg;
+  (* keep *) reg [UNITS-1:0] unit_stat_clear_reg;
+
+  genvar unit;
+
+  // One always block per unit, because Yosys's wreduce drops the replicated bits of a single
+  // register loaded from one bit as if they were a sign extension, whatever their keep
+  generate
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_unit
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          unit_cfg_valid_reg[unit]  <= 1'b0;
+          unit_cfg_copy_reg[unit]   <= 1'b0;
+          unit_stat_clear_reg[unit] <= 1'b0;
+          unit_cfg_bank_reg[unit]   <= 1'b1;
+        end else begin
+          unit_cfg_valid_reg[unit]  <= state_reg == STATE_DECODE && forward;
+          unit_cfg_copy_reg[unit]   <= commit_done;
+          unit_stat_clear_reg[unit] <= clear_write;
+          unit_cfg_bank_reg[unit]   <= !active_epoch;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (state_reg == STATE_DECODE) begin
+          unit_cfg_write_reg[unit] <= op_write_reg;
+          unit_cfg_addr_reg[unit*ADDR_WIDTH+:ADDR_WIDTH] <= op_addr_reg;
+          unit_cfg_wdata_reg[unit*DATA_WIDTH+:DATA_WIDTH] <= op_wdata_reg;
+        end
+      end
+    end
+  endgenerate
+
+  assign unit_cfg_valid  = unit_cfg_valid_reg;
+  assign unit_cfg_write  = unit_cfg_write_reg;
+  assign unit_cfg_addr   = unit_cfg_addr_reg;
+  assign unit_cfg_wdata  = unit_cfg_wdata_reg;
+  assign unit_cfg_bank   = unit_cfg_bank_reg;
+  assign unit_cfg_copy   = unit_cfg_copy_reg;
+  assign unit_stat_clear = unit_stat_clear_reg;
 
   always @(posedge clk) begin
     if (rst) request_reg <= 1'b0;

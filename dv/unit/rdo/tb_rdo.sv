@@ -36,6 +36,13 @@ module tb_rdo;
   logic pslverr;
 
   // CONFIGURATION PORT AND COMMIT
+  logic [`ABD_CFG_UNITS-1:0] unit_cfg_valid;
+  logic [`ABD_CFG_UNITS-1:0] unit_cfg_write;
+  logic [`ABD_CFG_UNITS*14-1:0] unit_cfg_addr;
+  logic [`ABD_CFG_UNITS*32-1:0] unit_cfg_wdata;
+  logic [`ABD_CFG_UNITS-1:0] unit_cfg_bank;
+  logic [`ABD_CFG_UNITS-1:0] unit_cfg_copy;
+  logic [`ABD_CFG_UNITS-1:0] unit_stat_clear;
   logic cfg_valid;
   logic cfg_write;
   logic [13:0] cfg_addr;
@@ -58,6 +65,15 @@ module tb_rdo;
   logic rdo_last;
   logic throttle;
 
+  // The unit model sees copy 0, and the checker compares every other copy with it
+  assign cfg_valid  = unit_cfg_valid[0];
+  assign cfg_write  = unit_cfg_write[0];
+  assign cfg_addr   = unit_cfg_addr[13:0];
+  assign cfg_wdata  = unit_cfg_wdata[31:0];
+  assign cfg_bank   = unit_cfg_bank[0];
+  assign cfg_copy   = unit_cfg_copy[0];
+  assign stat_clear = unit_stat_clear[0];
+
   abd_rdo u_dut (
       .pclk          (pclk),
       .presetn       (presetn),
@@ -71,13 +87,13 @@ module tb_rdo;
       .s_apb_pslverr (pslverr),
       .clk           (clk),
       .rst           (rst),
-      .cfg_valid     (cfg_valid),
-      .cfg_write     (cfg_write),
-      .cfg_addr      (cfg_addr),
-      .cfg_wdata     (cfg_wdata),
-      .cfg_bank      (cfg_bank),
-      .cfg_copy      (cfg_copy),
-      .stat_clear    (stat_clear),
+      .cfg_valid     (unit_cfg_valid),
+      .cfg_write     (unit_cfg_write),
+      .cfg_addr      (unit_cfg_addr),
+      .cfg_wdata     (unit_cfg_wdata),
+      .cfg_bank      (unit_cfg_bank),
+      .cfg_copy      (unit_cfg_copy),
+      .stat_clear    (unit_stat_clear),
       .cfg_rdata     (cfg_rdata),
       .cfg_hit       (cfg_hit),
       .cfg_scalars0  (cfg_scalars0),

@@ -34,13 +34,13 @@ module tb_rdo_accept;
   logic pslverr;
   // Configuration outputs and the readout port are not looked at, because the port is held not ready
   /* verilator lint_off UNUSEDSIGNAL */
-  logic cfg_valid;
-  logic cfg_write;
-  logic [13:0] cfg_addr;
-  logic [31:0] cfg_wdata;
-  logic cfg_bank;
-  logic cfg_copy;
-  logic stat_clear;
+  logic [`ABD_CFG_UNITS-1:0] cfg_valid;
+  logic [`ABD_CFG_UNITS-1:0] cfg_write;
+  logic [`ABD_CFG_UNITS*`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr;
+  logic [`ABD_CFG_UNITS*`ABD_CFG_DATA_WIDTH-1:0] cfg_wdata;
+  logic [`ABD_CFG_UNITS-1:0] cfg_bank;
+  logic [`ABD_CFG_UNITS-1:0] cfg_copy;
+  logic [`ABD_CFG_UNITS-1:0] stat_clear;
   logic [`ABD_CS_WIDTH-1:0] cfg_scalars0;
   logic [`ABD_CS_WIDTH-1:0] cfg_scalars1;
   logic commit_req;
