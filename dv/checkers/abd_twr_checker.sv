@@ -9,11 +9,18 @@ module abd_twr_checker #(
     input logic [SLOTS*$clog2(2*SLOTS*ROWS)-1:0]                   s_unp_tower_index,
     input logic                                                    open_reg,
     input logic                                                    open_half,
+    input logic                                                    event_start,
     input logic                                                    event_close,
     input logic                                                    drain_reg,
     input logic                                                    drain_half_reg,
+    input logic [$clog2(ROWS)-1:0]                                 drain_row_reg,
     input logic                                                    read_valid_reg,
-    input logic                                                    read_half_reg,
+    input logic [$clog2(ROWS)-1:0]                                 read_row_reg,
+    input logic [SLOTS/8-1:0]                                      fill_half_copies,
+    input logic [SLOTS/8-1:0]                                      drain_half_copies,
+    input logic [SLOTS/8*$clog2(ROWS)-1:0]                         drain_row_copies,
+    input logic [2*SLOTS/8-1:0]                                    clear_valid_copies,
+    input logic [SLOTS/8*$clog2(ROWS)-1:0]                         clear_row_copies,
     input logic                                                    m_twr_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]                               m_twr_seq,
     input logic [$clog2(ROWS)-1:0]                                 m_twr_row,
@@ -28,6 +35,8 @@ module abd_twr_checker #(
   localparam logic [`ABD_TOWER_NONZERO_WIDTH-1:0] TOWERS = `ABD_TOWER_NONZERO_WIDTH'(BANKS * ROWS);
   localparam int SLOT_WIDTH = $clog2(SLOTS);
   localparam int INDEX_WIDTH = $clog2(TOWERS);
+  localparam int COPIES = SLOTS / 8;
+  localparam int ROW_WIDTH = $clog2(ROWS);
 
   // INPUT CONTRACT
   // Tower t sits in slot 2 * (t mod SLOTS/2) + (t div SLOTS/2) mod 2 (lane and record at full size)
@@ -60,6 +69,10 @@ module abd_twr_checker #(
   assert property (@(posedge clk) disable iff (rst) $countones(banks_hit) == partials);
 
   // HALVES
+  logic read_half_reg;  // half of the row emptied in the read stage
+
+  always_ff @(posedge clk) read_half_reg <= drain_half_reg;
+
   // The drain of one event and the fill of the next never share a half
   drain_and_fill_in_other_halves :
   assert property (@(posedge clk) disable iff (rst)
@@ -71,6 +84,46 @@ module abd_twr_checker #(
 
   drain_done_before_next_close :
   assert property (@(posedge clk) disable iff (rst) event_close |-> !drain_reg && !read_valid_reg);
+
+  // SLOT COPIES
+  // Every group copy of the slot controls equals the register it copies, and the clear strobes
+  // follow the read stage. The half copies hold no reset, so they are compared from their first
+  // load after a reset.
+  logic fill_half_loaded_reg;
+  logic drain_half_loaded_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fill_half_loaded_reg  <= 1'b0;
+      drain_half_loaded_reg <= 1'b0;
+    end else begin
+      if (event_start) fill_half_loaded_reg <= 1'b1;
+      if (event_close) drain_half_loaded_reg <= 1'b1;
+    end
+  end
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    fill_half_copy_matches_open_seq :
+    assert property (@(posedge clk) disable iff (rst)
+        fill_half_loaded_reg |-> fill_half_copies[copy] == open_half);
+
+    drain_half_copy_matches_drain_half :
+    assert property (@(posedge clk) disable iff (rst)
+        drain_half_loaded_reg |-> drain_half_copies[copy] == drain_half_reg);
+
+    drain_row_copy_matches_drain_row :
+    assert property (@(posedge clk) disable iff (rst)
+        drain_row_copies[ROW_WIDTH*copy+:ROW_WIDTH] == drain_row_reg);
+
+    clear_valid_copy_matches_read_stage :
+    assert property (@(posedge clk) disable iff (rst)
+        clear_valid_copies[2*copy+:2] ==
+        {read_valid_reg && read_half_reg, read_valid_reg && !read_half_reg});
+
+    clear_row_copy_matches_read_row :
+    assert property (@(posedge clk) disable iff (rst)
+        clear_row_copies[ROW_WIDTH*copy+:ROW_WIDTH] == read_row_reg);
+  end
 
   // TOWER ROWS
   rows_in_order :

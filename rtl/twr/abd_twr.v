@@ -45,6 +45,7 @@ module abd_twr #(
   localparam NONZERO_WIDTH = `ABD_TOWER_NONZERO_WIDTH;
   localparam ROW_COUNT_WIDTH = $clog2(BANKS + 1);
   localparam GROUPS = BANKS / 8;
+  localparam COPIES = SLOTS / 8;  // slot controls, one copy per 8 slots
   localparam [31:0] STAT_MAX = 32'hFFFF_FFFF;
 
   // SIZE CHECK
@@ -64,7 +65,6 @@ module abd_twr #(
 
   wire                      event_start = s_unp_valid && s_unp_first;
   wire                      event_close = s_unp_valid && s_unp_last && open_reg;
-  wire                      fill_half = open_seq_reg[0];
   wire                      overflow_now = overflow_reg || |slot_drop;
 
   always @(posedge clk) begin
@@ -101,21 +101,23 @@ module abd_twr #(
 
   // DRAIN
   // The last partial is written in the cycle of the last word, so reading starts one cycle later.
-  reg                      drain_reg;
-  reg                      drain_half_reg;
-  reg [`ABD_SEQ_WIDTH-1:0] drain_seq_reg;
-  reg [     ROW_WIDTH-1:0] drain_row_reg;
+  reg                       drain_reg;
+  reg                       drain_half_reg;
+  reg  [`ABD_SEQ_WIDTH-1:0] drain_seq_reg;
+  reg  [     ROW_WIDTH-1:0] drain_row_reg;
+  wire [     ROW_WIDTH-1:0] drain_row_next;
+
+  assign drain_row_next = event_close ? {ROW_WIDTH{1'b0}} :
+      drain_reg ? drain_row_reg + {{(ROW_WIDTH - 1) {1'b0}}, 1'b1} : drain_row_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       drain_reg     <= 1'b0;
       drain_row_reg <= {ROW_WIDTH{1'b0}};
-    end else if (event_close) begin
-      drain_reg     <= 1'b1;
-      drain_row_reg <= {ROW_WIDTH{1'b0}};
-    end else if (drain_reg) begin
-      drain_reg     <= drain_row_reg != LAST_ROW;
-      drain_row_reg <= drain_row_reg + {{(ROW_WIDTH - 1) {1'b0}}, 1'b1};
+    end else begin
+      if (event_close) drain_reg <= 1'b1;
+      else if (drain_reg) drain_reg <= drain_row_reg != LAST_ROW;
+      drain_row_reg <= drain_row_next;
     end
     if (event_close) begin
       drain_half_reg <= open_seq_reg[0];
@@ -125,19 +127,58 @@ module abd_twr #(
 
   // Read data arrive one cycle after the read, and the row is emptied then
   reg                      read_valid_reg;
-  reg                      read_half_reg;
   reg [`ABD_SEQ_WIDTH-1:0] read_seq_reg;
   reg [     ROW_WIDTH-1:0] read_row_reg;
 
   always @(posedge clk) begin
     if (rst) read_valid_reg <= 1'b0;
     else read_valid_reg <= drain_reg;
-    read_half_reg <= drain_half_reg;
-    read_seq_reg  <= drain_seq_reg;
-    read_row_reg  <= drain_row_reg;
+    read_seq_reg <= drain_seq_reg;
+    read_row_reg <= drain_row_reg;
   end
 
-  wire [1:0] clear_valid = {read_valid_reg && read_half_reg, read_valid_reg && !read_half_reg};
+  // SLOT COPIES
+  // Each group of 8 slots has its own copy of the fill, drain and clear controls, because no buffer
+  // tree is built across the kept slot boundaries. The copies load the next values of the registers
+  // they copy, so no latency is added. Their always block is marked keep so that Yosys does not
+  // merge them, and every group has registers of its own because Yosys narrows a vector whose bits
+  // all take the same value to one bit despite keep.
+  wire [          COPIES-1:0] fill_half_copies;
+  wire [          COPIES-1:0] drain_half_copies;
+  wire [COPIES*ROW_WIDTH-1:0] drain_row_copies;
+  wire [        2*COPIES-1:0] clear_valid_copies;
+  wire [COPIES*ROW_WIDTH-1:0] clear_row_copies;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      (* keep *) reg fill_half_copy_reg;
+      (* keep *) reg drain_half_copy_reg;
+      (* keep *) reg [ROW_WIDTH-1:0] drain_row_copy_reg;
+      (* keep *) reg [1:0] clear_valid_copy_reg;
+      (* keep *) reg [ROW_WIDTH-1:0] clear_row_copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          drain_row_copy_reg   <= {ROW_WIDTH{1'b0}};
+          clear_valid_copy_reg <= 2'b00;
+        end else begin
+          drain_row_copy_reg   <= drain_row_next;
+          clear_valid_copy_reg <= {drain_reg && drain_half_reg, drain_reg && !drain_half_reg};
+        end
+        if (event_start) fill_half_copy_reg <= s_unp_seq[0];
+        if (event_close) drain_half_copy_reg <= open_seq_reg[0];
+        clear_row_copy_reg <= drain_row_reg;
+      end
+
+      assign fill_half_copies[copy] = fill_half_copy_reg;
+      assign drain_half_copies[copy] = drain_half_copy_reg;
+      assign drain_row_copies[ROW_WIDTH*copy+:ROW_WIDTH] = drain_row_copy_reg;
+      assign clear_valid_copies[2*copy+:2] = clear_valid_copy_reg;
+      assign clear_row_copies[ROW_WIDTH*copy+:ROW_WIDTH] = clear_row_copy_reg;
+    end
+  endgenerate
 
   // SLOTS
   // Slot k carries the towers t with t mod SLOTS = SLOTS / 2 * (k % 2) + k / 2, so its two banks
@@ -148,6 +189,7 @@ module abd_twr #(
   generate
     for (k = 0; k < SLOTS; k = k + 1) begin : g_slot
       localparam LOW_BANK = SLOTS / 2 * (k % 2) + k / 2;
+      localparam COPY = k / 8;
 
       wire [2*SUM_WIDTH-1:0] slot_sums;
       wire [INDEX_WIDTH-1:0] tower_index = s_unp_tower_index[INDEX_WIDTH*k+:INDEX_WIDTH];
@@ -160,15 +202,15 @@ module abd_twr #(
           .clk         (clk),
           .rst         (rst),
           .s_valid     (s_unp_valid && s_unp_tower_valid[k] && open_reg && !s_unp_first),
-          .s_half      (fill_half),
+          .s_half      (fill_half_copies[COPY]),
           .s_high      (tower_index[SLOT_WIDTH]),
           .s_row       (tower_index[INDEX_WIDTH-1:SLOT_WIDTH+1]),
           .s_energy    (s_unp_tower_energy[OUT_WIDTH*k+:OUT_WIDTH]),
           .drain_valid (drain_reg),
-          .drain_half  (drain_half_reg),
-          .drain_row   (drain_row_reg),
-          .clear_valid (clear_valid),
-          .clear_row   (read_row_reg),
+          .drain_half  (drain_half_copies[COPY]),
+          .drain_row   (drain_row_copies[ROW_WIDTH*COPY+:ROW_WIDTH]),
+          .clear_valid (clear_valid_copies[2*COPY+:2]),
+          .clear_row   (clear_row_copies[ROW_WIDTH*COPY+:ROW_WIDTH]),
           .m_drop      (slot_drop[k]),
           .m_drain_sums(slot_sums)
       );
