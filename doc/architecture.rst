@@ -127,12 +127,14 @@ The histogram store holds the 64 x 192 bins of two events (ping-pong by event).
 It is two banks by row parity, each one ``abd_ram_1r1w`` of 64 words of 3,840
 bits holding both halves, which maps to 60 ``fakeregfile_64x64`` macros. Two
 rows that close together always differ in parity, and the row engine reads a row
-in the cycle after its write, so each bank sees at most one write and one read per
-cycle, which the hst checker asserts. The row engine takes its rows only from the
-store. This adds two cycles, and S is 14, counted from the entry of a row's
-closing word into hst. sed uses no RAM. sed clears its stored row below at
-reset and at each event end, rather than muxing the first message into the
-comparators, whose select would fan out to 8,448 inputs.
+in the cycle after its write, so each bank sees at most one write and one read
+per cycle, which the hst checker asserts. Every address bit reaches the 60
+macros of a bank, so each bank has its own register copy of the event half, and
+its read address is registered from its write address. The row engine takes its
+rows only from the store. This adds two cycles, and S is 14, counted from the
+entry of a row's closing word into hst. sed uses no RAM. sed clears its stored
+row below at reset and at each event end, rather than muxing the first message
+into the comparators, whose select would fan out to 8,448 inputs.
 
 The per-bin logic of hst sits in two slice modules. Neither has parameters, so
 every instance is the same module and a hierarchical synthesis maps each once:
@@ -144,16 +146,18 @@ every instance is the same module and a hierarchical synthesis maps each once:
   is decoded once in ``abd_hst``, and each slice receives 32 match bits per row.
   The slot controls (accumulate, the slots of the two rows and the slots taken
   this cycle) are formed from the row engine's next state and registered in
-  every slice, which the hst checker compares with the current-cycle controls.
+  ``abd_hst``, one copy for every eight slices, as the merged totals are for
+  every 16. The hst checker compares every copy with the current-cycle controls.
 * ``abd_hst_smooth_bin`` has one instance per bin and row lane (2 x 192). It
   receives the 13 bins centred on its own, with zeros past either end of the
   row, the half-width of its row, whether its bin and row lie inside the
   geometry, and the two rows above in carry-save form. It returns its own phi
   sum in carry-save form for the rows below and registers its smoothed bin.
-  The half-width and the two inside flags are looked up in the store's read
-  cycle and registered in every slice, so each copy drives only its own bin
-  rather than one net driving 1,152 compares. This is exact because an event's
-  configuration bank does not change while the event is in flight.
+  The half-width and the row's inside flag are looked up in the store's read
+  cycle and registered in ``abd_hst_smooth``, one copy for every eight slices of
+  a lane, and the bin's inside flag is registered in the slice. This is exact
+  because an event's configuration bank does not change while the event is in
+  flight.
 
 The row window registers, the store, the merge and the row engine stay in
 ``abd_hst`` and ``abd_hst_smooth``. Note that yosys-slang copies a module for

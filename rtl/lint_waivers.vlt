@@ -102,3 +102,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo_ring.v" -match "*'overflow'*
 
 // The readout checker binds its copy-time part to the copy engine
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_rdo_readout_checker.sv"
+
+// The histogram checker binds its row control part to the smoothing stage
+lint_off -rule DECLFILENAME -file "*dv/checkers/abd_hst_checker.sv"

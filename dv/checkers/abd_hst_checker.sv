@@ -1,6 +1,7 @@
 module abd_hst_checker #(
     parameter int RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE,
     parameter int TOTAL_COPIES = 1,
+    parameter int CONTROL_COPIES = 1,
     parameter int TOTALS_WIDTH = RECORDS_PER_CYCLE * (`ABD_ENERGY_WIDTH + 5)
 ) (
     input logic                                              clk,
@@ -29,16 +30,16 @@ module abd_hst_checker #(
     input logic [1:0]                                        low_slot,
     input logic [1:0]                                        high_slot,
     input logic [2:0]                                        slot_taken,
-    input logic                                              upcoming_accumulate,
-    input logic [1:0]                                        upcoming_low_slot,
-    input logic [1:0]                                        upcoming_high_slot,
-    input logic [2:0]                                        upcoming_taken,
+    input logic [CONTROL_COPIES-1:0]                         accumulate_copy_reg,
+    input logic [CONTROL_COPIES*2-1:0]                       low_slot_copy_reg,
+    input logic [CONTROL_COPIES*2-1:0]                       high_slot_copy_reg,
+    input logic [CONTROL_COPIES*3-1:0]                       slot_taken_copy_reg,
     input logic [TOTAL_COPIES*TOTALS_WIDTH-1:0]              merged_total,
     input logic [1:0]                                        write_lane_valid,
     input logic                                              store_half_reg,
+    input logic [1:0]                                        store_half_copy_reg,
     input logic [1:0]                                        read_lane_valid_reg,
     input logic [6:0]                                        read_row_reg,
-    input logic                                              read_half_reg,
     input logic [1:0]                                        write_enable,
     input logic [11:0]                                       write_address,
     input logic [1:0]                                        read_enable,
@@ -113,12 +114,24 @@ module abd_hst_checker #(
   no_cells_without_owner :
   assert property (@(posedge clk) disable iff (rst) message_valid && |rows_touched |-> accumulate);
 
-  // The scatter slices act on copies of the slot controls formed a cycle ahead
-  upcoming_controls_match :
+  // Every group of scatter slices acts on its own register copy of the slot controls, loaded from
+  // the row engine's next state
+  slot_control_copy_matches_engine :
   assert property (@(posedge clk) disable iff (rst)
-    1'b1 |=> accumulate == $past(upcoming_accumulate) && slot_taken == $past(upcoming_taken) &&
-        (!accumulate || (low_slot == $past(upcoming_low_slot) &&
-                         high_slot == $past(upcoming_high_slot))));
+    accumulate == accumulate_copy_reg[0] && slot_taken == slot_taken_copy_reg[0+:3] &&
+        (!accumulate || (low_slot == low_slot_copy_reg[0+:2] &&
+                         high_slot == high_slot_copy_reg[0+:2])));
+
+  generate
+    for (genvar copy = 1; copy < CONTROL_COPIES; copy++) begin : g_control_copy
+      slot_control_copy_matches_first :
+      assert property (@(posedge clk) disable iff (rst)
+        accumulate_copy_reg[copy] == accumulate_copy_reg[0] &&
+            low_slot_copy_reg[copy*2+:2] == low_slot_copy_reg[0+:2] &&
+            high_slot_copy_reg[copy*2+:2] == high_slot_copy_reg[0+:2] &&
+            slot_taken_copy_reg[copy*3+:3] == slot_taken_copy_reg[0+:3]);
+    end
+  endgenerate
 
   event_handover :
   assert property (@(posedge clk) disable iff (rst)
@@ -165,8 +178,19 @@ module abd_hst_checker #(
       read_port_matches_requests :
       assert property (@(posedge clk) disable iff (rst)
         read_enable[parity] == (read_requests != 2'd0));
+
+      // The bank's registered read address stands for the half and the row of its read lane
+      wire [4:0] bank_read_row = 5'((read_row_reg[5:0] + 6'(read_row_reg[0] != parity[0])) >> 1);
+
+      read_address_matches_read_row :
+      assert property (@(posedge clk) disable iff (rst)
+        1'b1 |=> read_address[parity*6+:6] == {$past(store_half_reg), bank_read_row});
     end
   endgenerate
+
+  // Each bank writes with its own register copy of the event half
+  store_half_copies_match :
+  assert property (@(posedge clk) disable iff (rst) store_half_copy_reg == {2{store_half_reg}});
 
   rows_written_in_store_range :
   assert property (@(posedge clk) disable iff (rst)
@@ -175,7 +199,7 @@ module abd_hst_checker #(
   read_follows_write_by_one_cycle :
   assert property (@(posedge clk) disable iff (rst)
     |write_lane_valid |=> read_lane_valid_reg == $past(write_lane_valid) &&
-        read_row_reg == $past(next_row_reg) && read_half_reg == $past(store_half_reg));
+        read_row_reg == $past(next_row_reg));
 
   // STORE CONTENTS
   // Every row written must be read before it is written again, and a read must never meet the
@@ -287,9 +311,50 @@ module abd_hst_checker #(
 
 endmodule
 
+module abd_hst_smooth_checker #(
+    parameter int ROW_COPIES = 1
+) (
+    input logic                                              clk,
+    input logic                                              rst,
+    input logic [2*`ABD_HALF_WIDTH_WIDTH-1:0]                s_next_half_width,
+    input logic                                              next_lane0_inside,
+    input logic                                              next_lane1_inside,
+    input logic [2*ROW_COPIES*`ABD_HALF_WIDTH_WIDTH-1:0]     half_width_copy_reg,
+    input logic [2*ROW_COPIES-1:0]                           row_inside_copy_reg
+);
+
+  localparam int WIDTH = `ABD_HALF_WIDTH_WIDTH;
+
+  wire [1:0] next_inside = {next_lane1_inside, next_lane0_inside};
+
+  // Every group of bin slices of a lane acts on its own register copy of the row controls, which
+  // are looked up one cycle ahead
+  generate
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      row_control_copy_matches_lookup :
+      assert property (@(posedge clk) disable iff (rst)
+        1'b1 |=> half_width_copy_reg[lane*ROW_COPIES*WIDTH+:WIDTH] ==
+            $past(s_next_half_width[lane*WIDTH+:WIDTH]) &&
+            row_inside_copy_reg[lane*ROW_COPIES] == $past(next_inside[lane]));
+
+      for (genvar copy = 1; copy < ROW_COPIES; copy++) begin : g_copy
+        localparam int INDEX = lane * ROW_COPIES + copy;
+
+        row_control_copy_matches_first :
+        assert property (@(posedge clk) disable iff (rst)
+          half_width_copy_reg[INDEX*WIDTH+:WIDTH] ==
+              half_width_copy_reg[lane*ROW_COPIES*WIDTH+:WIDTH] &&
+              row_inside_copy_reg[INDEX] == row_inside_copy_reg[lane*ROW_COPIES]);
+      end
+    end
+  endgenerate
+
+endmodule
+
 bind abd_hst abd_hst_checker #(
     .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE),
     .TOTAL_COPIES(TOTAL_COPIES),
+    .CONTROL_COPIES(CONTROL_COPIES),
     .TOTALS_WIDTH(TOTALS_WIDTH)
 ) u_abd_hst_checker (
     .clk(clk),
@@ -318,16 +383,16 @@ bind abd_hst abd_hst_checker #(
     .low_slot(low_slot),
     .high_slot(high_slot),
     .slot_taken(slot_taken),
-    .upcoming_accumulate(upcoming_accumulate),
-    .upcoming_low_slot(upcoming_low_slot),
-    .upcoming_high_slot(upcoming_high_slot),
-    .upcoming_taken(upcoming_taken),
+    .accumulate_copy_reg(accumulate_copy_reg),
+    .low_slot_copy_reg(low_slot_copy_reg),
+    .high_slot_copy_reg(high_slot_copy_reg),
+    .slot_taken_copy_reg(slot_taken_copy_reg),
     .merged_total(merged_total),
     .write_lane_valid(write_lane_valid),
     .store_half_reg(store_half_reg),
+    .store_half_copy_reg(store_half_copy_reg),
     .read_lane_valid_reg(read_lane_valid_reg),
     .read_row_reg(read_row_reg),
-    .read_half_reg(read_half_reg),
     .write_enable(write_enable),
     .write_address(write_address),
     .read_enable(read_enable),
@@ -337,4 +402,16 @@ bind abd_hst abd_hst_checker #(
     .m_hst_row_valid(m_hst_row_valid),
     .m_hst_row(m_hst_row),
     .m_hst_event_end(m_hst_event_end)
+);
+
+bind abd_hst_smooth abd_hst_smooth_checker #(
+    .ROW_COPIES(ROW_COPIES)
+) u_abd_hst_smooth_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_next_half_width(s_next_half_width),
+    .next_lane0_inside(next_lane0_inside),
+    .next_lane1_inside(next_lane1_inside),
+    .half_width_copy_reg(half_width_copy_reg),
+    .row_inside_copy_reg(row_inside_copy_reg)
 );

@@ -318,13 +318,14 @@ module abd_hst #(
     if (take_count == 2'd2) slot_taken[second_slot] = 1'b1;
   end
 
-  // The scatter slices take their slot controls from this next state a cycle early
+  // The slot control copies of the scatter slices load this next state
   wire input_open_next = message_valid ? !message_tc_end : input_open_reg;
   wire engine_active_next = event_start || (engine_active_reg && !engine_end);
   wire [6:0] closed_next = !event_message ? closed_reg :
       message_tc_end ? ALL_ROWS : message_open_next;
   wire [6:0] next_row_next = event_start ? 7'd0 : taken_end;
   wire [1:0] next_slot_next = event_start ? 2'd0 : slot_after_take;
+  wire store_half_next = event_start ? !store_half_reg : store_half_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -341,10 +342,10 @@ module abd_hst #(
       closed_reg <= closed_next;
       next_row_reg <= next_row_next;
       next_slot_reg <= next_slot_next;
+      store_half_reg <= store_half_next;
 
       if (event_start) begin
         touched_end_reg <= message_touched_end;
-        store_half_reg  <= !store_half_reg;
       end else if (event_message && message_touched_end > touched_end_reg) begin
         touched_end_reg <= message_touched_end;
       end
@@ -367,9 +368,16 @@ module abd_hst #(
   wire [1:0] high_slot = next_slot(low_slot);
   wire accumulate = event_start || (event_message && engine_active_reg);
 
-  // SLOT CONTROLS OF THE NEXT CYCLE
-  // Every scatter slice registers its own copy of the slot controls, to avoid one net driving
-  // thousands of loads, so the controls are formed here from the row engine's next state.
+  // SLOT CONTROL COPIES
+  // Every group of scatter slices gets its own register copy of the slot controls, because one
+  // driver cannot reach every slice across the kept slice boundaries in a cycle. The copies are
+  // loaded with the controls formed from the row engine's next state, so they hold the controls
+  // of the current cycle, and reset is applied to that next state. The copies share their input,
+  // so Yosys merges them unless their always block is marked keep. A control enters up to five
+  // cells of a slice, so a control copy serves half as many slices as a total copy.
+  localparam SLICES_PER_CONTROL_COPY = 8;
+  localparam CONTROL_COPIES = (BINS + SLICES_PER_CONTROL_COPY - 1) / SLICES_PER_CONTROL_COPY;
+
   wire [`ABD_ROW_WIDTH-1:0] upcoming_pair =
       control_reg[(CONTROL_DELAY-2)*CONTROL_WIDTH+1+`ABD_SEQ_WIDTH+:`ABD_ROW_WIDTH];
   wire upcoming_valid = !rst && control_valid_reg[CONTROL_DELAY-2];
@@ -394,6 +402,19 @@ module abd_hst #(
     if (upcoming_take == 2'd2) upcoming_taken[upcoming_second_slot] = 1'b1;
   end
 
+  (* keep *) reg [CONTROL_COPIES-1:0] accumulate_copy_reg;
+  (* keep *) reg [CONTROL_COPIES*2-1:0] low_slot_copy_reg;
+  (* keep *) reg [CONTROL_COPIES*2-1:0] high_slot_copy_reg;
+  (* keep *) reg [CONTROL_COPIES*SLOTS-1:0] slot_taken_copy_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    accumulate_copy_reg <= {CONTROL_COPIES{upcoming_accumulate}};
+    low_slot_copy_reg   <= {CONTROL_COPIES{upcoming_low_slot}};
+    high_slot_copy_reg  <= {CONTROL_COPIES{upcoming_high_slot}};
+    slot_taken_copy_reg <= {CONTROL_COPIES{upcoming_taken}};
+  end
+
   // The controls of the current cycle are kept for the bound checker
   wire unused_current_controls = &{1'b0, slot_taken, accumulate, high_slot};
 
@@ -403,6 +424,7 @@ module abd_hst #(
   generate
     for (phi_bin = 0; phi_bin < BINS; phi_bin = phi_bin + 1) begin : g_bin
       localparam COPY = phi_bin / SLICES_PER_COPY;
+      localparam CONTROL_COPY = phi_bin / SLICES_PER_CONTROL_COPY;
 
       wire [SLOTS*HIST_WIDTH-1:0] bin_accumulator;
 
@@ -414,10 +436,10 @@ module abd_hst #(
           .s_lower_match(bin_match[(phi_bin*2)*ENTRIES+:ENTRIES]),
           .s_upper_match(bin_match[(phi_bin*2+1)*ENTRIES+:ENTRIES]),
           .s_total(merged_total[COPY*TOTALS_WIDTH+:TOTALS_WIDTH]),
-          .s_next_accumulate(upcoming_accumulate),
-          .s_next_low_slot(upcoming_low_slot),
-          .s_next_high_slot(upcoming_high_slot),
-          .s_next_slot_taken(upcoming_taken),
+          .s_accumulate(accumulate_copy_reg[CONTROL_COPY]),
+          .s_low_slot(low_slot_copy_reg[CONTROL_COPY*2+:2]),
+          .s_high_slot(high_slot_copy_reg[CONTROL_COPY*2+:2]),
+          .s_slot_taken(slot_taken_copy_reg[CONTROL_COPY*SLOTS+:SLOTS]),
           .m_accumulator(bin_accumulator)
       );
 
@@ -454,7 +476,6 @@ module abd_hst #(
   reg [6:0] read_row_reg;
   reg [`ABD_SEQ_WIDTH-1:0] read_seq_reg;
   reg read_epoch_reg;
-  reg read_half_reg;
 
   reg data_valid_reg;
   reg data_first_reg;
@@ -495,18 +516,35 @@ module abd_hst #(
     read_row_reg   <= next_row_reg;
     read_seq_reg   <= event_seq_reg;
     read_epoch_reg <= event_epoch_reg;
-    read_half_reg  <= store_half_reg;
     data_row_reg   <= read_row_reg;
     data_seq_reg   <= read_seq_reg;
     data_epoch_reg <= read_epoch_reg;
   end
 
   wire [5:0] read_second_row = read_row_reg[5:0] + 6'd1;
-  wire [2*`ABD_ROW_WIDTH-1:0] read_lane_address = {read_second_row, read_row_reg[5:0]};
 
   wire [1:0] read_enable;
   wire [11:0] read_address;
   wire [2*ROW_BUS-1:0] read_data;
+
+  // STORE ADDRESS COPIES
+  // Each bank gets its own register copy of the event half, because one driver cannot reach the
+  // macros of both banks in a cycle. The copies load the next state of store_half_reg and are
+  // reset with it. They share their input, so Yosys merges them unless their always block is
+  // marked keep. A bank's read address is registered from its write address for the same reason.
+  (* keep *) reg [1:0] store_half_copy_reg;  // bank b at bit b
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) store_half_copy_reg <= 2'b00;
+    else store_half_copy_reg <= {2{store_half_next}};
+  end
+
+  reg [11:0] read_address_reg;  // bank b at bits b*6
+
+  always @(posedge clk) begin
+    read_address_reg <= write_address;
+  end
 
   // BANKS
   genvar parity;
@@ -518,15 +556,13 @@ module abd_hst #(
       wire read_lane = read_row_reg[0] != parity[0];
       wire [`ABD_ROW_WIDTH-1:0] write_row =
           write_lane_address[write_lane*`ABD_ROW_WIDTH+:`ABD_ROW_WIDTH];
-      wire [`ABD_ROW_WIDTH-1:0] read_row =
-          read_lane_address[read_lane*`ABD_ROW_WIDTH+:`ABD_ROW_WIDTH];
-      wire unused_row_bits = &{1'b0, write_row[0], read_row[0]};
+      wire unused_row_bit = write_row[0];
 
       assign write_enable[parity] = write_lane_valid[write_lane];
-      assign write_address[parity*6+:6] = {store_half_reg, write_row[5:1]};
+      assign write_address[parity*6+:6] = {store_half_copy_reg[parity], write_row[5:1]};
       assign write_data[parity*ROW_BUS+:ROW_BUS] = write_lane_row[write_lane*ROW_BUS+:ROW_BUS];
       assign read_enable[parity] = read_lane_valid_reg[read_lane];
-      assign read_address[parity*6+:6] = {read_half_reg, read_row[5:1]};
+      assign read_address[parity*6+:6] = read_address_reg[parity*6+:6];
 
       abd_ram_1r1w #(
           .WIDTH(ROW_BUS),

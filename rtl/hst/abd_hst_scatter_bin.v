@@ -9,10 +9,10 @@ module abd_hst_scatter_bin #(
     input  [                      RECORDS_PER_CYCLE-1:0] s_lower_match,
     input  [                      RECORDS_PER_CYCLE-1:0] s_upper_match,
     input  [RECORDS_PER_CYCLE*(`ABD_ENERGY_WIDTH+5)-1:0] s_total,
-    input                                                s_next_accumulate,
-    input  [                                        1:0] s_next_low_slot,
-    input  [                                        1:0] s_next_high_slot,
-    input  [                                        2:0] s_next_slot_taken,
+    input                                                s_accumulate,
+    input  [                                        1:0] s_low_slot,
+    input  [                                        1:0] s_high_slot,
+    input  [                                        2:0] s_slot_taken,
     output [                      3*`ABD_HIST_WIDTH-1:0] m_accumulator
 );
 
@@ -39,20 +39,6 @@ module abd_hst_scatter_bin #(
     end
   end
 
-  // SLOT CONTROLS
-  // The controls arrive a cycle early and are registered here, so each copy drives one bin.
-  reg accumulate_reg;
-  reg [1:0] low_slot_reg;
-  reg [1:0] high_slot_reg;
-  reg [SLOTS-1:0] slot_taken_reg;
-
-  always @(posedge clk) begin
-    accumulate_reg <= s_next_accumulate;
-    low_slot_reg   <= s_next_low_slot;
-    high_slot_reg  <= s_next_high_slot;
-    slot_taken_reg <= s_next_slot_taken;
-  end
-
   // SATURATING ACCUMULATE
   // A slot taken this cycle restarts from zero.
   reg [SLOTS*HIST_WIDTH-1:0] accumulator_reg;  // slot s at bits s*HIST_WIDTH
@@ -65,9 +51,9 @@ module abd_hst_scatter_bin #(
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      base = slot_taken_reg[slot] ? {HIST_WIDTH{1'b0}} : accumulator_reg[slot*HIST_WIDTH+:HIST_WIDTH];
-      if (accumulate_reg && slot[1:0] == low_slot_reg) addend = lower_total;
-      else if (accumulate_reg && slot[1:0] == high_slot_reg) addend = upper_total;
+      base = s_slot_taken[slot] ? {HIST_WIDTH{1'b0}} : accumulator_reg[slot*HIST_WIDTH+:HIST_WIDTH];
+      if (s_accumulate && slot[1:0] == s_low_slot) addend = lower_total;
+      else if (s_accumulate && slot[1:0] == s_high_slot) addend = upper_total;
       else addend = {TOTAL_WIDTH{1'b0}};
       bin_sum = {2'b00, base} + {1'b0, addend};
       accumulator_next[slot*HIST_WIDTH+:HIST_WIDTH] =

@@ -59,14 +59,36 @@ module abd_hst_smooth #(
     end
   end
 
-  // BIN SLICES
-  // Lane 0 yields row s_row - 1 and lane 1 row s_row; rows outside the geometry are zero. Every
-  // slice is the same module, and the bins near the ends see zero past the row. The row controls
-  // come one cycle ahead and are registered in the slices.
+  // ROW CONTROL COPIES
+  // Lane 0 yields row s_row - 1 and lane 1 row s_row; rows outside the geometry are zero. The row
+  // controls come one cycle ahead, and every group of bin slices of a lane gets its own register
+  // copy of them, because one driver cannot reach every slice across the kept slice boundaries in
+  // a cycle. A control enters up to four cells of a slice, so a copy serves eight slices. The
+  // copies share their input, so Yosys merges them unless their always block is marked keep.
+  localparam SLICES_PER_COPY = 8;
+  localparam ROW_COPIES = (BINS + SLICES_PER_COPY - 1) / SLICES_PER_COPY;  // per lane
+  localparam HALF_WIDTH_WIDTH = `ABD_HALF_WIDTH_WIDTH;
+
   wire [7:0] lane0_row = {1'b0, s_row} - 8'd1;
   wire [6:0] next_lane0_row = s_next_row - 7'd1;
   wire next_lane0_inside = s_next_row != 7'd0 && next_lane0_row < s_next_rows;
   wire next_lane1_inside = s_next_row < s_next_rows;
+
+  // lane l, copy c at index l*ROW_COPIES + c
+  (* keep *) reg [2*ROW_COPIES*HALF_WIDTH_WIDTH-1:0] half_width_copy_reg;
+  (* keep *) reg [2*ROW_COPIES-1:0] row_inside_copy_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    half_width_copy_reg <= {
+      {ROW_COPIES{s_next_half_width[HALF_WIDTH_WIDTH+:HALF_WIDTH_WIDTH]}},
+      {ROW_COPIES{s_next_half_width[0+:HALF_WIDTH_WIDTH]}}
+    };
+    row_inside_copy_reg <= {{ROW_COPIES{next_lane1_inside}}, {ROW_COPIES{next_lane0_inside}}};
+  end
+
+  // BIN SLICES
+  // Every slice is the same module, and the bins near the ends see zero past the row.
 
   genvar lane;
   genvar bin;
@@ -74,13 +96,12 @@ module abd_hst_smooth #(
 
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
-      wire [`ABD_HALF_WIDTH_WIDTH-1:0] next_half_width =
-          s_next_half_width[lane*`ABD_HALF_WIDTH_WIDTH+:`ABD_HALF_WIDTH_WIDTH];
-      wire next_row_inside = lane == 0 ? next_lane0_inside : next_lane1_inside;
       wire [BINS*PAIR_WIDTH-1:0] above = lane == 0 ? before_previous : previous;
       wire [BINS*PAIR_WIDTH-1:0] centre = lane == 0 ? previous : lane0_pair;
 
       for (bin = 0; bin < BINS; bin = bin + 1) begin : g_bin
+        localparam COPY = lane * ROW_COPIES + bin / SLICES_PER_COPY;
+
         wire [TERMS*HIST_WIDTH-1:0] window;
 
         for (offset = -REACH; offset <= REACH; offset = offset + 1) begin : g_term
@@ -98,9 +119,9 @@ module abd_hst_smooth #(
         abd_hst_smooth_bin u_bin (
             .clk(clk),
             .s_window(window),
-            .s_next_half_width(next_half_width),
+            .s_half_width(half_width_copy_reg[COPY*HALF_WIDTH_WIDTH+:HALF_WIDTH_WIDTH]),
             .s_next_bin_inside(bin < s_next_phi_bins),
-            .s_next_row_inside(next_row_inside),
+            .s_row_inside(row_inside_copy_reg[COPY]),
             .s_above(above[bin*PAIR_WIDTH+:PAIR_WIDTH]),
             .s_centre(centre[bin*PAIR_WIDTH+:PAIR_WIDTH]),
             .m_pair(phi_pair[(lane*BINS+bin)*PAIR_WIDTH+:PAIR_WIDTH]),

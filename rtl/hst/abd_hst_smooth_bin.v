@@ -4,9 +4,9 @@
 module abd_hst_smooth_bin (
     input                                    clk,
     input      [     13*`ABD_HIST_WIDTH-1:0] s_window,
-    input      [  `ABD_HALF_WIDTH_WIDTH-1:0] s_next_half_width,
+    input      [  `ABD_HALF_WIDTH_WIDTH-1:0] s_half_width,
     input                                    s_next_bin_inside,
-    input                                    s_next_row_inside,
+    input                                    s_row_inside,
     input      [2*(`ABD_SMOOTH_WIDTH+2)-1:0] s_above,
     input      [2*(`ABD_SMOOTH_WIDTH+2)-1:0] s_centre,
     output     [2*(`ABD_SMOOTH_WIDTH+2)-1:0] m_pair,
@@ -109,16 +109,12 @@ module abd_hst_smooth_bin (
     end
   endfunction
 
-  // ROW CONTROLS
-  // The controls arrive a cycle early and are registered here, so each copy drives one bin.
-  reg [`ABD_HALF_WIDTH_WIDTH-1:0] half_width_reg;
+  // BIN CONTROL
+  // The row controls arrive registered, and the inside flag of the bin a cycle early.
   reg bin_inside_reg;
-  reg row_inside_reg;
 
   always @(posedge clk) begin
-    half_width_reg <= s_next_half_width;
     bin_inside_reg <= s_next_bin_inside;
-    row_inside_reg <= s_next_row_inside;
   end
 
   // PHI TERMS
@@ -140,7 +136,7 @@ module abd_hst_smooth_bin (
       end else begin : g_side
         localparam [`ABD_HALF_WIDTH_WIDTH-1:0] REQUIRED = DISTANCE[`ABD_HALF_WIDTH_WIDTH-1:0];
 
-        assign terms[SLOT*SUM_WIDTH+:SUM_WIDTH] = half_width_reg >= REQUIRED ?
+        assign terms[SLOT*SUM_WIDTH+:SUM_WIDTH] = s_half_width >= REQUIRED ?
             {{(SUM_WIDTH - HIST_WIDTH) {1'b0}}, value >> DISTANCE} : {SUM_WIDTH{1'b0}};
       end
     end
@@ -151,7 +147,7 @@ module abd_hst_smooth_bin (
   assign m_pair = bin_inside_reg ? reduce_terms(terms) : {PAIR_WIDTH{1'b0}};
 
   // R/Z KERNEL
-  wire [SMOOTH_WIDTH-1:0] smooth_next = row_inside_reg ? vertical(
+  wire [SMOOTH_WIDTH-1:0] smooth_next = s_row_inside ? vertical(
       s_above, s_centre, m_pair
   ) : {SMOOTH_WIDTH{1'b0}};
 
