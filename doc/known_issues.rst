@@ -29,7 +29,8 @@ Sign-off steps not complete
   level deep.
 - The hst slice layouts hold every port to the 800 ps budgets, so they include no wire between
   slices or from the store's read port, and hst's merge, row engine and store have no layout
-  figure.
+  figure. They were run while every slice registered its own controls. The controls now arrive
+  registered from ``abd_hst`` and ``abd_hst_smooth``, and the slices were not laid out again.
 - The reduced sizes were checked with Verilator lint and slang only. No unit testbench was run at
   a reduced size, because the testbenches and the model are written for the chip's widths. At
   full size, Yosys proved the parameterized unp, twr (its top with a stub slot, and the slot),
@@ -78,8 +79,8 @@ Deviations and weaknesses
   saturating add) and its smoothing stage (the 13-term phi sum and the r/z
   kernel after the store's read port) are not split. Each sits in a slice module
   (``abd_hst_scatter_bin``, ``abd_hst_smooth_bin``) that met 360 MHz alone at WC
-  before placement (+1,074.3 ps and +363.1 ps), measured before the registered
-  slice controls were added and not run again.
+  before placement (+1,074.3 ps and +363.1 ps), measured before their controls
+  were registered and not run again.
 - Hierarchical synthesis maps a repeated slice once only because read_slang
   runs with ``--disable-instance-caching=false``, which its authors mark as
   experimental. Its known failure is an elaboration error, not a wrong netlist.

@@ -30,14 +30,14 @@ module abd_hst_checker #(
     input logic [1:0]                                        low_slot,
     input logic [1:0]                                        high_slot,
     input logic [2:0]                                        slot_taken,
-    input logic [CONTROL_COPIES-1:0]                         accumulate_copy_reg,
-    input logic [CONTROL_COPIES*2-1:0]                       low_slot_copy_reg,
-    input logic [CONTROL_COPIES*2-1:0]                       high_slot_copy_reg,
-    input logic [CONTROL_COPIES*3-1:0]                       slot_taken_copy_reg,
+    input logic [CONTROL_COPIES-1:0]                         accumulate_copy,
+    input logic [CONTROL_COPIES*2-1:0]                       low_slot_copy,
+    input logic [CONTROL_COPIES*2-1:0]                       high_slot_copy,
+    input logic [CONTROL_COPIES*3-1:0]                       slot_taken_copy,
     input logic [TOTAL_COPIES*TOTALS_WIDTH-1:0]              merged_total,
     input logic [1:0]                                        write_lane_valid,
     input logic                                              store_half_reg,
-    input logic [1:0]                                        store_half_copy_reg,
+    input logic [1:0]                                        store_half_copy,
     input logic [1:0]                                        read_lane_valid_reg,
     input logic [6:0]                                        read_row_reg,
     input logic [1:0]                                        write_enable,
@@ -118,18 +118,18 @@ module abd_hst_checker #(
   // the row engine's next state
   slot_control_copy_matches_engine :
   assert property (@(posedge clk) disable iff (rst)
-    accumulate == accumulate_copy_reg[0] && slot_taken == slot_taken_copy_reg[0+:3] &&
-        (!accumulate || (low_slot == low_slot_copy_reg[0+:2] &&
-                         high_slot == high_slot_copy_reg[0+:2])));
+    accumulate == accumulate_copy[0] && slot_taken == slot_taken_copy[0+:3] &&
+        (!accumulate || (low_slot == low_slot_copy[0+:2] &&
+                         high_slot == high_slot_copy[0+:2])));
 
   generate
     for (genvar copy = 1; copy < CONTROL_COPIES; copy++) begin : g_control_copy
       slot_control_copy_matches_first :
       assert property (@(posedge clk) disable iff (rst)
-        accumulate_copy_reg[copy] == accumulate_copy_reg[0] &&
-            low_slot_copy_reg[copy*2+:2] == low_slot_copy_reg[0+:2] &&
-            high_slot_copy_reg[copy*2+:2] == high_slot_copy_reg[0+:2] &&
-            slot_taken_copy_reg[copy*3+:3] == slot_taken_copy_reg[0+:3]);
+        accumulate_copy[copy] == accumulate_copy[0] &&
+            low_slot_copy[copy*2+:2] == low_slot_copy[0+:2] &&
+            high_slot_copy[copy*2+:2] == high_slot_copy[0+:2] &&
+            slot_taken_copy[copy*3+:3] == slot_taken_copy[0+:3]);
     end
   endgenerate
 
@@ -190,7 +190,7 @@ module abd_hst_checker #(
 
   // Each bank writes with its own register copy of the event half
   store_half_copies_match :
-  assert property (@(posedge clk) disable iff (rst) store_half_copy_reg == {2{store_half_reg}});
+  assert property (@(posedge clk) disable iff (rst) store_half_copy == {2{store_half_reg}});
 
   rows_written_in_store_range :
   assert property (@(posedge clk) disable iff (rst)
@@ -319,8 +319,8 @@ module abd_hst_smooth_checker #(
     input logic [2*`ABD_HALF_WIDTH_WIDTH-1:0]                s_next_half_width,
     input logic                                              next_lane0_inside,
     input logic                                              next_lane1_inside,
-    input logic [2*ROW_COPIES*`ABD_HALF_WIDTH_WIDTH-1:0]     half_width_copy_reg,
-    input logic [2*ROW_COPIES-1:0]                           row_inside_copy_reg
+    input logic [2*ROW_COPIES*`ABD_HALF_WIDTH_WIDTH-1:0]     half_width_copy,
+    input logic [2*ROW_COPIES-1:0]                           row_inside_copy
 );
 
   localparam int WIDTH = `ABD_HALF_WIDTH_WIDTH;
@@ -333,18 +333,18 @@ module abd_hst_smooth_checker #(
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
       row_control_copy_matches_lookup :
       assert property (@(posedge clk) disable iff (rst)
-        1'b1 |=> half_width_copy_reg[lane*ROW_COPIES*WIDTH+:WIDTH] ==
+        1'b1 |=> half_width_copy[lane*ROW_COPIES*WIDTH+:WIDTH] ==
             $past(s_next_half_width[lane*WIDTH+:WIDTH]) &&
-            row_inside_copy_reg[lane*ROW_COPIES] == $past(next_inside[lane]));
+            row_inside_copy[lane*ROW_COPIES] == $past(next_inside[lane]));
 
       for (genvar copy = 1; copy < ROW_COPIES; copy++) begin : g_copy
         localparam int INDEX = lane * ROW_COPIES + copy;
 
         row_control_copy_matches_first :
         assert property (@(posedge clk) disable iff (rst)
-          half_width_copy_reg[INDEX*WIDTH+:WIDTH] ==
-              half_width_copy_reg[lane*ROW_COPIES*WIDTH+:WIDTH] &&
-              row_inside_copy_reg[INDEX] == row_inside_copy_reg[lane*ROW_COPIES]);
+          half_width_copy[INDEX*WIDTH+:WIDTH] ==
+              half_width_copy[lane*ROW_COPIES*WIDTH+:WIDTH] &&
+              row_inside_copy[INDEX] == row_inside_copy[lane*ROW_COPIES]);
       end
     end
   endgenerate
@@ -383,14 +383,14 @@ bind abd_hst abd_hst_checker #(
     .low_slot(low_slot),
     .high_slot(high_slot),
     .slot_taken(slot_taken),
-    .accumulate_copy_reg(accumulate_copy_reg),
-    .low_slot_copy_reg(low_slot_copy_reg),
-    .high_slot_copy_reg(high_slot_copy_reg),
-    .slot_taken_copy_reg(slot_taken_copy_reg),
+    .accumulate_copy(accumulate_copy),
+    .low_slot_copy(low_slot_copy),
+    .high_slot_copy(high_slot_copy),
+    .slot_taken_copy(slot_taken_copy),
     .merged_total(merged_total),
     .write_lane_valid(write_lane_valid),
     .store_half_reg(store_half_reg),
-    .store_half_copy_reg(store_half_copy_reg),
+    .store_half_copy(store_half_copy),
     .read_lane_valid_reg(read_lane_valid_reg),
     .read_row_reg(read_row_reg),
     .write_enable(write_enable),
@@ -412,6 +412,6 @@ bind abd_hst_smooth abd_hst_smooth_checker #(
     .s_next_half_width(s_next_half_width),
     .next_lane0_inside(next_lane0_inside),
     .next_lane1_inside(next_lane1_inside),
-    .half_width_copy_reg(half_width_copy_reg),
-    .row_inside_copy_reg(row_inside_copy_reg)
+    .half_width_copy(half_width_copy),
+    .row_inside_copy(row_inside_copy)
 );

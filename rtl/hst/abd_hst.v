@@ -373,8 +373,9 @@ module abd_hst #(
   // driver cannot reach every slice across the kept slice boundaries in a cycle. The copies are
   // loaded with the controls formed from the row engine's next state, so they hold the controls
   // of the current cycle, and reset is applied to that next state. The copies share their input,
-  // so Yosys merges them unless their always block is marked keep. A control enters up to five
-  // cells of a slice, so a control copy serves half as many slices as a total copy.
+  // so Yosys merges them unless each is its own register with its always block marked keep (bits
+  // of one register with the same input are merged even then). A control enters up to five cells
+  // of a slice, so a control copy serves half as many slices as a total copy.
   localparam SLICES_PER_CONTROL_COPY = 8;
   localparam CONTROL_COPIES = (BINS + SLICES_PER_CONTROL_COPY - 1) / SLICES_PER_CONTROL_COPY;
 
@@ -402,18 +403,36 @@ module abd_hst #(
     if (upcoming_take == 2'd2) upcoming_taken[upcoming_second_slot] = 1'b1;
   end
 
-  (* keep *) reg [CONTROL_COPIES-1:0] accumulate_copy_reg;
-  (* keep *) reg [CONTROL_COPIES*2-1:0] low_slot_copy_reg;
-  (* keep *) reg [CONTROL_COPIES*2-1:0] high_slot_copy_reg;
-  (* keep *) reg [CONTROL_COPIES*SLOTS-1:0] slot_taken_copy_reg;
+  wire [CONTROL_COPIES-1:0] accumulate_copy;
+  wire [CONTROL_COPIES*2-1:0] low_slot_copy;
+  wire [CONTROL_COPIES*2-1:0] high_slot_copy;
+  wire [CONTROL_COPIES*SLOTS-1:0] slot_taken_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    accumulate_copy_reg <= {CONTROL_COPIES{upcoming_accumulate}};
-    low_slot_copy_reg   <= {CONTROL_COPIES{upcoming_low_slot}};
-    high_slot_copy_reg  <= {CONTROL_COPIES{upcoming_high_slot}};
-    slot_taken_copy_reg <= {CONTROL_COPIES{upcoming_taken}};
-  end
+  genvar control_copy;
+
+  generate
+    for (
+        control_copy = 0; control_copy < CONTROL_COPIES; control_copy = control_copy + 1
+    ) begin : g_control_copy
+      (* keep *) reg accumulate_reg;
+      (* keep *) reg [1:0] low_slot_reg;
+      (* keep *) reg [1:0] high_slot_reg;
+      (* keep *) reg [SLOTS-1:0] slot_taken_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        accumulate_reg <= upcoming_accumulate;
+        low_slot_reg   <= upcoming_low_slot;
+        high_slot_reg  <= upcoming_high_slot;
+        slot_taken_reg <= upcoming_taken;
+      end
+
+      assign accumulate_copy[control_copy] = accumulate_reg;
+      assign low_slot_copy[control_copy*2+:2] = low_slot_reg;
+      assign high_slot_copy[control_copy*2+:2] = high_slot_reg;
+      assign slot_taken_copy[control_copy*SLOTS+:SLOTS] = slot_taken_reg;
+    end
+  endgenerate
 
   // The controls of the current cycle are kept for the bound checker
   wire unused_current_controls = &{1'b0, slot_taken, accumulate, high_slot};
@@ -436,10 +455,10 @@ module abd_hst #(
           .s_lower_match(bin_match[(phi_bin*2)*ENTRIES+:ENTRIES]),
           .s_upper_match(bin_match[(phi_bin*2+1)*ENTRIES+:ENTRIES]),
           .s_total(merged_total[COPY*TOTALS_WIDTH+:TOTALS_WIDTH]),
-          .s_accumulate(accumulate_copy_reg[CONTROL_COPY]),
-          .s_low_slot(low_slot_copy_reg[CONTROL_COPY*2+:2]),
-          .s_high_slot(high_slot_copy_reg[CONTROL_COPY*2+:2]),
-          .s_slot_taken(slot_taken_copy_reg[CONTROL_COPY*SLOTS+:SLOTS]),
+          .s_accumulate(accumulate_copy[CONTROL_COPY]),
+          .s_low_slot(low_slot_copy[CONTROL_COPY*2+:2]),
+          .s_high_slot(high_slot_copy[CONTROL_COPY*2+:2]),
+          .s_slot_taken(slot_taken_copy[CONTROL_COPY*SLOTS+:SLOTS]),
           .m_accumulator(bin_accumulator)
       );
 
@@ -527,24 +546,7 @@ module abd_hst #(
   wire [11:0] read_address;
   wire [2*ROW_BUS-1:0] read_data;
 
-  // STORE ADDRESS COPIES
-  // Each bank gets its own register copy of the event half, because one driver cannot reach the
-  // macros of both banks in a cycle. The copies load the next state of store_half_reg and are
-  // reset with it. They share their input, so Yosys merges them unless their always block is
-  // marked keep. A bank's read address is registered from its write address for the same reason.
-  (* keep *) reg [1:0] store_half_copy_reg;  // bank b at bit b
-
-  (* keep *)
-  always @(posedge clk) begin
-    if (rst) store_half_copy_reg <= 2'b00;
-    else store_half_copy_reg <= {2{store_half_next}};
-  end
-
-  reg [11:0] read_address_reg;  // bank b at bits b*6
-
-  always @(posedge clk) begin
-    read_address_reg <= write_address;
-  end
+  wire [1:0] store_half_copy;  // bank b at bit b
 
   // BANKS
   genvar parity;
@@ -558,11 +560,31 @@ module abd_hst #(
           write_lane_address[write_lane*`ABD_ROW_WIDTH+:`ABD_ROW_WIDTH];
       wire unused_row_bit = write_row[0];
 
+      // STORE ADDRESS COPIES
+      // Each bank gets its own register copy of the event half, because one driver cannot reach
+      // the macros of both banks in a cycle. The copies load the next state of store_half_reg and
+      // are reset with it. They share their input, so Yosys merges them unless their always block
+      // is marked keep. The bank's read address is registered from its write address for the
+      // same reason.
+      (* keep *) reg half_copy_reg;
+      reg [5:0] read_address_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) half_copy_reg <= 1'b0;
+        else half_copy_reg <= store_half_next;
+      end
+
+      always @(posedge clk) begin
+        read_address_reg <= write_address[parity*6+:6];
+      end
+
+      assign store_half_copy[parity] = half_copy_reg;
       assign write_enable[parity] = write_lane_valid[write_lane];
-      assign write_address[parity*6+:6] = {store_half_copy_reg[parity], write_row[5:1]};
+      assign write_address[parity*6+:6] = {store_half_copy[parity], write_row[5:1]};
       assign write_data[parity*ROW_BUS+:ROW_BUS] = write_lane_row[write_lane*ROW_BUS+:ROW_BUS];
       assign read_enable[parity] = read_lane_valid_reg[read_lane];
-      assign read_address[parity*6+:6] = read_address_reg[parity*6+:6];
+      assign read_address[parity*6+:6] = read_address_reg;
 
       abd_ram_1r1w #(
           .WIDTH(ROW_BUS),

@@ -64,7 +64,8 @@ module abd_hst_smooth #(
   // controls come one cycle ahead, and every group of bin slices of a lane gets its own register
   // copy of them, because one driver cannot reach every slice across the kept slice boundaries in
   // a cycle. A control enters up to four cells of a slice, so a copy serves eight slices. The
-  // copies share their input, so Yosys merges them unless their always block is marked keep.
+  // copies share their input, so Yosys merges them unless each is its own register with its
+  // always block marked keep (bits of one register with the same input are merged even then).
   localparam SLICES_PER_COPY = 8;
   localparam ROW_COPIES = (BINS + SLICES_PER_COPY - 1) / SLICES_PER_COPY;  // per lane
   localparam HALF_WIDTH_WIDTH = `ABD_HALF_WIDTH_WIDTH;
@@ -74,18 +75,30 @@ module abd_hst_smooth #(
   wire next_lane0_inside = s_next_row != 7'd0 && next_lane0_row < s_next_rows;
   wire next_lane1_inside = s_next_row < s_next_rows;
 
+  wire [1:0] next_row_inside = {next_lane1_inside, next_lane0_inside};
   // lane l, copy c at index l*ROW_COPIES + c
-  (* keep *) reg [2*ROW_COPIES*HALF_WIDTH_WIDTH-1:0] half_width_copy_reg;
-  (* keep *) reg [2*ROW_COPIES-1:0] row_inside_copy_reg;
+  wire [2*ROW_COPIES*HALF_WIDTH_WIDTH-1:0] half_width_copy;
+  wire [2*ROW_COPIES-1:0] row_inside_copy;
 
-  (* keep *)
-  always @(posedge clk) begin
-    half_width_copy_reg <= {
-      {ROW_COPIES{s_next_half_width[HALF_WIDTH_WIDTH+:HALF_WIDTH_WIDTH]}},
-      {ROW_COPIES{s_next_half_width[0+:HALF_WIDTH_WIDTH]}}
-    };
-    row_inside_copy_reg <= {{ROW_COPIES{next_lane1_inside}}, {ROW_COPIES{next_lane0_inside}}};
-  end
+  genvar row_copy;
+
+  generate
+    for (row_copy = 0; row_copy < 2 * ROW_COPIES; row_copy = row_copy + 1) begin : g_row_copy
+      localparam LANE = row_copy / ROW_COPIES;
+
+      (* keep *) reg [HALF_WIDTH_WIDTH-1:0] half_width_reg;
+      (* keep *) reg row_inside_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        half_width_reg <= s_next_half_width[LANE*HALF_WIDTH_WIDTH+:HALF_WIDTH_WIDTH];
+        row_inside_reg <= next_row_inside[LANE];
+      end
+
+      assign half_width_copy[row_copy*HALF_WIDTH_WIDTH+:HALF_WIDTH_WIDTH] = half_width_reg;
+      assign row_inside_copy[row_copy] = row_inside_reg;
+    end
+  endgenerate
 
   // BIN SLICES
   // Every slice is the same module, and the bins near the ends see zero past the row.
@@ -119,9 +132,9 @@ module abd_hst_smooth #(
         abd_hst_smooth_bin u_bin (
             .clk(clk),
             .s_window(window),
-            .s_half_width(half_width_copy_reg[COPY*HALF_WIDTH_WIDTH+:HALF_WIDTH_WIDTH]),
+            .s_half_width(half_width_copy[COPY*HALF_WIDTH_WIDTH+:HALF_WIDTH_WIDTH]),
             .s_next_bin_inside(bin < s_next_phi_bins),
-            .s_row_inside(row_inside_copy_reg[COPY]),
+            .s_row_inside(row_inside_copy[COPY]),
             .s_above(above[bin*PAIR_WIDTH+:PAIR_WIDTH]),
             .s_centre(centre[bin*PAIR_WIDTH+:PAIR_WIDTH]),
             .m_pair(phi_pair[(lane*BINS+bin)*PAIR_WIDTH+:PAIR_WIDTH]),
