@@ -109,3 +109,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'cfg_wdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'cfg_bank'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'cfg_copy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'stat_clear'*"
+
+// The histogram checker binds its row control part to the smoothing stage
+lint_off -rule DECLFILENAME -file "*dv/checkers/abd_hst_checker.sv"
