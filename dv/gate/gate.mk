@@ -55,12 +55,13 @@ GATE_SMOKE_RTL_PATTERN := ^rtl/($(subst $(gate_space),|,$(strip $(GATE_SMOKE_UNI
 # hundreds of times is compiled once; flattened, the chip needs far more memory than the machine
 # has. Verilator matches a block by name only when the name is not escaped, so the modules are
 # renamed first. Its DFG pass grows faster than linearly on long gate lists and is turned off.
-# Verilation runs one block at a time (-j 1), because the generated block makefile names two
-# targets in one rule and a parallel make verilates the same block twice at once.
-GATE_SMOKE_FLAGS := --binary --timing --hierarchical -fno-dfg --x-initial unique --x-assign unique
+# The generated block makefile names two targets in one rule, so a parallel make verilates the
+# same block twice at once. Verilator is therefore run without --build, which verilates one block
+# at a time (-j 1), and the compile is a second make over the verilated blocks.
+GATE_SMOKE_FLAGS := --cc --exe --main --timing --hierarchical -fno-dfg --x-initial unique --x-assign unique
 GATE_SMOKE_FLAGS += -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
 GATE_SMOKE_FLAGS += --output-split 20000 --output-split-cfuncs 5000
-GATE_SMOKE_FLAGS += -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+GATE_SMOKE_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # The bound checkers look inside the RTL modules, so the testbench is built without them. The cell
 # models set a timescale of their own and go last.
@@ -95,11 +96,13 @@ gate-smoke:
 # BUILD
 	@echo "BUILD gate smoke ($(GATE_SMOKE_NAME)), log in $(GATE_SMOKE_WORK)/build.log"
 	@status=0; \
-	$(GATE_WRAP) /usr/bin/time -f '%e %M' -o $(GATE_SMOKE_WORK)/build.usage \
-	  $(VERILATOR) $(GATE_SMOKE_FLAGS) -j 1 --build-jobs $(GATE_SMOKE_JOBS) --top-module tb_ctp \
+	$(GATE_WRAP) /usr/bin/time -f '%e %M' -o $(GATE_SMOKE_WORK)/build.usage sh -c ' \
+	  $(VERILATOR) $(GATE_SMOKE_FLAGS) -j 1 --top-module tb_ctp \
 	  --Mdir $(GATE_SMOKE_WORK)/obj -o tb_ctp --timescale 1ps/1ps \
 	  -f $(GATE_SMOKE_WORK)/rtl.f $(GATE_SMOKE_TB) $(GATE_SMOKE_WORK)/netlist.v $(GATE_MACROS) \
-	  $(GATE_CELLS) $(GATE_SMOKE_WORK)/blocks.vlt > $(GATE_SMOKE_WORK)/build.log 2>&1 || status=$$?; \
+	  $(GATE_CELLS) $(GATE_SMOKE_WORK)/blocks.vlt && \
+	  make -C $(GATE_SMOKE_WORK)/obj -f Vtb_ctp_hier.mk -j $(GATE_SMOKE_JOBS) hier_build \
+	  $(GATE_SMOKE_OPT)' > $(GATE_SMOKE_WORK)/build.log 2>&1 || status=$$?; \
 	read seconds peak < $(GATE_SMOKE_WORK)/build.usage || true; \
 	echo "build took $${seconds:-?} s, largest process $$(( $${peak:-0} / 1024 )) MB"; \
 	if [ $$status -ne 0 ]; then \
