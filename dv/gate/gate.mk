@@ -49,7 +49,9 @@ GATE_SMOKE_NAME := $(if $(GATE_SMOKE_WHOLE),ctp,$(subst $(gate_space),_,$(sort $
 GATE_SMOKE_WORK := $(BUILD)/gate/smoke_$(GATE_SMOKE_NAME)
 GATE_SMOKE_NETLISTS := $(if $(GATE_SMOKE_WHOLE),$(GATE_NETLIST_DIR)/abd_ctp.v) \
   $(foreach unit,$(GATE_SMOKE_UNITS),$(GATE_NETLIST_DIR)/abd_$(unit).v)
-GATE_SMOKE_RTL_PATTERN := ^rtl/($(subst $(gate_space),|,$(strip $(GATE_SMOKE_UNITS))))/
+# Only the top file of a replaced unit is left out, because other units use modules from its folder
+# (rdo uses abd_lnk_crc). The netlist's other modules carry the unit's prefix and clash with none.
+GATE_SMOKE_RTL_PATTERN := ^rtl/($(subst $(gate_space),|,$(foreach unit,$(GATE_SMOKE_UNITS),$(unit)/abd_$(unit))))\.v$$
 
 # Every netlist module is verilated on its own as a hierarchical block, so a slice instantiated
 # hundreds of times is compiled once; flattened, the chip needs far more memory than the machine
@@ -103,7 +105,8 @@ gate-smoke:
 	  $(GATE_CELLS) $(GATE_SMOKE_WORK)/blocks.vlt && \
 	  make -C $(GATE_SMOKE_WORK)/obj -f Vtb_ctp_hier.mk -j $(GATE_SMOKE_JOBS) hier_build \
 	  $(GATE_SMOKE_OPT)' > $(GATE_SMOKE_WORK)/build.log 2>&1 || status=$$?; \
-	read seconds peak < $(GATE_SMOKE_WORK)/build.usage || true; \
+	usage=$$(tail -n 1 $(GATE_SMOKE_WORK)/build.usage 2>/dev/null); \
+	seconds=$${usage% *}; peak=$${usage#* }; \
 	echo "build took $${seconds:-?} s, largest process $$(( $${peak:-0} / 1024 )) MB"; \
 	if [ $$status -ne 0 ]; then \
 	  tail -n 20 $(GATE_SMOKE_WORK)/build.log; echo "FAIL gate-smoke: build exit status $$status"; exit 1; \
