@@ -44,28 +44,45 @@ Sign-off steps not complete
   from the ideal clock.
 - The synthesized netlist of the full chip has not passed a whole-chip case. It does not fit a
   flat build here: Icarus needs about 9.5 KB per cell and Verilator about 23 KB per cell
-  instance, for 5.8 million cells. ``make gate-smoke`` verilates each netlist module once as a
-  hierarchical block instead, which we estimate at more than 40 minutes of verilation for the
-  chip, and it has not been run to the end, for the chip or for one unit in the RTL chip. Its
-  build leaves out every bound checker, and the netlist starts from random values in two-state
-  Verilator, not from X.
-- ``make gate-reset`` passes for tfc, unp, twr, prp, sed, lnk, rdo and acc. hst has no result
-  (Icarus was killed by the kernel at 13.3 GB while compiling, and needs about 15 GB), bdt was
-  stopped to free memory, and clu and out were not run. clu has not been checked since its
-  output cell bits were reset in the RTL.
+  instance, for 5.8 million cells. ``make gate-smoke GATE_SMOKE_UNITS=<unit>`` puts one unit's
+  netlist into the otherwise RTL chip instead, verilated as hierarchical blocks without the bound
+  checkers and started from random values in two-state Verilator, not from X. On netlists of
+  commit 1aceeee it passed for tfc and twr and failed for three units:
+
+  - lnk: the first frame header (cycle 2407) differs on all four lanes, and 423 of 476 words
+    differ.
+  - unp: every one of the 476 words differs. The input total of the first header is right and
+    its energy balance is not, so the weighted cell energies from the unp netlist are wrong.
+  - rdo: every frame word matches, but word 2 of each of the six readout packets differs. The
+    frame rows of a packet arrive one 256-bit row late, or as rows that change with the random
+    seed, as if read from storage that was never written.
+
+  We have not found whether the netlists (hierarchical synthesis with slang's experimental
+  instance caching) or Verilator's hierarchical build causes these failures, and until then the
+  unit netlists are not known to be correct. prp was stopped while building, and sed, clu, acc,
+  hst, bdt and out have no smoke result. The lnk, twr and rdo netlists tested predate the copies
+  of this commit, and no unit was run on a netlist of the current RTL.
+- ``make gate-reset`` passes for tfc, unp, twr, prp, sed, lnk, rdo, acc, bdt, clu and out. bdt
+  (5.1 GB in Icarus), clu and out were run on netlists of commit 1aceeee. hst has no result
+  (Icarus was killed by the kernel at 13.3 GB while compiling, and needs about 15 GB), and clu,
+  lnk, twr, rdo, acc and hst have not been run on netlists of the current RTL.
 
 Failing tests and missed coverage
 ---------------------------------
 
 No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. One
-``.ci/run`` from a clean clone of commit 293d682 passed 85 tests of
+``.ci/run`` from a clean clone of commit d47138f passed the 84 tests of
 ``make test`` with 0 failures, 40 mutant rows with none surviving unproved, and
-``make coverage`` gave lines 99.79% (3,769 of 3,777), branches 99.85% (2,009 of
-2,012, each RTL branch counted once) and 68 of 68 cover points. The eight unhit
+``make coverage`` gave lines 99.79% (3,833 of 3,841), branches 99.85% (2,024 of
+2,027, each RTL branch counted once) and 68 of 68 cover points. The eight unhit
 lines are ``level_count`` in ``rtl/out/abd_out_energy_sum.v``, a constant
 function that only elaboration calls, like those excluded in
 ``dv/tests/coverage_exclusions.vlt``; it is not excluded. The rule for counting
-branches and the exclusions are in ``doc/test_plan.rst``.
+branches and the exclusions are in ``doc/test_plan.rst``. The hst control copies
+were merged after that run (96ceec5), and on that commit we ran ``make lint``,
+``make elab``, ``test-hst``, the seven hst and sed mutant rows (all killed) and
+five whole-chip cases (smoke, clustering, showers_p6, latency_p6, mode_change),
+but not the whole of ``.ci/run``.
 
 Deviations and weaknesses
 -------------------------
@@ -84,11 +101,18 @@ Deviations and weaknesses
 - Hierarchical synthesis maps a repeated slice once only because read_slang
   runs with ``--disable-instance-caching=false``, which its authors mark as
   experimental. Its known failure is an elaboration error, not a wrong netlist.
-  The only gate-level runs of such netlists are the reset checks of
-  ``make gate-reset``, which pass no data.
-- ``merged_total`` (672 bits from hst's merge output register, each bit into
-  all 192 scatter slices) is still a wide net that abc cannot buffer across the
-  slice boundaries.
+  Of the five unit netlists that carried data through ``make gate-smoke``, three
+  failed (see above), and the cause is not known.
+- Two nets of the joined chip still cross kept modules with more than 64 loads
+  before placement: reset (399 loads in 309 instances, untimed before placement)
+  and ``u_tfc/m_sch_valid`` (89 loads in 20 instances), the schedule strobe that
+  enters all 16 lanes of lnk and several other units. lnk cannot register it
+  without a cycle of latency, so the fix is a copy per receiving group in tfc,
+  which is not made.
+- Every unit with a configuration port takes its own registered copy of the whole
+  port from rdo, and the copies are kept. Units that take no writes, bank
+  copies or statistics clears leave those bits of their copy open, so about 100
+  kept flops drive nothing.
 - With S = 14 we count one spare cycle when three rows are open at the TC end
   and at least two for every other close, from the stage counts of hst and
   sed. These margins are not measured.
@@ -179,30 +203,24 @@ Deviations and weaknesses
 - Three branch arms are reached by no test: the unp dropped-record counter held
   at ``0xFFFFFFFF`` (it needs 2^32 dropped records), and out's late-frame qualify
   and count, which a ``LATENCY`` at or above ``ABD_LATENCY_MIN`` cannot reach.
-- hst forms the slot controls of its scatter slices and the row controls of its
-  smoothing slices one cycle early, so that every slice registers its own copy.
-  The early controls are taken from the row engine's next-state wires, and the
-  hst checker asserts on every cycle that the registered copies equal the
-  controls.
+- hst, twr, lnk, acc and rdo hold register copies of controls that would
+  otherwise drive many kept slices, banks or lanes from one register. Each copy
+  loads the same next-state value as the register it stands for, and the
+  unit's checker asserts on every cycle that the copies are equal. Yosys keeps
+  the copies only because their always blocks carry ``keep`` and every copy of
+  a single bit is a register of its own, and no check of the netlist counts the
+  copy flops after synthesis.
 
 Missed targets
 --------------
 
-- Timing, missed after two attempts: the full chip is synthesized bottom-up (``make synth``) with 5,789,808
-  cells and 724 macros, but it has no passing timing figure. Its one finished
-  full-chip timing, on hst and acc RTL older than main's and before
-  ``repair_design`` was added, gave -5,291.5 ps worst setup slack with 38,862
-  failing endpoints, 35,322 of them in hst and 3,540 in acc, and none between
-  units. Both units were changed after that run: hst now registers a copy of
-  its row and slot controls in every slice, which removes its worst path (one
-  net of 1,152 loads), and acc registers per-bank copies of its hand-off tag and
-  slot. acc alone meets 360 MHz after ``repair_design`` (+176.1 ps). The joined
-  chip with hst's first fix was linked (3.7 minutes, 12.9 GB), and its timing
-  with ``repair_design`` was stopped after 27 minutes at 16.3 GB without a
-  figure, to make room for CI. acc was synthesized again with its fix (1,302,772 cells) and meets 360 MHz
-  alone before placement (+345.4 ps, ``make synth-timing UNIT=acc``). hst was synthesized again
-  with both fixes but not timed, and the joined chip was not timed again. Unit timing against
-  the port budgets was run with this flow for
-  lnk (+453.8 ps), acc and tfc (+1,234.8 ps) only. Full-chip timing needs
-  17 to 18 GB and a machine without testbench builds, and ``repair_design`` on
-  the chip should be given an hour. ``syn/README.rst`` has every run.
+- Timing of the joined chip: the twelve units each meet 360 MHz alone at WC
+  before placement with their ports held to the budgets, on the RTL of commit
+  96ceec5 (``syn/README.rst``, Units). The joined chip of that RTL was linked
+  (5.8 million cells, 4.2 minutes at 13.3 GB), and its timing with
+  ``repair_design`` FULL_CHIP_RESULT Its only finished timing is still the one on
+  hst and acc RTL older than main's and before ``repair_design`` was added,
+  which failed by 5,291.5 ps at 38,862 endpoints inside hst and acc, on nets that
+  the copies now cut. Full-chip timing needs 17 to 18 GB and a machine without
+  other large jobs, and its ``repair_design`` runs for more than 45 minutes.
+  ``syn/README.rst`` has every run.

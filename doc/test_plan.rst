@@ -467,6 +467,43 @@ Top level
      - ``vote_hold_seen``, ``vote_redirect_seen``, ``vote_two_ahead_seen``,
        ``vote_relost_seen``, ``vote_double_loss_seen``
 
+Register copies
+~~~~~~~~~~~~~~~
+
+Where one register would drive many kept slices, banks or lanes, the units
+hold several register copies of it, loaded from the same next-state value.
+Each copy is compared on every cycle by a concurrent assertion in its unit's
+checker, and every test that binds the checker runs it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - copies
+     - assertion
+     - checker
+   * - hst merged totals, slot controls, smoothing row controls, store event
+       half and bank read address
+     - ``total_copy_matches_first``, the slot control, row control, half and
+       read address comparisons
+     - ``abd_hst_checker``, ``abd_hst_smooth_checker``
+   * - twr drain half, fill half, drain row, clear row and clear strobes
+     - one ``*_copy_matches_*`` assertion per copy
+     - ``abd_twr_checker``
+   * - lnk lane stage controls, bunch, limit and word
+     - one ``*_copy_matches`` assertion per copy
+     - ``abd_lnk_checker``
+   * - acc word tag per eight banks, send tag and slot per bank
+     - ``tag_copy_matches_word_seq``, ``tag_copy_matches_send_seq``,
+       ``slot_copy_matches_group``
+     - ``abd_acc_checker``, ``abd_acc_send_checker``
+   * - rdo configuration port per unit
+     - copy 0 against rdo's own registers, every copy against copy 0
+     - ``abd_rdo_checker``
+   * - clu FIFO write register
+     - ``write_register_follows_store``, ``no_read_of_word_in_write_register``,
+       ``no_payload_read_of_word_in_write_register``
+     - ``abd_clu_checker``
+
 Cover point results
 -------------------
 

@@ -66,10 +66,11 @@ its sign-off steps outside CI are not complete:
   of the same RTL, stopped before or during detailed routing on a machine that could hold only
   one or two routers in memory. rdo, 90,000 cells at its smallest depths, has two part sizes
   that were not run.
-- The synthesized netlist of the full chip has not passed a whole-chip case: it does not fit a
-  flat simulator build here, and the hierarchical Verilator build of `make gate-smoke` has not
-  been run to the end. Of the unit netlists, eight leave reset with every control output known
-  in Icarus; hst, bdt, clu and out have no result.
+- The synthesized netlist of the full chip has not passed a whole-chip case, because it does not
+  fit a flat simulator build here. Put one at a time into the otherwise RTL chip, the unit
+  netlists of tfc and twr pass the smoke case and those of lnk, unp and rdo fail it, for a
+  reason not yet found. Eleven unit netlists leave reset with every control output known in
+  Icarus; hst has no result.
 - The full chip at current RTL has no timing figure. Its last timing, on older hst and acc RTL,
   failed, and acc alone now meets 360 MHz before placement.
 
@@ -82,28 +83,30 @@ produced it, and the last column gives the requirement or goal it is held agains
 
 | figure | make target | result | target |
 |---|---|---|---|
-| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commit 095c86d, before the unit sizes became parameters | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
-| smallest L with every word matching | `make test-latency` | L_MIN = 115 at P = 6 and 12 (114 fails at both), on commit 095c86d | at most 126 |
+| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commit 96ceec5 | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
+| smallest L with every word matching | `make test-latency` | L_MIN = 115 at P = 6 and 12 (114 fails at both), on commit 96ceec5 | at most 126 |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB | 1 LSB |
 | widths against double precision | `make test-prp` | worst error 1 LSB | 2 LSB |
 | worst clu FIFO occupancy | `make test-clu` | 51 of 96 words | no cell lost |
 | readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 23 readout cases, with no lost, duplicated, refused or overflow record where the sender obeys throttle | every word and the throttle of every crossing |
-| throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 095c86d); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
+| throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
 | readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
 | deliberate test bugs | `make mutants` | 40 rows; 36 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
-| line, branch and cover point coverage | `make coverage` | lines 99.79% (3,769 of 3,777; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,009 of 2,012, each RTL branch counted once; lcov's count per instance 97.00%), 68 of 68 cover points | 90%, every cover point |
+| line, branch and cover point coverage | `make coverage` | lines 99.79% (3,833 of 3,841; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,024 of 2,027, each RTL branch counted once; lcov's count per instance 97.04%), 68 of 68 cover points, on commit d47138f | 90%, every cover point |
 | full-chip synthesis | `make synth` | 5,789,808 cells and 724 macros (earlier hst and acc RTL); one full-chip timing, on hst and acc RTL since changed, failed by 5,291.5 ps at 38,862 endpoints inside hst and acc; the current RTL has no full-chip timing, see `syn/README.rst` | 360 MHz at the slow corner |
-| acc alone at full size, current RTL, before placement | `make synth-timing UNIT=acc` | +345.4 ps worst setup slack at WC, 1,302,772 cells, 0 failing endpoints | 360 MHz at WC |
+| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset and lnk's `s_sch_valid`, on the RTL of commit 96ceec5; see `syn/README.rst` | 360 MHz at WC |
 | layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +978.7 ps at WC and +1,388.0 ps at BC, hold +49.9 ps and +14.7 ps; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; the other units at their reduced sizes stopped before or during detailed routing, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
-| netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for tfc, unp, twr, prp, sed, lnk, rdo and acc (acc: 1,303,794 cells, 12.3 GB in Icarus); no result for hst (Icarus killed by the kernel at 13.3 GB) or bdt (stopped to free memory); clu and out not run | every control output known |
-| synthesized netlist in a whole-chip case | `make gate-smoke` | not run: the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.8 million cells), and the hierarchical Verilator build was not run to the end; the smoke case itself passes on the RTL (`make test-top-smoke`) | the full-chip netlist passes one whole-chip case |
-| CI wall time | `.ci/run` | 1,495 s from a clean clone of commit 293d682 with an empty HOME, eight jobs, every target passing | 30 minutes |
+| netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for tfc, unp, twr, prp, sed, lnk, rdo, acc, bdt, clu and out (acc: 1,303,794 cells, 12.3 GB in Icarus); no result for hst (Icarus killed by the kernel at 13.3 GB); netlists of earlier commits, see `dv/gate/README.rst` | every control output known |
+| synthesized netlist in a whole-chip case | `make gate-smoke GATE_SMOKE_UNITS=<unit>` | the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.8 million cells); one unit netlist of commit 1aceeee at a time in the RTL chip: tfc and twr pass, lnk, unp and rdo fail, the other seven have no result; the smoke case passes on the RTL (`make test-top-smoke`) | the full-chip netlist passes one whole-chip case |
+| CI wall time | `.ci/run` | 2,092 s from a clean clone of commit d47138f with an empty HOME, eight jobs, every target passing, on a machine shared with syntheses and testbench builds (load average 14 to 24) | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
 once, with up to eight jobs each, and runs `make coverage` on the data of
-`make test` when they are done. In the run above lint took 333 s, elab 593 s,
-formal 678 s, `make test` 1,408 s (85 tests), the mutants 1,488 s and coverage
-5 s, with one small layout routing beside them. The whole-chip testbench is compiled at -O1 in small files, and coverage
+`make test` when they are done. In the run above lint took 330 s, elab 672 s,
+formal 762 s, `make test` 2,004 s (84 tests), the mutants 2,073 s and coverage
+5 s. It shared the machine with two syntheses and the unit tests of other
+branches, and the 30-minute aim was missed by about 5 minutes. An earlier run
+of commit 293d682 beside one small layout took 1,495 s. The whole-chip testbench is compiled at -O1 in small files, and coverage
 stays on in the `make test` builds, so no second build or run is needed.
 
 The 2000-event occupancy cases run whole in `make soak`, outside CI, and
