@@ -1377,6 +1377,11 @@ top level.
 * ``sch_*`` (tfc): the read strobe of packet word ``j`` with ``seq``, epoch, P,
   bunch, orbit and first/last-word markers; the frame start with ``seq``; the
   commit handshake with rdo (``commit_req``, ``commit_busy``, ``active_epoch``).
+  ``sch_lane_valid`` and ``sch_lane_bc0`` (tfc to lnk) hold one register copy
+  per group of four lanes of the read strobe and of the bunch 0 slot flag (word
+  0 of a slot at bunch 0). They equal ``sch_valid`` and ``sch_first`` with a zero
+  bunch on every cycle, and each lane group reads its own copy, because a single
+  flop cannot drive every kept lane within the cycle.
 * ``cfg_*`` (rdo to every unit with tables): ``cfg_valid``, ``cfg_write``,
   ``cfg_addr`` (word address), ``cfg_wdata``, ``cfg_bank``; each unit answers
   ``cfg_rdata`` and ``cfg_hit`` one cycle later. ``cfg_copy`` with ``cfg_bank``

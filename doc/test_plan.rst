@@ -492,6 +492,9 @@ checker, and every test that binds the checker runs it.
    * - lnk lane stage controls, bunch, limit and word
      - one ``*_copy_matches`` assertion per copy
      - ``abd_lnk_checker``
+   * - tfc schedule strobe and bunch 0 slot flag per four lnk lanes
+     - ``sch_lane_valid_matches``, ``sch_lane_bc0_matches``
+     - ``abd_tfc_checker``
    * - acc word tag per eight banks, send tag and slot per bank
      - ``tag_copy_matches_word_seq``, ``tag_copy_matches_send_seq``,
        ``slot_copy_matches_group``

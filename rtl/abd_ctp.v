@@ -85,6 +85,8 @@ module abd_ctp (
   wire [`ABD_P_WIDTH-1:0]            sch_p;
   wire [`ABD_BUNCH_WIDTH-1:0]        sch_bunch;
   wire [`ABD_ORBIT_WIDTH-1:0]        sch_orbit;
+  wire [`ABD_SCH_COPIES-1:0]         sch_lane_valid;
+  wire [`ABD_SCH_COPIES-1:0]         sch_lane_bc0;
   wire                               frm_start;
   wire [`ABD_SEQ_WIDTH-1:0]          frm_seq;
   wire                               phase0;
@@ -256,6 +258,8 @@ module abd_ctp (
       .m_sch_p(sch_p),
       .m_sch_bunch(sch_bunch),
       .m_sch_orbit(sch_orbit),
+      .m_sch_lane_valid(sch_lane_valid),
+      .m_sch_lane_bc0(sch_lane_bc0),
       .frm_start(frm_start),
       .frm_seq(frm_seq),
       .m_l1a_valid(l1a_valid),
@@ -279,6 +283,8 @@ module abd_ctp (
       .s_sch_p(sch_p),
       .s_sch_bunch(sch_bunch),
       .s_sch_orbit(sch_orbit),
+      .s_sch_lane_valid(sch_lane_valid),
+      .s_sch_lane_bc0(sch_lane_bc0),
       .cfg_scalars0(cfg_scalars0),
       .cfg_scalars1(cfg_scalars1),
       .cfg_valid(cfg_valid[`ABD_CFG_UNIT_LNK]),

@@ -27,6 +27,8 @@
 `define ABD_DESKEW_DEPTH 32
 `define ABD_LANE_ARRIVE_MIN 2              // a word arrives at least this many cycles before its read
 `define ABD_LANE_ARRIVE_MAX 28             // and at most this many
+`define ABD_LANE_GROUP 4                   // lanes served by one copy of a lane control
+`define ABD_SCH_COPIES ((`ABD_LANES + `ABD_LANE_GROUP - 1) / `ABD_LANE_GROUP)
 
 // Header word
 `define ABD_HDR_MARKER 8'hD5

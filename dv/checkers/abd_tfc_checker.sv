@@ -15,6 +15,9 @@ module abd_tfc_checker (
     input logic [       `ABD_SEQ_WIDTH-1:0] m_sch_seq,
     input logic                             m_sch_epoch,
     input logic [         `ABD_P_WIDTH-1:0] m_sch_p,
+    input logic [     `ABD_BUNCH_WIDTH-1:0] m_sch_bunch,
+    input logic [      `ABD_SCH_COPIES-1:0] m_sch_lane_valid,
+    input logic [      `ABD_SCH_COPIES-1:0] m_sch_lane_bc0,
     input logic                             frm_start,
     input logic                             frame_push,
     input logic [                      3:0] frame_entry_valid,
@@ -74,6 +77,16 @@ module abd_tfc_checker (
 
   sch_slot_on_crossing :
   assert property (m_sch_first |-> phase0);
+
+  // LANE GROUP COPIES
+  // Every copy equals the strobe, or the bunch 0 slot flag, from the first cycle after reset
+  for (genvar copy = 0; copy < `ABD_SCH_COPIES; copy++) begin : g_copy
+    sch_lane_valid_matches :
+    assert property (m_sch_lane_valid[copy] == m_sch_valid);
+
+    sch_lane_bc0_matches :
+    assert property (m_sch_lane_bc0[copy] == (m_sch_first && m_sch_bunch == 0));
+  end
 
   // CROSSING STROBE
   phase0_every_crossing :
@@ -147,6 +160,9 @@ bind abd_tfc abd_tfc_checker u_checker (
     .m_sch_seq(m_sch_seq),
     .m_sch_epoch(m_sch_epoch),
     .m_sch_p(m_sch_p),
+    .m_sch_bunch(m_sch_bunch),
+    .m_sch_lane_valid(m_sch_lane_valid),
+    .m_sch_lane_bc0(m_sch_lane_bc0),
     .frm_start(frm_start),
     .frame_push(u_frame.push),
     .frame_entry_valid(u_frame.entry_valid_reg),

@@ -26,6 +26,8 @@ module tb_gate_lnk;
       .s_sch_p({`ABD_P_WIDTH{1'b0}}),
       .s_sch_bunch({`ABD_BUNCH_WIDTH{1'b0}}),
       .s_sch_orbit({`ABD_ORBIT_WIDTH{1'b0}}),
+      .s_sch_lane_valid({`ABD_SCH_COPIES{1'b0}}),
+      .s_sch_lane_bc0({`ABD_SCH_COPIES{1'b0}}),
       .cfg_scalars0({`ABD_CS_WIDTH{1'b0}}),
       .cfg_scalars1({`ABD_CS_WIDTH{1'b0}}),
       .cfg_valid(1'b0),

@@ -16,6 +16,8 @@ module tb_gate_tfc;
   wire m_sch_valid;
   wire m_sch_first;
   wire m_sch_last;
+  wire [`ABD_SCH_COPIES-1:0] m_sch_lane_valid;
+  wire [`ABD_SCH_COPIES-1:0] m_sch_lane_bc0;
   wire frm_start;
   wire m_l1a_valid;
 
@@ -51,6 +53,8 @@ module tb_gate_tfc;
       .m_sch_p(),
       .m_sch_bunch(),
       .m_sch_orbit(),
+      .m_sch_lane_valid(m_sch_lane_valid),
+      .m_sch_lane_bc0(m_sch_lane_bc0),
       .frm_start(frm_start),
       .frm_seq(),
       .m_l1a_valid(m_l1a_valid),
@@ -61,7 +65,7 @@ module tb_gate_tfc;
 
   tb_gate_watch #(
       .NAME("tb_gate_tfc"),
-      .WIDTH(12)
+      .WIDTH(12 + 2 * `ABD_SCH_COPIES)
   ) u_watch (
       .clk(clk),
       .rst(rst),
@@ -76,6 +80,8 @@ module tb_gate_tfc;
         m_sch_valid,
         m_sch_first,
         m_sch_last,
+        m_sch_lane_valid,
+        m_sch_lane_bc0,
         frm_start,
         m_l1a_valid
       })

@@ -18,6 +18,8 @@ module abd_lnk #(
     input  wire [         `ABD_P_WIDTH-1:0] s_sch_p,
     input  wire [     `ABD_BUNCH_WIDTH-1:0] s_sch_bunch,
     input  wire [     `ABD_ORBIT_WIDTH-1:0] s_sch_orbit,
+    input  wire [      `ABD_SCH_COPIES-1:0] s_sch_lane_valid,
+    input  wire [      `ABD_SCH_COPIES-1:0] s_sch_lane_bc0,
     input  wire [        `ABD_CS_WIDTH-1:0] cfg_scalars0,
     input  wire [        `ABD_CS_WIDTH-1:0] cfg_scalars1,
     input  wire                             cfg_valid,
@@ -66,8 +68,6 @@ module abd_lnk #(
   wire [  MAX_LANES-1:0] mask_all = s_sch_epoch ? cfg_scalars1[`ABD_CS_LANE_MASK]
                                                  : cfg_scalars0[`ABD_CS_LANE_MASK];
   wire [LANES-1:0] read_mask = mask_all[LANES-1:0];
-  wire [LANES-1:0] read_active = s_sch_valid ? read_mask : mask_hold_reg;
-  wire read_bc0_slot = s_sch_first && s_sch_bunch == {`ABD_BUNCH_WIDTH{1'b0}};
   wire [7:0] nine_p = {s_sch_p, 3'b000} + {3'b000, s_sch_p};
   wire [7:0] check_limit_next = nine_p - 8'd2;
   wire [TAG_WIDTH-1:0] read_tag = {s_sch_seq, s_sch_epoch, s_sch_p, s_sch_bunch, s_sch_orbit};
@@ -160,9 +160,13 @@ module abd_lnk #(
   // cannot reach every kept lane in a cycle and no buffer tree can be built across the lane
   // boundaries. The copies load the same values as the stage registers. Each copy is a register
   // of its own with a keep always block, because Yosys merges copies that share their input and
-  // shrinks a register whose input bits repeat.
-  localparam GROUP_LANES = 4;
+  // shrinks a register whose input bits repeat. The read strobe and the bunch 0 slot flag come
+  // from tfc as one copy per group, and a unit built with fewer lanes uses the first copies only.
+  localparam GROUP_LANES = `ABD_LANE_GROUP;
   localparam COPIES = (LANES + GROUP_LANES - 1) / GROUP_LANES;
+
+  wire [                 COPIES-1:0] read_valid_copy = s_sch_lane_valid[COPIES-1:0];
+  wire [                 COPIES-1:0] read_bc0_copy = s_sch_lane_bc0[COPIES-1:0];
 
   wire [                 COPIES-1:0] check_valid_copy;
   wire [                 COPIES-1:0] check_first_copy;
@@ -203,9 +207,9 @@ module abd_lnk #(
           out_first_copy_reg    <= 1'b0;
           out_last_copy_reg     <= 1'b0;
         end else begin
-          check_valid_copy_reg  <= s_sch_valid;
-          check_first_copy_reg  <= s_sch_valid && s_sch_first;
-          check_last_copy_reg   <= s_sch_valid && s_sch_last;
+          check_valid_copy_reg  <= read_valid_copy[group];
+          check_first_copy_reg  <= read_valid_copy[group] && s_sch_first;
+          check_last_copy_reg   <= read_valid_copy[group] && s_sch_last;
           usable_valid_copy_reg <= check_valid_reg;
           usable_first_copy_reg <= check_first_reg;
           out_valid_copy_reg    <= usable_valid_reg;
@@ -259,6 +263,8 @@ module abd_lnk #(
       wire [31:0] align_losses;
       wire        aligned;
       wire        usable;
+      wire        read_valid = read_valid_copy[lane/GROUP_LANES];
+      wire        read_active = read_valid ? read_mask[lane] : mask_hold_reg[lane];
 
       abd_lnk_lane #(
           .DEPTH(DESKEW_DEPTH)
@@ -269,9 +275,9 @@ module abd_lnk #(
           .s_valid(s_lane_valid[lane]),
           .misaligned(s_unp_lane_misaligned[lane]),
           .stat_clear(stat_clear),
-          .read_valid(s_sch_valid),
-          .read_bc0_slot(read_bc0_slot),
-          .read_active(read_active[lane]),
+          .read_valid(read_valid),
+          .read_bc0_slot(read_bc0_copy[lane/GROUP_LANES]),
+          .read_active(read_active),
           .check_valid(check_valid_copy[lane/GROUP_LANES]),
           .check_first(check_first_copy[lane/GROUP_LANES]),
           .check_last(check_last_copy[lane/GROUP_LANES]),

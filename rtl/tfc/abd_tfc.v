@@ -33,6 +33,8 @@ module abd_tfc (
     output wire [          `ABD_P_WIDTH-1:0] m_sch_p,
     output wire [      `ABD_BUNCH_WIDTH-1:0] m_sch_bunch,
     output wire [      `ABD_ORBIT_WIDTH-1:0] m_sch_orbit,
+    output wire [       `ABD_SCH_COPIES-1:0] m_sch_lane_valid,
+    output wire [       `ABD_SCH_COPIES-1:0] m_sch_lane_bc0,
     output wire                              frm_start,
     output wire [                      15:0] frm_seq,
     output wire                              m_l1a_valid,
@@ -284,6 +286,39 @@ module abd_tfc (
       sch_word_reg <= sch_word_next;
     end
   end
+
+  // LANE GROUP COPIES
+  // Each group of four lnk lanes reads its own copy of the strobe and of the bunch 0 slot flag,
+  // because the lanes are kept modules and no buffer tree can be built into them. A copy loads the
+  // next state of sch_valid_reg, or of sch_first_reg with a zero sch_bunch_reg, so it equals that
+  // value on every cycle. Each copy is a register of its own with a keep always block, because
+  // Yosys merges copies that share their input.
+  wire sch_valid_next = slot_start || (sch_valid_reg && !sch_last_reg);
+  wire sch_bc0_next = slot_start && crossing_bunch == {`ABD_BUNCH_WIDTH{1'b0}};
+
+  genvar group;
+  generate
+    for (group = 0; group < `ABD_SCH_COPIES; group = group + 1) begin : g_lane_group
+      (* keep *)
+      reg lane_valid_reg;
+      (* keep *)
+      reg lane_bc0_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          lane_valid_reg <= 1'b0;
+          lane_bc0_reg   <= 1'b0;
+        end else begin
+          lane_valid_reg <= sch_valid_next;
+          lane_bc0_reg   <= sch_bc0_next;
+        end
+      end
+
+      assign m_sch_lane_valid[group] = lane_valid_reg;
+      assign m_sch_lane_bc0[group]   = lane_bc0_reg;
+    end
+  endgenerate
 
   assign m_sch_valid = sch_valid_reg;
   assign m_sch_word  = sch_word_reg;

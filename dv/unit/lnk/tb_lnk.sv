@@ -25,6 +25,8 @@ module tb_lnk;
   logic [              `ABD_P_WIDTH-1:0] s_sch_p;
   logic [          `ABD_BUNCH_WIDTH-1:0] s_sch_bunch;
   logic [          `ABD_ORBIT_WIDTH-1:0] s_sch_orbit;
+  logic [           `ABD_SCH_COPIES-1:0] s_sch_lane_valid;
+  logic [           `ABD_SCH_COPIES-1:0] s_sch_lane_bc0;
   logic [             `ABD_CS_WIDTH-1:0] cfg_scalars0;
   logic [             `ABD_CS_WIDTH-1:0] cfg_scalars1;
   logic                                  cfg_valid;
@@ -54,6 +56,10 @@ module tb_lnk;
   logic [                `ABD_LANES-1:0] m_lnk_lane_align_error;
 
   abd_lnk dut (.*);
+
+  // tfc drives every group copy of the strobe and the bunch 0 slot flag with the same value
+  assign s_sch_lane_valid = {`ABD_SCH_COPIES{s_sch_valid}};
+  assign s_sch_lane_bc0   = {`ABD_SCH_COPIES{s_sch_first && s_sch_bunch == 0}};
 
   // EXPECTED VALUES OF ONE CYCLE
   typedef struct {

@@ -44,6 +44,8 @@ module tb_tfc;
   logic [          `ABD_P_WIDTH-1:0] m_sch_p;
   logic [      `ABD_BUNCH_WIDTH-1:0] m_sch_bunch;
   logic [      `ABD_ORBIT_WIDTH-1:0] m_sch_orbit;
+  logic [       `ABD_SCH_COPIES-1:0] m_sch_lane_valid;
+  logic [       `ABD_SCH_COPIES-1:0] m_sch_lane_bc0;
   logic                              frm_start;
   logic [                      15:0] frm_seq;
   logic                              m_l1a_valid;
@@ -184,8 +186,12 @@ module tb_tfc;
       if (m_sch_valid !== 1'b1 || got !== exp_sch[cycle]) begin
         fail($sformatf("sch got %0b %p expected %p", m_sch_valid, got, exp_sch[cycle]));
       end
+      if (m_sch_lane_valid !== {`ABD_SCH_COPIES{1'b1}} ||
+          m_sch_lane_bc0 !== {`ABD_SCH_COPIES{exp_sch[cycle].first && exp_sch[cycle].bunch == 0}}) begin
+        fail($sformatf("lane copies valid %b bc0 %b", m_sch_lane_valid, m_sch_lane_bc0));
+      end
       if (m_sch_first) slots_seen++;
-    end else if (m_sch_valid !== 1'b0) begin
+    end else if (m_sch_valid !== 1'b0 || m_sch_lane_valid !== '0 || m_sch_lane_bc0 !== '0) begin
       fail("unexpected m_sch_valid");
     end
 
