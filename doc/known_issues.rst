@@ -103,12 +103,11 @@ Deviations and weaknesses
   experimental. Its known failure is an elaboration error, not a wrong netlist.
   Of the five unit netlists that carried data through ``make gate-smoke``, three
   failed (see above), and the cause is not known.
-- Two nets of the joined chip still cross kept modules with more than 64 loads
-  before placement: reset (399 loads in 309 instances, untimed before placement)
-  and ``u_tfc/m_sch_valid`` (89 loads in 20 instances), the schedule strobe that
-  enters all 16 lanes of lnk and several other units. lnk cannot register it
-  without a cycle of latency, so the fix is a copy per receiving group in tfc,
-  which is not made.
+- Reset crosses kept modules with more than 64 loads in the joined chip before
+  placement (399 loads in 309 instances), and it is untimed before placement.
+  The schedule strobe ``u_tfc/m_sch_valid`` did too (89 loads in 20 instances)
+  until tfc gained one copy of it for every four lnk lanes. The joined chip has
+  not been synthesized since, so its count for the strobe is not measured.
 - Every unit with a configuration port takes its own registered copy of the whole
   port from rdo, and the copies are kept. Units that take no writes, bank
   copies or statistics clears leave those bits of their copy open, so about 100

@@ -94,7 +94,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | deliberate test bugs | `make mutants` | 40 rows; 36 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
 | line, branch and cover point coverage | `make coverage` | lines 99.79% (3,833 of 3,841; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,024 of 2,027, each RTL branch counted once; lcov's count per instance 97.04%), 68 of 68 cover points, on commit d47138f | 90%, every cover point |
 | full-chip synthesis | `make synth` | 5,789,808 cells and 724 macros (earlier hst and acc RTL); one full-chip timing, on hst and acc RTL since changed, failed by 5,291.5 ps at 38,862 endpoints inside hst and acc; the current RTL has no full-chip timing, see `syn/README.rst` | 360 MHz at the slow corner |
-| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset and lnk's `s_sch_valid`, on the RTL of commit 96ceec5; see `syn/README.rst` | 360 MHz at WC |
+| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on the RTL of commit 96ceec5 (tfc and lnk on 894eed1); see `syn/README.rst` | 360 MHz at WC |
 | layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +978.7 ps at WC and +1,388.0 ps at BC, hold +49.9 ps and +14.7 ps; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; the other units at their reduced sizes stopped before or during detailed routing, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for tfc, unp, twr, prp, sed, lnk, rdo, acc, bdt, clu and out (acc: 1,303,794 cells, 12.3 GB in Icarus); no result for hst (Icarus killed by the kernel at 13.3 GB); netlists of earlier commits, see `dv/gate/README.rst` | every control output known |
 | synthesized netlist in a whole-chip case | `make gate-smoke GATE_SMOKE_UNITS=<unit>` | the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.8 million cells); one unit netlist of commit 1aceeee at a time in the RTL chip: tfc and twr pass, lnk, unp and rdo fail, the other seven have no result; the smoke case passes on the RTL (`make test-top-smoke`) | the full-chip netlist passes one whole-chip case |
