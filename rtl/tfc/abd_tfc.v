@@ -253,23 +253,26 @@ module abd_tfc (
   reg  [     `ABD_ORBIT_WIDTH-1:0] sch_orbit_reg;
 
   wire [`ABD_WORD_INDEX_WIDTH-1:0] sch_word_next = sch_word_reg + 1'b1;
+  wire sch_valid_next = slot_start || (sch_valid_reg && !sch_last_reg);
+  wire sch_bc0_next = slot_start && crossing_bunch == {`ABD_BUNCH_WIDTH{1'b0}};
 
   always @(posedge clk) begin
     if (rst) begin
       sch_valid_reg <= 1'b0;
       sch_first_reg <= 1'b0;
       sch_last_reg  <= 1'b0;
-    end else if (slot_start) begin
-      sch_valid_reg <= 1'b1;
-      sch_first_reg <= 1'b1;
-      sch_last_reg  <= 1'b0;
-    end else if (sch_valid_reg && !sch_last_reg) begin
-      sch_first_reg <= 1'b0;
-      sch_last_reg  <= sch_word_next == sch_last_word_reg;
     end else begin
-      sch_valid_reg <= 1'b0;
-      sch_first_reg <= 1'b0;
-      sch_last_reg  <= 1'b0;
+      sch_valid_reg <= sch_valid_next;
+      if (slot_start) begin
+        sch_first_reg <= 1'b1;
+        sch_last_reg  <= 1'b0;
+      end else if (sch_valid_reg && !sch_last_reg) begin
+        sch_first_reg <= 1'b0;
+        sch_last_reg  <= sch_word_next == sch_last_word_reg;
+      end else begin
+        sch_first_reg <= 1'b0;
+        sch_last_reg  <= 1'b0;
+      end
     end
   end
 
@@ -290,12 +293,9 @@ module abd_tfc (
   // LANE GROUP COPIES
   // Each group of four lnk lanes reads its own copy of the strobe and of the bunch 0 slot flag,
   // because the lanes are kept modules and no buffer tree can be built into them. A copy loads the
-  // next state of sch_valid_reg, or of sch_first_reg with a zero sch_bunch_reg, so it equals that
-  // value on every cycle. Each copy is a register of its own with a keep always block, because
+  // same next-state wire as sch_valid_reg, or a slot start at bunch 0, so it equals the strobe or
+  // the flag on every cycle. Each copy is a register of its own with a keep always block, because
   // Yosys merges copies that share their input.
-  wire sch_valid_next = slot_start || (sch_valid_reg && !sch_last_reg);
-  wire sch_bc0_next = slot_start && crossing_bunch == {`ABD_BUNCH_WIDTH{1'b0}};
-
   genvar group;
   generate
     for (group = 0; group < `ABD_SCH_COPIES; group = group + 1) begin : g_lane_group
