@@ -65,6 +65,12 @@ GATE_SMOKE_FLAGS += -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
 GATE_SMOKE_FLAGS += --output-split 20000 --output-split-cfuncs 5000
 GATE_SMOKE_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# Verilator turns the sequential UDP of the library's flop model into a blocking update, so a flop
+# whose D is wired straight to another flop's Q can take that flop's new value on the same edge. The
+# smoke build therefore replaces the library's sequential cells with dv/gate/verilator_cells.v. The
+# netlists use DFFHQx4 alone, and a sequential cell missing from that file stops the build.
+GATE_SMOKE_CELLS := $(filter-out $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_%,$(GATE_CELLS)) dv/gate/verilator_cells.v
+
 # The bound checkers look inside the RTL modules, so the testbench is built without them. The cell
 # models set a timescale of their own and go last.
 GATE_SMOKE_TB := $(filter dv/tb/%,$(TB_SOURCES))
@@ -102,7 +108,7 @@ gate-smoke:
 	  $(VERILATOR) $(GATE_SMOKE_FLAGS) -j 1 --top-module tb_ctp \
 	  --Mdir $(GATE_SMOKE_WORK)/obj -o tb_ctp --timescale 1ps/1ps \
 	  -f $(GATE_SMOKE_WORK)/rtl.f $(GATE_SMOKE_TB) $(GATE_SMOKE_WORK)/netlist.v $(GATE_MACROS) \
-	  $(GATE_CELLS) $(GATE_SMOKE_WORK)/blocks.vlt && \
+	  $(GATE_SMOKE_CELLS) $(GATE_SMOKE_WORK)/blocks.vlt && \
 	  make -C $(GATE_SMOKE_WORK)/obj -f Vtb_ctp_hier.mk -j $(GATE_SMOKE_JOBS) hier_build \
 	  $(GATE_SMOKE_OPT)' > $(GATE_SMOKE_WORK)/build.log 2>&1 || status=$$?; \
 	usage=$$(tail -n 1 $(GATE_SMOKE_WORK)/build.usage 2>/dev/null); \
