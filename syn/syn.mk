@@ -3,12 +3,15 @@
 #                              the netlists joined under abd_ctp and timed as one
 # make synth UNIT=clu          one unit, top abd_clu from rtl/clu/abd_clu.f and rtl/common/abd_common.f
 # make synth-timing [UNIT=clu] timing report again on the netlist of the last run
+# make synth-timing SYN_REPAIR=0 the same without repair_design
 SYN_UNITS := bdt twr hst acc prp clu sed lnk rdo unp out tfc  # longest first
 SYN_PARALLEL ?= 2
 # Command put in front of every synthesis and of the full-chip timing, such as a job-slot wrapper
 SYN_WRAP ?=
 SYN_TIMEOUT ?= 5400
 STA_TIMEOUT ?= $(if $(UNIT),1800,5400)
+# 0 times the netlist without repair_design
+SYN_REPAIR ?= 1
 
 SYN_NAME := $(or $(UNIT),ctp)
 SYN_TOP := abd_$(or $(UNIT),ctp)
@@ -80,7 +83,7 @@ fi
 endef
 
 # Timing loads the WC libraries alone to save memory on the full chip
-SYN_STA = TMPDIR=/tmp ABD_SYN_REPORT=$(abspath $(SYN_REPORT)) ABD_SYN_UNIT="$(UNIT)" \
+SYN_STA = TMPDIR=/tmp ABD_SYN_REPORT=$(abspath $(SYN_REPORT)) ABD_SYN_UNIT="$(UNIT)" ABD_SYN_REPAIR=$(SYN_REPAIR) \
   ABD_SYN_UNITS="$(if $(UNIT),,$(SYN_UNITS))" ABD_SYN_BUILD=$(abspath $(BUILD))/syn \
   timeout $(STA_TIMEOUT) $(call syn_flow,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES)) run CORNERS=WC \
   RUN_SCRIPT=$(CURDIR)/syn/timing.tcl > $(SYN_WORK)/sta.log 2>&1

@@ -186,9 +186,14 @@ puts [join $fanout_report \n]
 # Before placement no net has a buffer tree, and abc cannot buffer a net whose loads sit in other
 # kept modules. The nets are repaired for slew, capacitance and fanout as the flow does after
 # placement, and the slack before the repair is kept for the report.
+# ABD_SYN_REPAIR=0 leaves the repair out, because on the joined chip it has not ended within the
+# time limit, and the figures below are then those of the unrepaired netlist.
 set unrepaired [sta::worst_slack -max -corner WC]
-repair_design
-set buffers [expr {[sta::network_leaf_instance_count] - $linked}]
+set repair [expr {![info exists ::env(ABD_SYN_REPAIR)] || $::env(ABD_SYN_REPAIR) ne "0"}]
+if {$repair} {
+  repair_design
+  set buffers [expr {[sta::network_leaf_instance_count] - $linked}]
+}
 
 set report [open $report_file w]
 if {$unit eq ""} {
@@ -200,7 +205,11 @@ puts $report [format "corner      WC, clk period %.0f ps" [get_property [get_clo
 puts $report "stage       synthesized netlist before placement, reset ports untimed"
 puts $report "cells       [expr {$standard_cells + $macros}] ($standard_cells standard cells, $macros RAM macros)"
 puts $report [format "unrepaired worst setup slack %.1f ps" $unrepaired]
-puts $report "repair      repair_design inserted $buffers buffers and resized drivers, every figure below after it"
+if {$repair} {
+  puts $report "repair      repair_design inserted $buffers buffers and resized drivers, every figure below after it"
+} else {
+  puts $report "repair      none (ABD_SYN_REPAIR=0), every figure below on the unrepaired netlist"
+}
 
 # SETUP SUMMARY
 puts $report [format "worst setup slack %.1f ps" [sta::worst_slack -max -corner WC]]
