@@ -104,10 +104,9 @@ Deviations and weaknesses
   Of the five unit netlists that carried data through ``make gate-smoke``, three
   failed (see above), and the cause is not known.
 - Reset crosses kept modules with more than 64 loads in the joined chip before
-  placement (399 loads in 309 instances), and it is untimed before placement.
-  The schedule strobe ``u_tfc/m_sch_valid`` did too (89 loads in 20 instances)
-  until tfc gained one copy of it for every four lnk lanes. The joined chip has
-  not been synthesized since, so its count for the strobe is not measured.
+  placement (444 loads in 309 instances on commit cc6d0f6), and it is untimed
+  before placement. No other net of the joined chip does. Its buffer tree is
+  left to the layout flow, which times reset like every other input.
 - Every unit with a configuration port takes its own registered copy of the whole
   port from rdo, and the copies are kept. Units that take no writes, bank
   copies or statistics clears leave those bits of their copy open, so about 100
@@ -213,13 +212,11 @@ Deviations and weaknesses
 Missed targets
 --------------
 
-- Timing of the joined chip: the twelve units each meet 360 MHz alone at WC
-  before placement with their ports held to the budgets, on the RTL of commit
-  96ceec5 (``syn/README.rst``, Units). The joined chip of that RTL was linked
-  (5.8 million cells, 4.2 minutes at 13.3 GB), and its timing with
-  ``repair_design`` FULL_CHIP_RESULT Its only finished timing is still the one on
-  hst and acc RTL older than main's and before ``repair_design`` was added,
-  which failed by 5,291.5 ps at 38,862 endpoints inside hst and acc, on nets that
-  the copies now cut. Full-chip timing needs 17 to 18 GB and a machine without
-  other large jobs, and its ``repair_design`` runs for more than 45 minutes.
-  ``syn/README.rst`` has every run.
+- The joined chip has no timing figure after ``repair_design``. On commit
+  cc6d0f6 its timing with the repair ran alone at 16 to 17 GB and was stopped
+  by the target's limit of 5,400 s after about 84 minutes in ``repair_design``.
+  The same netlist timed without the repair (``make synth-timing
+  SYN_REPAIR=0``) meets 360 MHz at WC before placement with +307.3 ps and no
+  failing endpoint, and every unit alone meets it after the repair
+  (``syn/README.rst``, Full chip). No target is missed by a measured figure.
+  The full chip has no figure after placement.

@@ -71,8 +71,8 @@ its sign-off steps outside CI are not complete:
   netlists of tfc and twr pass the smoke case and those of lnk, unp and rdo fail it, for a
   reason not yet found. Eleven unit netlists leave reset with every control output known in
   Icarus; hst has no result.
-- The full chip at current RTL has no timing figure. Its last timing, on older hst and acc RTL,
-  failed, and acc alone now meets 360 MHz before placement.
+- The joined chip meets 360 MHz at the slow corner before placement only without
+  `repair_design`, which did not end within its 90-minute limit on the 5.7 million cells.
 
 `doc/known_issues.rst` gives each of these with its best figure.
 
@@ -93,7 +93,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
 | deliberate test bugs | `make mutants` | 40 rows; 36 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
 | line, branch and cover point coverage | `make coverage` | lines 99.79% (3,833 of 3,841; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,024 of 2,027, each RTL branch counted once; lcov's count per instance 97.04%), 68 of 68 cover points, on commit d47138f | 90%, every cover point |
-| full-chip synthesis | `make synth` | 5,789,808 cells and 724 macros (earlier hst and acc RTL); one full-chip timing, on hst and acc RTL since changed, failed by 5,291.5 ps at 38,862 endpoints inside hst and acc; the current RTL has no full-chip timing, see `syn/README.rst` | 360 MHz at the slow corner |
+| full-chip synthesis and timing | `make synth`, `make synth-timing SYN_REPAIR=0` | 5,692,540 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit); only reset crosses kept modules with more than 64 loads; commit cc6d0f6, see `syn/README.rst` | 360 MHz at the slow corner |
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on the RTL of commit 96ceec5 (tfc and lnk on 894eed1); see `syn/README.rst` | 360 MHz at WC |
 | layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +978.7 ps at WC and +1,388.0 ps at BC, hold +49.9 ps and +14.7 ps; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; the other units at their reduced sizes stopped before or during detailed routing, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for tfc, unp, twr, prp, sed, lnk, rdo, acc, bdt, clu and out (acc: 1,303,794 cells, 12.3 GB in Icarus); no result for hst (Icarus killed by the kernel at 13.3 GB); netlists of earlier commits, see `dv/gate/README.rst` | every control output known |
