@@ -71,10 +71,10 @@ Failing tests and missed coverage
 ---------------------------------
 
 No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. One
-``.ci/run`` from a clean clone of commit d47138f passed the 84 tests of
+``.ci/run`` from a clean checkout of commit a418ca6 passed the 84 tests of
 ``make test`` with 0 failures, 40 mutant rows with none surviving unproved, and
-``make coverage`` gave lines 99.79% (3,833 of 3,841), branches 99.85% (2,024 of
-2,027, each RTL branch counted once) and 68 of 68 cover points. The eight unhit
+``make coverage`` gave lines 99.79% (3,847 of 3,855), branches 99.85% (2,029 of
+2,032, each RTL branch counted once) and 68 of 68 cover points. The eight unhit
 lines are ``level_count`` in ``rtl/out/abd_out_energy_sum.v``, a constant
 function that only elaboration calls, like those excluded in
 ``dv/tests/coverage_exclusions.vlt``; it is not excluded. The rule for counting

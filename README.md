@@ -92,20 +92,20 @@ produced it, and the last column gives the requirement or goal it is held agains
 | throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
 | readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
 | deliberate test bugs | `make mutants` | 40 rows; 36 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
-| line, branch and cover point coverage | `make coverage` | lines 99.79% (3,833 of 3,841; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,024 of 2,027, each RTL branch counted once; lcov's count per instance 97.04%), 68 of 68 cover points, on commit d47138f | 90%, every cover point |
+| line, branch and cover point coverage | `make coverage` | lines 99.79% (3,847 of 3,855; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,029 of 2,032, each RTL branch counted once; lcov's count per instance 97.05%), 68 of 68 cover points, on commit a418ca6 | 90%, every cover point |
 | full-chip synthesis and timing | `make synth`, `make synth-timing SYN_REPAIR=0` | 5,692,540 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit); only reset crosses kept modules with more than 64 loads; commit cc6d0f6, see `syn/README.rst` | 360 MHz at the slow corner |
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on the RTL of commit 96ceec5 (tfc and lnk on 894eed1); see `syn/README.rst` | 360 MHz at WC |
 | layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +978.7 ps at WC and +1,388.0 ps at BC, hold +49.9 ps and +14.7 ps; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; the other units at their reduced sizes stopped before or during detailed routing, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for tfc, unp, twr, prp, sed, lnk, rdo, acc, bdt, clu and out (acc: 1,303,794 cells, 12.3 GB in Icarus); no result for hst (Icarus killed by the kernel at 13.3 GB); netlists of earlier commits, see `dv/gate/README.rst` | every control output known |
 | synthesized netlist in a whole-chip case | `make gate-smoke GATE_SMOKE_UNITS=<unit>` | the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.8 million cells); one unit netlist of commit 1aceeee at a time in the RTL chip: tfc and twr pass, lnk, unp and rdo fail, the other seven have no result; the smoke case passes on the RTL (`make test-top-smoke`) | the full-chip netlist passes one whole-chip case |
-| CI wall time | `.ci/run` | 2,092 s from a clean clone of commit d47138f with an empty HOME, eight jobs, every target passing, on a machine shared with syntheses and testbench builds (load average 14 to 24) | 30 minutes |
+| CI wall time | `.ci/run` | 1,977 s from a clean checkout of commit a418ca6, eight jobs, every target passing, on a machine shared with gate-level builds and the soak runs (load average up to 27) | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
 once, with up to eight jobs each, and runs `make coverage` on the data of
-`make test` when they are done. In the run above lint took 330 s, elab 672 s,
-formal 762 s, `make test` 2,004 s (84 tests), the mutants 2,073 s and coverage
-5 s. It shared the machine with two syntheses and the unit tests of other
-branches, and the 30-minute aim was missed by about 5 minutes. An earlier run
+`make test` when they are done. In the run above lint took 307 s, elab 721 s,
+formal 816 s, `make test` 1,926 s (84 tests), the mutants 1,953 s and coverage
+6 s. It shared the machine with three gate-level builds and the soak runs, and
+the 30-minute aim was missed by about 3 minutes. An earlier run
 of commit 293d682 beside one small layout took 1,495 s. The whole-chip testbench is compiled at -O1 in small files, and coverage
 stays on in the `make test` builds, so no second build or run is needed.
 
