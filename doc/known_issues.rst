@@ -78,11 +78,7 @@ No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. One
 lines are ``level_count`` in ``rtl/out/abd_out_energy_sum.v``, a constant
 function that only elaboration calls, like those excluded in
 ``dv/tests/coverage_exclusions.vlt``; it is not excluded. The rule for counting
-branches and the exclusions are in ``doc/test_plan.rst``. The hst control copies
-were merged after that run (96ceec5), and on that commit we ran ``make lint``,
-``make elab``, ``test-hst``, the seven hst and sed mutant rows (all killed) and
-five whole-chip cases (smoke, clustering, showers_p6, latency_p6, mode_change),
-but not the whole of ``.ci/run``.
+branches and the exclusions are in ``doc/test_plan.rst``.
 
 Deviations and weaknesses
 -------------------------
