@@ -44,24 +44,18 @@ Sign-off steps not complete
   from the ideal clock.
 - The synthesized netlist of the full chip has not passed a whole-chip case. It does not fit a
   flat build here: Icarus needs about 9.5 KB per cell and Verilator about 23 KB per cell
-  instance, for 5.8 million cells. ``make gate-smoke GATE_SMOKE_UNITS=<unit>`` puts one unit's
+  instance, for 5.7 million cells. ``make gate-smoke GATE_SMOKE_UNITS=<unit>`` puts one unit's
   netlist into the otherwise RTL chip instead, verilated as hierarchical blocks without the bound
-  checkers and started from random values in two-state Verilator, not from X. On netlists of
-  commit 1aceeee it passed for tfc and twr and failed for three units:
-
-  - lnk: the first frame header (cycle 2407) differs on all four lanes, and 423 of 476 words
-    differ.
-  - unp: every one of the 476 words differs. The input total of the first header is right and
-    its energy balance is not, so the weighted cell energies from the unp netlist are wrong.
-  - rdo: every frame word matches, but word 2 of each of the six readout packets differs. The
-    frame rows of a packet arrive one 256-bit row late, or as rows that change with the random
-    seed, as if read from storage that was never written.
-
-  We have not found whether the netlists (hierarchical synthesis with slang's experimental
-  instance caching) or Verilator's hierarchical build causes these failures, and until then the
-  unit netlists are not known to be correct. prp was stopped while building, and sed, clu, acc,
-  hst, bdt and out have no smoke result. The lnk, twr and rdo netlists tested predate the copies
-  of this commit, and no unit was run on a netlist of the current RTL.
+  checkers and started from random values in two-state Verilator, not from X. On the netlists of
+  commit cc6d0f6 it passed for tfc, lnk, unp, twr, rdo and prp. out and bdt were still
+  building when these notes were written, sed and clu were not started, and hst was stopped
+  while verilating at more than 6.4 GB, so those five units have no smoke result. The acc
+  build failed: one line of its netlist holds more than 40,000 preprocessor tokens, which
+  Verilator refuses, and the target does not yet split such lines. The failures of
+  lnk, unp and rdo on netlists of commit 1aceeee came from Verilator's evaluation of the library's flop UDP, which
+  let a flop take its neighbour's new value on the same edge. The build now uses a nonblocking
+  flop model (``dv/gate/verilator_cells.v``), and replays in Icarus showed those three
+  netlists equal to their RTL on the smoke stimulus.
 - ``make gate-reset`` passes for tfc, unp, twr, prp, sed, lnk, rdo, acc, bdt, clu and out. bdt
   (5.1 GB in Icarus), clu and out were run on netlists of commit 1aceeee. hst has no result
   (Icarus was killed by the kernel at 13.3 GB while compiling, and needs about 15 GB), and clu,
@@ -97,8 +91,8 @@ Deviations and weaknesses
 - Hierarchical synthesis maps a repeated slice once only because read_slang
   runs with ``--disable-instance-caching=false``, which its authors mark as
   experimental. Its known failure is an elaboration error, not a wrong netlist.
-  Of the five unit netlists that carried data through ``make gate-smoke``, three
-  failed (see above), and the cause is not known.
+  The netlists of tfc, lnk, unp, twr, rdo and prp, all synthesized this way, pass ``make
+  gate-smoke``, and the others have no smoke result yet.
 - Reset crosses kept modules with more than 64 loads in the joined chip before
   placement (444 loads in 309 instances on commit cc6d0f6), and it is untimed
   before placement. No other net of the joined chip does. Its buffer tree is
