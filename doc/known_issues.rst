@@ -47,9 +47,9 @@ Sign-off steps not complete
   instance, for 5.7 million cells. ``make gate-smoke GATE_SMOKE_UNITS=<unit>`` puts one unit's
   netlist into the otherwise RTL chip instead, verilated as hierarchical blocks without the bound
   checkers and started from random values in two-state Verilator, not from X. On the netlists of
-  commit cc6d0f6 it passed for tfc, lnk, unp, twr, rdo and prp. out and bdt were still
-  building when these notes were written, sed and clu were not started, and hst was stopped
-  while verilating at more than 6.4 GB, so those five units have no smoke result. The acc
+  commit cc6d0f6 it passed for tfc, lnk, unp, twr, rdo, prp and out. bdt and sed were still
+  building when these notes were written, clu was not started, and hst was stopped while
+  verilating at more than 6.4 GB, so those four units have no smoke result. The acc
   build failed: one line of its netlist holds more than 40,000 preprocessor tokens, which
   Verilator refuses, and the target does not yet split such lines. The failures of
   lnk, unp and rdo on netlists of commit 1aceeee came from Verilator's evaluation of the library's flop UDP, which
@@ -91,7 +91,7 @@ Deviations and weaknesses
 - Hierarchical synthesis maps a repeated slice once only because read_slang
   runs with ``--disable-instance-caching=false``, which its authors mark as
   experimental. Its known failure is an elaboration error, not a wrong netlist.
-  The netlists of tfc, lnk, unp, twr, rdo and prp, all synthesized this way, pass ``make
+  The netlists of tfc, lnk, unp, twr, rdo, prp and out, all synthesized this way, pass ``make
   gate-smoke``, and the others have no smoke result yet.
 - Reset crosses kept modules with more than 64 loads in the joined chip before
   placement (444 loads in 309 instances on commit cc6d0f6), and it is untimed

@@ -68,9 +68,9 @@ its sign-off steps outside CI are not complete:
   that were not run.
 - The synthesized netlist of the full chip has not passed a whole-chip case, because it does not
   fit a flat simulator build here. Put one at a time into the otherwise RTL chip, the netlists of
-  tfc, lnk, unp, twr, rdo and prp on the current RTL pass the smoke case word for word. out and
-  bdt were still building when these notes were written, acc did not build because one netlist
-  line exceeds the token limit of Verilator's preprocessor, sed and clu were not started, and
+  tfc, lnk, unp, twr, rdo, prp and out on the current RTL pass the smoke case word for word. bdt
+  and sed were still building when these notes were written, acc did not build because one
+  netlist line exceeds the token limit of Verilator's preprocessor, clu was not started, and
   hst was stopped while verilating at more than 6.4 GB. The earlier failures of lnk, unp and rdo
   came from Verilator's handling of the library's flop model, not from the netlists. Eleven unit netlists leave reset with every control output known in Icarus; hst has
   no result.
@@ -100,7 +100,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on the RTL of commit 96ceec5 (tfc and lnk on 894eed1); see `syn/README.rst` | 360 MHz at WC |
 | layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +978.7 ps at WC and +1,388.0 ps at BC, hold +49.9 ps and +14.7 ps; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; the other units at their reduced sizes stopped before or during detailed routing, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for tfc, unp, twr, prp, sed, lnk, rdo, acc, bdt, clu and out (acc: 1,303,794 cells, 12.3 GB in Icarus); no result for hst (Icarus killed by the kernel at 13.3 GB); netlists of earlier commits, see `dv/gate/README.rst` | every control output known |
-| synthesized netlist in a whole-chip case | `make gate-smoke GATE_SMOKE_UNITS=<unit>` | the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.7 million cells); one unit netlist of commit cc6d0f6 at a time in the RTL chip: tfc, lnk, unp, twr, rdo and prp pass word for word; out and bdt were still building when these notes were written, acc did not build (a netlist line of more than 40,000 tokens, which Verilator's preprocessor refuses), sed and clu were not started, and hst was stopped while verilating at more than 6.4 GB; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
+| synthesized netlist in a whole-chip case | `make gate-smoke GATE_SMOKE_UNITS=<unit>` | the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.7 million cells); one unit netlist of commit cc6d0f6 at a time in the RTL chip: tfc, lnk, unp, twr, rdo, prp and out pass word for word; bdt and sed were still building when these notes were written, acc did not build (a netlist line of more than 40,000 tokens, which Verilator's preprocessor refuses), clu was not started, and hst was stopped while verilating at more than 6.4 GB; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
 | CI wall time | `.ci/run` | 1,977 s from a clean checkout of commit a418ca6, eight jobs, every target passing, on a machine shared with gate-level builds and the soak runs (load average up to 27) | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
