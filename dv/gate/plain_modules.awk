@@ -32,6 +32,13 @@ $1 in module {
   $0 = "  " module[$1] substr($0, 3 + length($1))
 }
 
+# Verilator's preprocessor refuses a line of more than 40,000 tokens, and a port of a few thousand
+# bits is one line of the netlist. A long line is broken after each comma that follows a space,
+# which ends an escaped name, so no name is split.
+length($0) > 10000 {
+  gsub(/ , /, " ,\n")
+}
+
 {
   print
 }
