@@ -7,14 +7,14 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Sign-off steps not complete
 ---------------------------
 
-- Layout (``make pnr``) reached a routed block for tfc (whole) and the two slice modules of hst (``abd_hst_smooth_bin`` and
-  ``abd_hst_scatter_bin``, whole at full size) only. Every other unit stopped before
-  or during detailed routing, so it has no DRC count and no routed slack at either corner, and
-  the requirements' layout check is not met. Detailed routing took 6 to 10 GB at eight threads
-  for 22,000 to 32,000 cells, so two routers filled the 23 GB machine, the kernel killed four
-  routes, and the routes still running were stopped unfinished so that CI could run alone. The
-  best figure
-  of each unit, at the last stage it reached, is in ``syn/README.rst`` (Layout).
+- Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
+  either corner, for tfc (whole), twr, sed and lnk (at their layout sizes) and the two slice
+  modules of hst (``abd_hst_smooth_bin`` and ``abd_hst_scatter_bin``, whole at full size) only.
+  unp, clu, acc, prp, bdt, out and the parts of rdo have no routed block, so they have no DRC
+  count and no routed slack at either corner, and the requirements' layout check is not met.
+  Detailed routing took 7 to 12 GB at four threads for 22,000 to 32,000 cells, so at most two
+  routes fit the 23 GB machine beside the gate-level builds. The best figure of each unit, at
+  the last stage it reached, is in ``syn/README.rst`` (Layout).
 - The layout sizes are larger than planned and some break the rule of two of every slice. The
   smallest size of acc that keeps two of each has 45,011 cells, above the 40,000 at which a
   block may be reduced, because every lane carries the full moment and sum widths. hst at 13 phi
@@ -44,22 +44,22 @@ Sign-off steps not complete
   from the ideal clock.
 - The synthesized netlist of the full chip has not passed a whole-chip case. It does not fit a
   flat build here: Icarus needs about 9.5 KB per cell and Verilator about 23 KB per cell
-  instance, for 5.7 million cells. ``make gate-smoke GATE_SMOKE_UNITS=<unit>`` puts one unit's
-  netlist into the otherwise RTL chip instead, verilated as hierarchical blocks without the bound
-  checkers and started from random values in two-state Verilator, not from X. On the netlists of
-  commit cc6d0f6 it passed for tfc, lnk, unp, twr, rdo, prp and out. bdt and sed were still
-  building when these notes were written, clu was not started, and hst was stopped while
-  verilating at more than 6.4 GB, so those four units have no smoke result. The acc
-  build failed: one line of its netlist holds more than 40,000 preprocessor tokens, which
-  Verilator refuses, and the target does not yet split such lines. The failures of
-  lnk, unp and rdo on netlists of commit 1aceeee came from Verilator's evaluation of the library's flop UDP, which
-  let a flop take its neighbour's new value on the same edge. The build now uses a nonblocking
-  flop model (``dv/gate/verilator_cells.v``), and replays in Icarus showed those three
-  netlists equal to their RTL on the smoke stimulus.
-- ``make gate-reset`` passes for tfc, unp, twr, prp, sed, lnk, rdo, acc, bdt, clu and out. bdt
-  (5.1 GB in Icarus), clu and out were run on netlists of commit 1aceeee. hst has no result
-  (Icarus was killed by the kernel at 13.3 GB while compiling, and needs about 15 GB), and clu,
-  lnk, twr, rdo, acc and hst have not been run on netlists of the current RTL.
+  instance, for 5.7 million cells. A hierarchical Verilator build of all twelve netlists was not
+  tried: its first process holds the whole design, and it held 6.4 GB with hst's netlist alone.
+  ``make gate-smoke GATE_SMOKE_UNITS=<unit>`` puts one unit's netlist into the otherwise RTL chip
+  instead, verilated as hierarchical blocks without the bound checkers and started from random
+  values in two-state Verilator, not from X. On the netlists of commit cc6d0f6 it passes for all
+  twelve units, one at a time; no two unit netlists have run together. The failures of lnk, unp
+  and rdo on netlists of commit 1aceeee came from Verilator's evaluation of the library's flop
+  UDP, which let a flop take its neighbour's new value on the same edge. The build now uses a
+  nonblocking flop model (``dv/gate/verilator_cells.v``), and replays in Icarus showed those
+  three netlists equal to their RTL on the smoke stimulus.
+- ``make gate-reset`` passes on the netlists of commit cc6d0f6 for tfc, lnk, unp, twr, sed, clu,
+  prp, out and rdo. bdt passed on a netlist of commit 1aceeee (5.1 GB in Icarus), whose bdt RTL
+  is the same, and acc only on a netlist of older acc RTL (commit a2778a7, 12.3 GB). hst has no
+  result (Icarus was killed by the kernel at 13.3 GB while compiling, and needs about 15 GB), and
+  acc and hst were not run on the current netlists, because a layout route held 8 to 12 GB of the
+  machine throughout.
 
 Failing tests and missed coverage
 ---------------------------------
@@ -91,8 +91,8 @@ Deviations and weaknesses
 - Hierarchical synthesis maps a repeated slice once only because read_slang
   runs with ``--disable-instance-caching=false``, which its authors mark as
   experimental. Its known failure is an elaboration error, not a wrong netlist.
-  The netlists of tfc, lnk, unp, twr, rdo, prp and out, all synthesized this way, pass ``make
-  gate-smoke``, and the others have no smoke result yet.
+  The netlists of all twelve units, synthesized this way, pass ``make gate-smoke`` one at a
+  time.
 - Reset crosses kept modules with more than 64 loads in the joined chip before
   placement (444 loads in 309 instances on commit cc6d0f6), and it is untimed
   before placement. No other net of the joined chip does. Its buffer tree is
