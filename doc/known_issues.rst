@@ -8,11 +8,11 @@ Sign-off steps not complete
 ---------------------------
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
-  either corner, for tfc (whole), twr, sed and lnk (at their layout sizes) and the two slice
+  either corner, for tfc (whole), twr, sed, lnk and bdt (at their layout sizes) and the two slice
   modules of hst (``abd_hst_smooth_bin`` and ``abd_hst_scatter_bin``, whole at full size) only.
-  unp, clu, acc, prp, bdt, out and the parts of rdo have no routed block, so they have no DRC
+  unp, clu, acc, prp, out and the parts of rdo have no routed block, so they have no DRC
   count and no routed slack at either corner, and the requirements' layout check is not met.
-  Detailed routing took 7 to 12 GB at four threads for 22,000 to 32,000 cells, so at most two
+  Detailed routing took 7 to 12 GB at four threads for 22,000 to 37,000 cells, so at most two
   routes fit the 23 GB machine beside the gate-level builds. The best figure of each unit, at
   the last stage it reached, is in ``syn/README.rst`` (Layout).
 - The layout sizes are larger than planned and some break the rule of two of every slice. The
@@ -39,9 +39,9 @@ Sign-off steps not complete
   they rest on their unit tests and ``make test``.
 - Core inputs are timed from a virtual clock whose 200 ps source latency stands for the clock
   tree of a neighbouring unit. It is a single estimate: the tree of tfc measured 183 to 206 ps and
-  that of out about 450 ps, so a large block still needs hold buffers on its inputs. The layout
-  runs of bdt, prp, acc, clu, sed, lnk and twr started before this change and used inputs timed
-  from the ideal clock.
+  that of out about 450 ps, so a large block still needs hold buffers on its inputs. The
+  unfinished layout runs of prp, acc and clu started before this change and used inputs timed
+  from the ideal clock, and out has not run since its hold repair failed on them.
 - The synthesized netlist of the full chip has not passed a whole-chip case. It does not fit a
   flat build here: Icarus needs about 9.5 KB per cell and Verilator about 23 KB per cell
   instance, for 5.7 million cells. A hierarchical Verilator build of all twelve netlists was not
@@ -55,8 +55,8 @@ Sign-off steps not complete
   nonblocking flop model (``dv/gate/verilator_cells.v``), and replays in Icarus showed those
   three netlists equal to their RTL on the smoke stimulus.
 - ``make gate-reset`` passes on the netlists of commit cc6d0f6 for tfc, lnk, unp, twr, sed, clu,
-  prp, out and rdo. bdt passed on a netlist of commit 1aceeee (5.1 GB in Icarus), whose bdt RTL
-  is the same, and acc only on a netlist of older acc RTL (commit a2778a7, 12.3 GB). hst has no
+  prp, bdt, out and rdo. acc passed only on a netlist of older acc RTL (commit a2778a7, 12.3 GB in
+  Icarus). hst has no
   result (Icarus was killed by the kernel at 13.3 GB while compiling, and needs about 15 GB), and
   acc and hst were not run on the current netlists, because a layout route held 8 to 12 GB of the
   machine throughout.
