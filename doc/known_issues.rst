@@ -54,18 +54,12 @@ Sign-off steps not complete
   UDP, which let a flop take its neighbour's new value on the same edge. The build now uses a
   nonblocking flop model (``dv/gate/verilator_cells.v``), and replays in Icarus showed those
   three netlists equal to their RTL on the smoke stimulus.
-- ``make gate-reset`` passes on the netlists of commit cc6d0f6 for tfc, lnk, unp, twr, sed, clu,
-  prp, bdt, out and rdo. acc passed only on a netlist of older acc RTL (commit a2778a7, 12.3 GB in
-  Icarus). hst has no
-  result (Icarus was killed by the kernel at 13.3 GB while compiling, and needs about 15 GB), and
-  acc and hst were not run on the current netlists, because a layout route held 8 to 12 GB of the
-  machine throughout.
 
 Failing tests and missed coverage
 ---------------------------------
 
 No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. One
-``.ci/run`` from a clean checkout of commit a418ca6 passed the 84 tests of
+``.ci/run`` from a clean checkout of commit f212b48 passed the 84 tests of
 ``make test`` with 0 failures, 40 mutant rows with none surviving unproved, and
 ``make coverage`` gave lines 99.79% (3,847 of 3,855), branches 99.85% (2,029 of
 2,032, each RTL branch counted once) and 68 of 68 cover points. The eight unhit
