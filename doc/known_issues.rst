@@ -12,7 +12,7 @@ Sign-off steps not complete
   modules of hst (``abd_hst_smooth_bin`` and ``abd_hst_scatter_bin``, whole at full size) only.
   unp, clu, acc, prp, out and the parts of rdo have no routed block, so they have no DRC
   count and no routed slack at either corner, and the requirements' layout check is not met.
-  Detailed routing took 7 to 12 GB at four threads for 22,000 to 37,000 cells, so at most two
+  Detailed routing took 7.7 to 11.6 GB at four threads for 22,000 to 37,000 cells, so at most two
   routes fit the 23 GB machine beside the gate-level builds. The best figure of each unit, at
   the last stage it reached, is in ``syn/README.rst`` (Layout).
 - The layout sizes are larger than planned and some break the rule of two of every slice. The
@@ -45,7 +45,7 @@ Sign-off steps not complete
 - The synthesized netlist of the full chip has not passed a whole-chip case. It does not fit a
   flat build here: Icarus needs about 9.5 KB per cell and Verilator about 23 KB per cell
   instance, for 5.7 million cells. A hierarchical Verilator build of all twelve netlists was not
-  tried: its first process holds the whole design, and it held 6.4 GB with hst's netlist alone.
+  tried: its first process holds the whole design, and it held 6.1 GB with hst's netlist alone.
   ``make gate-smoke GATE_SMOKE_UNITS=<unit>`` puts one unit's netlist into the otherwise RTL chip
   instead, verilated as hierarchical blocks without the bound checkers and started from random
   values in two-state Verilator, not from X. On the netlists of commit cc6d0f6 it passes for all
