@@ -8,10 +8,13 @@ Sign-off steps not complete
 ---------------------------
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
-  either corner, for tfc (whole), twr, sed, lnk and bdt (at their layout sizes) and the two slice
-  modules of hst (``abd_hst_smooth_bin`` and ``abd_hst_scatter_bin``, whole at full size) only.
-  unp, clu, acc, prp, out and the parts of rdo have no routed block, so they have no DRC
-  count and no routed slack at either corner, and the requirements' layout check is not met.
+  either corner, for tfc (whole), twr, sed, lnk, bdt and prp (at their layout sizes) and the two
+  slice modules of hst (``abd_hst_smooth_bin`` and ``abd_hst_scatter_bin``, whole at full size)
+  only. clu routed with no DRC violation and fails hold at BC by 17.7 ps at 91 endpoints, the
+  write-data pins of its FIFO macros fed straight from the write register; no hold repair ran
+  after detailed routing, and a run with a hold margin has not been made. unp, acc, out and the
+  parts of rdo have no routed block, so they have no DRC count and no routed slack at either
+  corner, and the requirements' layout check is not met.
   Detailed routing took 7.7 to 11.6 GB at four threads for 22,000 to 37,000 cells, so at most two
   routes fit the 23 GB machine beside the gate-level builds. The best figure of each unit, at
   the last stage it reached, is in ``syn/README.rst`` (Layout).
@@ -40,8 +43,8 @@ Sign-off steps not complete
 - Core inputs are timed from a virtual clock whose 200 ps source latency stands for the clock
   tree of a neighbouring unit. It is a single estimate: the tree of tfc measured 183 to 206 ps and
   that of out about 450 ps, so a large block still needs hold buffers on its inputs. The
-  unfinished layout runs of prp, acc and clu started before this change and used inputs timed
-  from the ideal clock, and out has not run since its hold repair failed on them.
+  unfinished layout run of acc started before this change and used inputs timed from the ideal
+  clock, and out has not run since its hold repair failed on them.
 - The synthesized netlist of the full chip has not passed a whole-chip case. It does not fit a
   flat build here: Icarus needs about 9.5 KB per cell and Verilator about 23 KB per cell
   instance, for 5.7 million cells. A hierarchical Verilator build of all twelve netlists was not

@@ -61,10 +61,12 @@ Every feature of the requirements is built and runs at the top level, and `make 
 `elab`, `coverage`, `formal` and `mutants` run in CI. Release 1.0 is not declared yet, because
 its sign-off steps outside CI are not complete:
 
-- `make pnr` has routed tfc whole, twr, sed, lnk and bdt at their layout sizes and the smoothing and
-  scatter slices of hst, with no DRC violation and no negative slack at either corner. The other
-  units, laid out at reduced sizes of the same RTL, have not yet reached a routed block. rdo,
-  90,000 cells at its smallest depths, has two part sizes that were not run.
+- `make pnr` has routed tfc whole, twr, sed, lnk, bdt and prp at their layout sizes and the
+  smoothing and scatter slices of hst, with no DRC violation and no negative slack at either
+  corner. clu routed with no DRC violation but fails hold at the fast corner by 17.7 ps at the
+  write pins of its FIFO macros. unp, acc and out, laid out at reduced sizes of the same RTL, have
+  not yet reached a routed block, and rdo, 90,000 cells at its smallest depths, has two part sizes
+  that were not run.
 - The synthesized netlist of the full chip has not passed a whole-chip case, because it does not
   fit a flat simulator build here, and a hierarchical build of all twelve unit netlists was not
   tried. Put one at a time into the otherwise RTL chip, each of the twelve
@@ -94,7 +96,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | line, branch and cover point coverage | `make coverage` | lines 99.79% (3,847 of 3,855; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,029 of 2,032, each RTL branch counted once; lcov's count per instance 97.05%), 68 of 68 cover points, on commits a418ca6 and f212b48 | 90%, every cover point |
 | full-chip synthesis and timing | `make synth`, `make synth-timing SYN_REPAIR=0` | 5,692,540 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit); only reset crosses kept modules with more than 64 loads; commit cc6d0f6, see `syn/README.rst` | 360 MHz at the slow corner |
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on the RTL of commit 96ceec5 (lnk on 894eed1, tfc on cc6d0f6), which for every unit is main's RTL; see `syn/README.rst` | 360 MHz at WC |
-| layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +978.7 ps at WC and +1,388.0 ps at BC, hold +49.9 ps and +14.7 ps; twr, sed, lnk and bdt at their layout sizes (22,048 to 36,530 cells): routed with no DRC violation, worst setup +440.4 ps at WC and worst hold +5.4 ps at BC; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; the other units have no routed block, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
+| layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +978.7 ps at WC and +1,388.0 ps at BC, hold +49.9 ps and +14.7 ps; twr, sed, lnk, bdt and prp at their layout sizes (22,048 to 36,530 cells): routed with no DRC violation, worst setup +440.4 ps at WC and worst hold +1.0 ps at BC; clu at its layout size: routed with no DRC violation, setup +860.6 ps at WC, hold -17.7 ps at BC (91 macro write pins), not met; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; unp, acc, out and rdo have no routed block, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of commit cc6d0f6 (hst: 14.1 GB in Icarus, alone on the machine); see `dv/gate/README.rst` | every control output known |
 | synthesized netlist in a whole-chip case | `make gate-smoke GATE_SMOKE_UNITS=<unit>` | the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.7 million cells), and a hierarchical build of all twelve was not tried (its first Verilator process held 6.1 GB with hst's netlist alone, and the twelve netlists hold about 300 MB); one unit netlist of commit cc6d0f6 at a time in the RTL chip: all twelve pass word for word; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
 | CI wall time | `.ci/run` | 794 s from a clean checkout of commit f212b48 with an empty HOME, eight jobs, every target passing, beside one Icarus gate-level check | 30 minutes |
