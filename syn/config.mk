@@ -44,3 +44,7 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
 # Timing repair works on every failing endpoint, not only the worst part
 export TNS_END_PERCENT = 100
+# Hold repair at clock-tree synthesis and after global routing leaves 30 ps of hold slack, because
+# the detailed routes' parasitics take up to about 20 ps off the fast-corner hold slack of RAM
+# macro data pins and the flow repairs no hold after detailed routing (ASAP7 times are in ps)
+export HOLD_SLACK_MARGIN ?= 30
