@@ -18,6 +18,11 @@ set_clock_latency -source $tree_latency [get_clocks clk_io]
 set pclk_period 10000
 if {[llength [get_ports -quiet pclk]]} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
+} elseif {[llength [get_ports -quiet presetn]]} {
+  # A block without pclk that takes presetn (the register file of rdo) gets it from the APB domain
+  create_clock -name pclk -period $pclk_period
+}
+if {[llength [get_clocks -quiet pclk]]} {
   set_clock_groups -asynchronous -group [get_clocks {clk clk_io}] -group [get_clocks pclk]
 }
 
@@ -72,6 +77,8 @@ if {[llength [get_clocks -quiet pclk]]} {
   set_input_delay -max 3000 -clock pclk $apb_inputs
   set_input_delay -min 25 -clock pclk $apb_inputs
   # PRDATA, PREADY and PSLVERR feed the master's decode, which gets the same 30 percent
-  set_output_delay -max 3000 -clock pclk $apb_outputs
-  set_output_delay -min 0 -clock pclk $apb_outputs
+  if {[llength $apb_outputs]} {
+    set_output_delay -max 3000 -clock pclk $apb_outputs
+    set_output_delay -min 0 -clock pclk $apb_outputs
+  }
 }

@@ -23,6 +23,13 @@ PNR_PARAMS_lnk := LANES 2 DESKEW_DEPTH 16
 PNR_PARAMS_out := CLUSTERS 12 SUM_LEVELS_PER_STAGE 2
 PNR_PARAMS_rdo_readout := DERAND_WORDS 2048
 PNR_PARAMS_rdo_ring := WIDTH 1024 DEPTH 512 ADDR_WIDTH 9
+PNR_PARAMS_rdo_apb :=
+PNR_PARAMS_rdo_regs :=
+PNR_PARAMS_rdo_pointer :=
+PNR_PARAMS_rdo_accept :=
+PNR_PARAMS_rdo_stats :=
+PNR_PARAMS_rdo_frame_writer :=
+PNR_PARAMS_rdo_tower_writer :=
 PNR_TIMEOUT ?= 10800
 # Command put in front of the detailed routing, the step that needs the most memory, such as a
 # job-slot wrapper on a shared machine
