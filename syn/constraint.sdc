@@ -17,13 +17,19 @@ set_clock_latency -source $tree_latency [get_clocks clk_io]
 # path between the two clocks is timed.
 set pclk_period 10000
 if {[llength [get_ports -quiet pclk]]} {
+  # The APB master's flops hang on a pclk tree balanced with ours, so its inputs start from a
+  # virtual clock with the same source latency, as the core inputs do
   create_clock -name pclk -period $pclk_period [get_ports pclk]
+  set_clock_latency $tree_latency [get_clocks pclk]
+  create_clock -name pclk_io -period $pclk_period
+  set_clock_latency -source $tree_latency [get_clocks pclk_io]
 } elseif {[llength [get_ports -quiet presetn]]} {
   # A block without pclk that takes presetn (the register file of rdo) gets it from the APB domain
-  create_clock -name pclk -period $pclk_period
+  create_clock -name pclk_io -period $pclk_period
 }
-if {[llength [get_clocks -quiet pclk]]} {
-  set_clock_groups -asynchronous -group [get_clocks {clk clk_io}] -group [get_clocks pclk]
+if {[llength [get_clocks -quiet pclk_io]]} {
+  set_clock_groups -asynchronous -group [get_clocks {clk clk_io}] \
+    -group [get_clocks -quiet {pclk pclk_io}]
 }
 
 # PLL jitter plus the skew allowance of a clock tree that is not built yet
@@ -72,10 +78,10 @@ set_output_delay -max 800 -clock clk $core_outputs
 set_output_delay -min 0 -clock clk $core_outputs
 
 # APB PORTS
-if {[llength [get_clocks -quiet pclk]]} {
+if {[llength [get_clocks -quiet pclk_io]]} {
   # The APB master launches from pclk flops and keeps 30 percent of the period for its own logic
-  set_input_delay -max 3000 -clock pclk $apb_inputs
-  set_input_delay -min 25 -clock pclk $apb_inputs
+  set_input_delay -max 3000 -clock pclk_io $apb_inputs
+  set_input_delay -min 25 -clock pclk_io $apb_inputs
   # PRDATA, PREADY and PSLVERR feed the master's decode, which gets the same 30 percent
   if {[llength $apb_outputs]} {
     set_output_delay -max 3000 -clock pclk $apb_outputs
