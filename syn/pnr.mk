@@ -23,7 +23,7 @@ PNR_PARAMS_sed := PHI_BINS 16
 PNR_PARAMS_lnk := LANES 2 DESKEW_DEPTH 16
 PNR_PARAMS_out := CLUSTERS 12 SUM_LEVELS_PER_STAGE 2
 PNR_PARAMS_rdo_readout := DERAND_WORDS 2048
-PNR_PARAMS_rdo_ring := WIDTH 1024 DEPTH 512 ADDR_WIDTH 9
+PNR_PARAMS_rdo_ring := WIDTH 256 DEPTH 512 ADDR_WIDTH 9
 PNR_PARAMS_rdo_apb :=
 PNR_PARAMS_rdo_regs :=
 PNR_PARAMS_rdo_pointer :=
@@ -31,6 +31,8 @@ PNR_PARAMS_rdo_accept :=
 PNR_PARAMS_rdo_stats :=
 PNR_PARAMS_rdo_frame_writer :=
 PNR_PARAMS_rdo_tower_writer :=
+# A block with many ports for its cells gets a lower utilization, so that its edge holds the pins
+PNR_UTILIZATION_rdo_tower_writer := 25
 PNR_TIMEOUT ?= 10800
 # Command put in front of the detailed routing, the step that needs the most memory, such as a
 # job-slot wrapper on a shared machine
@@ -39,6 +41,7 @@ PNR_NAME = $(UNIT)$(if $(PART),_$(PART))
 PNR_TOP = abd_$(PNR_NAME)
 PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_NAME))
+PNR_UTILIZATION = $(PNR_UTILIZATION_$(PNR_NAME))
 PNR_FLOW = $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) WORK_HOME=$(abspath $(PNR_WORK))
 
 .PHONY: pnr pnr-report
@@ -58,7 +61,8 @@ pnr:
 	for stage in grt finish; do \
 	  wrap=; if [ $$stage = finish ]; then wrap="$(PNR_ROUTE_WRAP)"; fi; \
 	  TMPDIR=/tmp timeout $(PNR_TIMEOUT) $$wrap $(PNR_FLOW) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" \
-	    SYNTH_HIERARCHICAL=0 $$stage >> $(PNR_WORK)/flow.log 2>&1 || { status=$$?; break; }; \
+	    SYNTH_HIERARCHICAL=0 $(if $(PNR_UTILIZATION),CORE_UTILIZATION=$(PNR_UTILIZATION)) \
+	    $$stage >> $(PNR_WORK)/flow.log 2>&1 || { status=$$?; break; }; \
 	done; \
 	echo "$$(( $$(date +%s) - start )) $$status" > $(PNR_WORK)/flow.status; \
 	if [ $$status -eq 0 ]; then \
