@@ -48,3 +48,7 @@ export TNS_END_PERCENT = 100
 # the detailed routes' parasitics take up to about 20 ps off the fast-corner hold slack of RAM
 # macro data pins and the flow repairs no hold after detailed routing (ASAP7 times are in ps)
 export HOLD_SLACK_MARGIN ?= 30
+# The floorplan puts one tie cell beside every constant macro pin, such as the write masks. Where
+# the macro placer abuts a row of macros at their halos, those ties sit in no free row, and the
+# nearest free row can lie above the macros, about 190 rows away
+export DETAIL_PLACEMENT_ARGS = -max_displacement {500 300}
