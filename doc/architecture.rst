@@ -143,27 +143,40 @@ every instance is the same module and a hierarchical synthesis maps each once:
   merged totals of its bin in the lower and upper row of the pair and holds that
   bin of the three row accumulators with their saturating adds, as one packed
   register written every cycle. The compare of the 32 merged keys with each bin
-  is decoded once in ``abd_hst``, and each slice receives 32 match bits per row.
-  The slot controls (accumulate, the slots of the two rows and the slots taken
-  this cycle) are formed from the row engine's next state and registered in
-  ``abd_hst``, one copy for every eight slices, as the merged totals are for
-  every 16. The hst checker compares every copy with the current-cycle controls.
+  is decoded once in ``abd_hst_engine``, and each slice receives 32 match bits
+  per row. The slot controls (accumulate, the slots of the two rows and the
+  slots taken this cycle) are formed from the row engine's next state and
+  registered in ``abd_hst_engine``, one copy for every eight slices, as the
+  merged totals are for every 16. The hst checker compares every copy with the
+  current-cycle controls.
 * ``abd_hst_smooth_bin`` has one instance per bin and row lane (2 x 192). It
   receives the 13 bins centred on its own, with zeros past either end of the
   row, the half-width of its row, whether its bin and row lie inside the
   geometry, and the two rows above in carry-save form. It returns its own phi
   sum in carry-save form for the rows below and registers its smoothed bin.
   The half-width and the row's inside flag are looked up in the store's read
-  cycle and registered in ``abd_hst_smooth``, one copy for every eight slices of
-  a lane, and the bin's inside flag is registered in the slice. This is exact
-  because an event's configuration bank does not change while the event is in
-  flight.
+  cycle and registered in ``abd_hst_smooth_window``, one copy for every eight
+  slices of a lane, and the bin's inside flag is registered in the slice. This
+  is exact because an event's configuration bank does not change while the
+  event is in flight.
 
-The row window registers, the store, the merge and the row engine stay in
-``abd_hst`` and ``abd_hst_smooth``. Note that yosys-slang copies a module for
-every instance unless instance caching is enabled
-(``--disable-instance-caching=false``), so the flow needs that option for the
-slices to be shared.
+The rest of the unit's logic sits in three more modules, so that every gate of
+hst lies in a module that can be laid out on its own:
+
+* ``abd_hst_merge`` merges the entries of one cycle that fall in the same bin
+  and holds the register copies of the merged totals.
+* ``abd_hst_engine`` holds the half-width table and its configuration read,
+  the bin keys, the control delay line, the bin match decode, the row engine
+  and event state, the slot control copies, the store write, the two store
+  banks, the read control and read data, and the lookup of the smoothing
+  controls.
+* ``abd_hst_smooth_window`` holds the two-row window in carry-save form, the
+  row control copies, the bins' inside flags and the output register.
+
+``abd_hst`` and ``abd_hst_smooth`` contain only the size check, the instances
+and their wiring. Note that yosys-slang copies a module for every instance
+unless instance caching is enabled (``--disable-instance-caching=false``), so
+the flow needs that option for the slices to be shared.
 
 Clustering
 ----------
