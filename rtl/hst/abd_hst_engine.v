@@ -4,7 +4,7 @@
 module abd_hst_engine #(
     parameter PHI_BINS          = `ABD_PHI_BINS,
     parameter RECORDS_PER_CYCLE = `ABD_RECORDS_PER_CYCLE,
-    parameter CONTROL_COPIES    = (PHI_BINS + 7) / 8
+    parameter CONTROL_COPIES    = (PHI_BINS + 7) / 8       // one per eight scatter slices
 ) (
     input                                                 clk,
     input                                                 rst,

@@ -3,7 +3,7 @@
 
 module abd_hst_smooth_window #(
     parameter PHI_BINS   = `ABD_PHI_BINS,
-    parameter ROW_COPIES = (PHI_BINS + 7) / 8
+    parameter ROW_COPIES = (PHI_BINS + 7) / 8  // per lane, one per eight bin slices
 ) (
     input                                               clk,
     input                                               rst,
