@@ -21,10 +21,11 @@ Sign-off steps not complete
 - The layout sizes are larger than planned and some break the rule of two of every slice. The
   smallest size of acc that keeps two of each has 45,011 cells, above the 40,000 at which a
   block may be reduced, because every lane carries the full moment and sum widths. hst at 13 phi
-  bins (the least that holds the 13-term window) has 71,162 cells, so hst is laid out as its two
-  slice modules, whole and at full size, and its own logic (row engine, store and merge) has no
-  layout. rdo at its smallest depths still has 90,443 cells (its 1,024-bit tower rows do not
-  shrink with a parameter), so it has size lines for two parts, the readout path and the tower
+  bins (the least that holds the 13-term window) has 71,162 cells, so hst is laid out as its
+  submodules: the two slice modules whole, and the merge, the row engine with the store, and the
+  smoothing window at reduced sizes. Only the slice modules have been run. rdo at its smallest
+  depths still has 90,443 cells (its 1,024-bit tower rows do not shrink with a parameter), so
+  it has size lines for two parts, the readout path and the tower
   ring, neither of which was run, and its APB slave, register file, pointer table and throttle
   are in no part. prp is laid out with one lane and one mean,
   fraction and width. clu's 16-seed window has one middle compare level instead of two, bdt's
@@ -33,7 +34,8 @@ Sign-off steps not complete
 - The hst slice layouts hold every port to the 800 ps budgets, so they include no wire between
   slices or from the store's read port, and hst's merge, row engine and store have no layout
   figure. They were run while every slice registered its own controls. The controls now arrive
-  registered from ``abd_hst`` and ``abd_hst_smooth``, and the slices were not laid out again.
+  registered from ``abd_hst_engine`` and ``abd_hst_smooth_window``, and the slices were not laid
+  out again.
 - The reduced sizes were checked with Verilator lint and slang only. No unit testbench was run at
   a reduced size, because the testbenches and the model are written for the chip's widths. At
   full size, Yosys proved the parameterized unp, twr (its top with a stub slot, and the slot),
