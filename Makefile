@@ -119,6 +119,7 @@ help:
 	@echo "make soak   the 2000-event occupancy cases and the readout soak runs, outside CI"
 	@echo "make gate-reset GATE_UNIT=<unit>  the unit's synthesized netlist from X through reset, outside CI"
 	@echo "make gate-smoke [GATE_SMOKE_UNITS=<units>]  the smoke case on the synthesized netlists, outside CI"
+	@echo "make gate-smoke-split [GATE_SMOKE_UNITS=<units>]  the same with each unit netlist built as a library, outside CI"
 	@echo "make clean  remove $(BUILD)/"
 	@echo "Tests: $(TESTS)"
 	@echo "Variables: SEED=$(SEED) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON)"

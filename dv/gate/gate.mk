@@ -129,3 +129,114 @@ gate-smoke:
 	fi
 	$(call readout_check,$(GATE_SMOKE_WORK)/case)
 	@echo "PASS  gate-smoke ($(GATE_SMOKE_NAME))"
+
+# GATE-LEVEL SMOKE RUN, ONE LIBRARY PER UNIT
+# make gate-smoke-split [GATE_NETLIST_DIR=<prefixed netlists>] [GATE_SMOKE_UNITS="tfc twr"]
+# The same case and checks as gate-smoke, but each unit netlist is verilated and compiled on its own
+# into a library (--lib-create), and tb_ctp is built with the generated wrapper modules and linked
+# with the libraries. No process holds more than one unit, so the whole chip fits the machine. A
+# library is kept in $(BUILD)/gate/lib/<unit> until its netlist changes.
+GATE_LIB_DIR := $(BUILD)/gate/lib
+GATE_LIB_FLAGS := --cc --hierarchical -fno-dfg --x-initial unique --x-assign unique --timescale 1ps/1ps
+GATE_LIB_FLAGS += -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
+GATE_LIB_FLAGS += --output-split 20000 --output-split-cfuncs 5000
+GATE_SPLIT_WORK := $(BUILD)/gate/split_$(GATE_SMOKE_NAME)
+GATE_SPLIT_LIBS := $(foreach unit,$(GATE_SMOKE_UNITS),$(GATE_LIB_DIR)/$(unit)/obj/libabd_$(unit).a)
+GATE_SPLIT_STAMPS := $(foreach unit,$(GATE_SMOKE_UNITS),$(GATE_LIB_DIR)/$(unit)/built)
+GATE_SPLIT_WRAPPERS := $(foreach unit,$(GATE_SMOKE_UNITS),$(GATE_LIB_DIR)/$(unit)/obj/abd_$(unit).sv)
+
+# $(call gate_timed,STEP,LOG,COMMAND) runs COMMAND after GATE_WRAP and prints its time and peak memory
+define gate_timed
+	@status=0; \
+	$(GATE_WRAP) /usr/bin/time -f '%e %M' -o $(2).usage sh -c '$(3)' > $(2).log 2>&1 || status=$$?; \
+	usage=$$(tail -n 1 $(2).usage 2>/dev/null); seconds=$${usage% *}; peak=$${usage#* }; \
+	echo "$(1) took $${seconds:-?} s, largest process $$(( $${peak:-0} / 1024 )) MB"; \
+	if [ $$status -ne 0 ]; then \
+	  tail -n 20 $(2).log; echo "FAIL $@: $(1), exit status $$status, see $(2).log"; exit 1; \
+	fi
+endef
+
+# A library is remade when the size or time of its netlist changes. The netlist is no prerequisite
+# of its own, because the rule that makes it runs the synthesis.
+$(GATE_LIB_DIR)/%.netlist: gate-netlist-check
+	@mkdir -p $(@D)
+	@stat -L -c '%n %s %Y' $(GATE_NETLIST_DIR)/abd_$*.v > $@.new 2>/dev/null || \
+	  { echo "FAIL gate-smoke-split: no netlist $(GATE_NETLIST_DIR)/abd_$*.v"; exit 1; }
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+.PRECIOUS: $(GATE_LIB_DIR)/%.netlist
+
+# The generated wrappers of the unit and of its blocks keep their sequence number uninitialized, and
+# a wrapper picks the newer of its combinational and clocked results by that number, so it is set to
+# zero before the compile.
+# The precompiled headers take about 160 MB a block and are deleted once the library is made.
+$(GATE_LIB_DIR)/%/built: $(GATE_LIB_DIR)/%.netlist dv/gate/plain_modules.awk dv/gate/verilator_cells.v
+	@rm -rf $(GATE_LIB_DIR)/$*
+	@mkdir -p $(GATE_LIB_DIR)/$*
+	@awk -f dv/gate/plain_modules.awk $(GATE_NETLIST_DIR)/abd_$*.v $(GATE_NETLIST_DIR)/abd_$*.v \
+	  > $(GATE_LIB_DIR)/$*/netlist.v
+	@{ echo '`verilator_config'; \
+	  awk '$$1 == "module" {name = $$2; sub(/\(.*/, "", name); \
+	    if (name != "abd_$*") print "hier_block -module \"" name "\""}' $(GATE_LIB_DIR)/$*/netlist.v; \
+	} > $(GATE_LIB_DIR)/$*/blocks.vlt
+	@echo "LIB   $* from $(GATE_NETLIST_DIR)/abd_$*.v"
+	$(call gate_timed,verilation of $*,$(GATE_LIB_DIR)/$*/verilate, \
+	  $(VERILATOR) $(GATE_LIB_FLAGS) -j 1 --lib-create abd_$* --top-module abd_$* \
+	  --Mdir $(GATE_LIB_DIR)/$*/obj $(GATE_LIB_DIR)/$*/netlist.v $(GATE_MACROS) $(GATE_SMOKE_CELLS) \
+	  $(GATE_LIB_DIR)/$*/blocks.vlt)
+	@grep -rl --include='*.cpp' 'long long m_seqnum;' $(GATE_LIB_DIR)/$*/obj | \
+	  xargs -r sed -i 's/^\( *long long m_seqnum\);/\1 = 0;/'
+	@grep -q 'm_seqnum = 0;' $(GATE_LIB_DIR)/$*/obj/abd_$*.cpp || \
+	  { echo "FAIL $@: no sequence number in the wrapper of $*"; exit 1; }
+	$(call gate_timed,compile of $*,$(GATE_LIB_DIR)/$*/compile, \
+	  make -C $(GATE_LIB_DIR)/$*/obj -f Vabd_$*.mk -j $(GATE_SMOKE_JOBS) libabd_$*.a $(GATE_SMOKE_OPT))
+	@find $(GATE_LIB_DIR)/$*/obj -name '*.gch' -delete
+	@touch $@
+
+.PHONY: gate-smoke-split gate-netlist-check
+
+# Every netlist, the glue included, is checked before the first library is built, because the
+# libraries of the whole chip take hours
+gate-netlist-check:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL gate-smoke-split: FLOW_HOME is not set"; exit 1; }
+	@for netlist in $(GATE_SMOKE_NETLISTS); do \
+	  test -s $$netlist || { echo "FAIL gate-smoke-split: no netlist $$netlist"; exit 1; }; \
+	done
+
+gate-smoke-split: gate-netlist-check $(GATE_SPLIT_STAMPS)
+	@rm -rf $(GATE_SPLIT_WORK)
+	@mkdir -p $(GATE_SPLIT_WORK)
+
+# GLUE OR RTL
+	@$(if $(GATE_SMOKE_WHOLE), \
+	  awk -f dv/gate/plain_modules.awk $(GATE_NETLIST_DIR)/abd_ctp.v $(GATE_NETLIST_DIR)/abd_ctp.v \
+	    > $(GATE_SPLIT_WORK)/glue.v && echo "+incdir+rtl $(GATE_SPLIT_WORK)/glue.v", \
+	  grep -vE '$(GATE_SMOKE_RTL_PATTERN)' $(TOP_F)) > $(GATE_SPLIT_WORK)/rtl.f
+
+# CASE
+	@echo "MODEL smoke"
+	@$(PYTHON) dv/tb/top_case.py dv/tests/cases/top_smoke.json $(GATE_SPLIT_WORK)/case \
+	  > $(GATE_SPLIT_WORK)/case.log 2>&1 || { cat $(GATE_SPLIT_WORK)/case.log; exit 1; }
+
+# TESTBENCH
+	@echo "BUILD gate smoke from libraries ($(GATE_SMOKE_NAME))"
+	$(call gate_timed,verilation of tb_ctp,$(GATE_SPLIT_WORK)/verilate, \
+	  $(VERILATOR) --cc --exe --main --timing -fno-dfg --x-initial unique --x-assign unique \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --output-split 20000 --output-split-cfuncs 5000 \
+	  -j 1 --top-module tb_ctp --Mdir $(GATE_SPLIT_WORK)/obj -o tb_ctp --timescale 1ps/1ps \
+	  -f $(GATE_SPLIT_WORK)/rtl.f $(GATE_SMOKE_TB) $(GATE_SPLIT_WRAPPERS) $(GATE_MACROS) \
+	  $(GATE_SMOKE_CELLS) $(abspath $(GATE_SPLIT_LIBS)))
+	$(call gate_timed,compile of tb_ctp,$(GATE_SPLIT_WORK)/compile, \
+	  make -C $(GATE_SPLIT_WORK)/obj -f Vtb_ctp.mk -j $(GATE_SMOKE_JOBS) $(GATE_SMOKE_OPT))
+
+# RUN AND CHECK
+	@echo "RUN   gate smoke from libraries ($(GATE_SMOKE_NAME))"
+	@start=$$(date +%s); status=0; log=$(GATE_SPLIT_WORK)/run.log; \
+	timeout $(TEST_TIMEOUT) $(GATE_SPLIT_WORK)/obj/tb_ctp $(SIM_FLAGS) +case=$(GATE_SPLIT_WORK)/case \
+	  > $$log 2>&1 || status=$$?; \
+	echo "run took $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ] || ! grep -qx 'PASS tb_ctp' $$log || grep -qE '^(%Error|%Fatal|FAIL)' $$log; then \
+	  tail -n 30 $$log; echo "FAIL gate-smoke-split: exit status $$status, see $$log"; exit 1; \
+	fi
+	$(call readout_check,$(GATE_SPLIT_WORK)/case)
+	@echo "PASS  gate-smoke-split ($(GATE_SMOKE_NAME))"
