@@ -98,7 +98,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on the RTL of commit 96ceec5 (lnk on 894eed1, tfc on cc6d0f6), which for every unit is main's RTL; see `syn/README.rst` | 360 MHz at WC |
 | layout | `make pnr UNIT=<unit>`, `make pnr-report` | tfc whole: routed with no DRC violation and no unrouted net, setup slack +978.7 ps at WC and +1,388.0 ps at BC, hold +49.9 ps and +14.7 ps; twr, sed, lnk, bdt and prp at their layout sizes (22,048 to 36,530 cells): routed with no DRC violation, worst setup +440.4 ps at WC and worst hold +1.0 ps at BC; clu at its layout size: routed with no DRC violation, setup +860.6 ps at WC, hold -17.7 ps at BC (91 macro write pins), not met; hst as its smoothing and scatter slice modules, whole at full size: both routed with no DRC violation, worst setup +194.4 ps at WC and worst hold +38.0 ps at BC; unp, acc, out and rdo have no routed block, see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of commit cc6d0f6 (hst: 14.1 GB in Icarus, alone on the machine); see `dv/gate/README.rst` | every control output known |
-| synthesized netlist in a whole-chip case | `make gate-smoke GATE_SMOKE_UNITS=<unit>` | the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.7 million cells), and a hierarchical build of all twelve was not tried (its first Verilator process held 6.1 GB with hst's netlist alone, and the twelve netlists hold about 300 MB); one unit netlist of commit cc6d0f6 at a time in the RTL chip: all twelve pass word for word; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
+| synthesized netlist in a whole-chip case | `make gate-smoke GATE_SMOKE_UNITS=<unit>`, `make gate-smoke-split` | the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.7 million cells), and a hierarchical build of all twelve was not tried (its first Verilator process held 6.1 GB with hst's netlist alone, and the twelve netlists hold about 300 MB); one unit netlist of commit cc6d0f6 at a time in the RTL chip: all twelve pass word for word; `make gate-smoke-split`, which builds each unit netlist as a library of its own, passed with the tfc and twr netlists of commit 3c4a339 together in the RTL chip and has not run on all twelve; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
 | CI wall time | `.ci/run` | 794 s from a clean checkout of commit f212b48 with an empty HOME, eight jobs, every target passing, beside one Icarus gate-level check | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
@@ -135,7 +135,9 @@ table, `make synth [UNIT=<unit>]` synthesizes and times the chip or one unit,
 `make pnr UNIT=<unit> [PART=<module>]` lays out a unit at its layout size (or
 one of its modules whole) and `make pnr-report` prints one row per layout run,
 `make gate-reset GATE_UNIT=<unit>` checks a unit netlist from X through reset
-in Icarus, and `make gate-smoke [GATE_SMOKE_UNITS=<units>]` plays the smoke
-case on the synthesized netlists in Verilator (`dv/gate/README.rst`). The tools
+in Icarus, `make gate-smoke [GATE_SMOKE_UNITS=<units>]` plays the smoke
+case on the synthesized netlists in Verilator, and `make gate-smoke-split
+GATE_SMOKE_UNITS=<units>` does the same with each unit netlist built as a
+library of its own (`dv/gate/README.rst`). The tools
 are Verilator, slang, Yosys (with `read_slang`), SymbiYosys, Icarus, lcov,
 OpenROAD with its flow scripts and Python 3 with NumPy.
