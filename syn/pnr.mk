@@ -36,6 +36,9 @@ PNR_PARAMS_rdo_tower_writer :=
 # A block with many ports for its cells gets a lower utilization, so that its edge holds the pins
 PNR_UTILIZATION_rdo_tower_writer := 25
 PNR_TIMEOUT ?= 10800
+# PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
+# detailed route the kernel killed for memory. Its runtime adds the time of the run before.
+PNR_RESUME ?=
 # Command put in front of the detailed routing, the step that needs the most memory, such as a
 # job-slot wrapper on a shared machine
 PNR_ROUTE_WRAP ?=
@@ -56,9 +59,11 @@ pnr:
 	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "FAIL pnr: no unit $(UNIT)"; exit 1; }
 	@test "$(origin PNR_PARAMS_$(PNR_NAME))" != undefined || \
 	  { echo "FAIL pnr: no layout size for $(PNR_NAME) in syn/pnr.mk"; exit 1; }
-	@rm -rf $(PNR_WORK); mkdir -p $(PNR_WORK)
+	@$(if $(PNR_RESUME),,rm -rf $(PNR_WORK);) mkdir -p $(PNR_WORK)
 	@echo "PNR   $(PNR_TOP) ($(if $(PNR_PARAMS),$(PNR_PARAMS),full size)), log in $(PNR_WORK)/flow.log"
 	@start=$$(date +%s); status=0; \
+	$(if $(PNR_RESUME),start=$$(( start - $$(cut -d' ' -f1 $(PNR_WORK)/flow.status 2>/dev/null || echo 0) )); \
+	  echo "resumed after $$(cat $(PNR_WORK)/flow.status 2>/dev/null)" >> $(PNR_WORK)/flow.log;) \
 	echo "$(PNR_PARAMS)" > $(PNR_WORK)/params; \
 	for stage in grt finish; do \
 	  wrap=; if [ $$stage = finish ]; then wrap="$(PNR_ROUTE_WRAP)"; fi; \
