@@ -75,6 +75,30 @@ GATE_SMOKE_CELLS := $(filter-out $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_%,$(GATE_CELLS
 # models set a timescale of their own and go last.
 GATE_SMOKE_TB := $(filter dv/tb/%,$(TB_SOURCES))
 
+# $(call gate_timed,STEP,LOG,COMMAND) runs COMMAND after GATE_WRAP and prints its time and peak memory
+define gate_timed
+	@status=0; \
+	$(GATE_WRAP) /usr/bin/time -f '%e %M' -o $(2).usage sh -c '$(3)' > $(2).log 2>&1 || status=$$?; \
+	usage=$$(tail -n 1 $(2).usage 2>/dev/null); seconds=$${usage% *}; peak=$${usage#* }; \
+	echo "$(1) took $${seconds:-?} s, largest process $$(( $${peak:-0} / 1024 )) MB"; \
+	if [ $$status -ne 0 ]; then \
+	  tail -n 20 $(2).log; echo "FAIL $@: $(1), exit status $$status, see $(2).log"; exit 1; \
+	fi
+endef
+
+# Verilator 5.052 declares the sequence number of a hierarchical block's wrapper without an initial
+# value, and the wrapper keeps the newer of its combinational and clocked results by that number.
+# It is set to zero in the generated C++ between verilation and compile, and the build stops if the
+# wrapper of a block listed in BLOCKS, or WRAPPER, has no such line.
+# $(call gate_seqnum,OBJ,BLOCKS,WRAPPER)
+define gate_seqnum
+	@grep -rl --include='*.cpp' 'long long m_seqnum;' $(1) | \
+	  xargs -r sed -i 's/^\( *long long m_seqnum\);/\1 = 0;/'
+	@for wrapper in $(3) $$(sed -n 's|^hier_block -module "\(.*\)"$$|$(1)/V\1/\1.cpp|p' $(2)); do \
+	  grep -qs 'm_seqnum = 0;' $$wrapper || { echo "FAIL $@: no sequence number in $$wrapper"; exit 1; }; \
+	done
+endef
+
 .PHONY: gate-smoke
 
 gate-smoke:
@@ -102,21 +126,15 @@ gate-smoke:
 	  > $(GATE_SMOKE_WORK)/case.log 2>&1 || { cat $(GATE_SMOKE_WORK)/case.log; exit 1; }
 
 # BUILD
-	@echo "BUILD gate smoke ($(GATE_SMOKE_NAME)), log in $(GATE_SMOKE_WORK)/build.log"
-	@status=0; \
-	$(GATE_WRAP) /usr/bin/time -f '%e %M' -o $(GATE_SMOKE_WORK)/build.usage sh -c ' \
+	@echo "BUILD gate smoke ($(GATE_SMOKE_NAME)), logs in $(GATE_SMOKE_WORK)"
+	$(call gate_timed,verilation,$(GATE_SMOKE_WORK)/verilate, \
 	  $(VERILATOR) $(GATE_SMOKE_FLAGS) -j 1 --top-module tb_ctp \
 	  --Mdir $(GATE_SMOKE_WORK)/obj -o tb_ctp --timescale 1ps/1ps \
 	  -f $(GATE_SMOKE_WORK)/rtl.f $(GATE_SMOKE_TB) $(GATE_SMOKE_WORK)/netlist.v $(GATE_MACROS) \
-	  $(GATE_SMOKE_CELLS) $(GATE_SMOKE_WORK)/blocks.vlt && \
-	  make -C $(GATE_SMOKE_WORK)/obj -f Vtb_ctp_hier.mk -j $(GATE_SMOKE_JOBS) hier_build \
-	  $(GATE_SMOKE_OPT)' > $(GATE_SMOKE_WORK)/build.log 2>&1 || status=$$?; \
-	usage=$$(tail -n 1 $(GATE_SMOKE_WORK)/build.usage 2>/dev/null); \
-	seconds=$${usage% *}; peak=$${usage#* }; \
-	echo "build took $${seconds:-?} s, largest process $$(( $${peak:-0} / 1024 )) MB"; \
-	if [ $$status -ne 0 ]; then \
-	  tail -n 20 $(GATE_SMOKE_WORK)/build.log; echo "FAIL gate-smoke: build exit status $$status"; exit 1; \
-	fi
+	  $(GATE_SMOKE_CELLS) $(GATE_SMOKE_WORK)/blocks.vlt)
+	$(call gate_seqnum,$(GATE_SMOKE_WORK)/obj,$(GATE_SMOKE_WORK)/blocks.vlt,)
+	$(call gate_timed,compile,$(GATE_SMOKE_WORK)/compile, \
+	  make -C $(GATE_SMOKE_WORK)/obj -f Vtb_ctp_hier.mk -j $(GATE_SMOKE_JOBS) hier_build $(GATE_SMOKE_OPT))
 
 # RUN AND CHECK
 	@echo "RUN   gate smoke ($(GATE_SMOKE_NAME))"
@@ -145,17 +163,6 @@ GATE_SPLIT_LIBS := $(foreach unit,$(GATE_SMOKE_UNITS),$(GATE_LIB_DIR)/$(unit)/ob
 GATE_SPLIT_STAMPS := $(foreach unit,$(GATE_SMOKE_UNITS),$(GATE_LIB_DIR)/$(unit)/built)
 GATE_SPLIT_WRAPPERS := $(foreach unit,$(GATE_SMOKE_UNITS),$(GATE_LIB_DIR)/$(unit)/obj/abd_$(unit).sv)
 
-# $(call gate_timed,STEP,LOG,COMMAND) runs COMMAND after GATE_WRAP and prints its time and peak memory
-define gate_timed
-	@status=0; \
-	$(GATE_WRAP) /usr/bin/time -f '%e %M' -o $(2).usage sh -c '$(3)' > $(2).log 2>&1 || status=$$?; \
-	usage=$$(tail -n 1 $(2).usage 2>/dev/null); seconds=$${usage% *}; peak=$${usage#* }; \
-	echo "$(1) took $${seconds:-?} s, largest process $$(( $${peak:-0} / 1024 )) MB"; \
-	if [ $$status -ne 0 ]; then \
-	  tail -n 20 $(2).log; echo "FAIL $@: $(1), exit status $$status, see $(2).log"; exit 1; \
-	fi
-endef
-
 # A library is remade when the size or time of its netlist changes. The netlist is no prerequisite
 # of its own, because the rule that makes it runs the synthesis.
 $(GATE_LIB_DIR)/%.netlist: gate-netlist-check
@@ -166,9 +173,6 @@ $(GATE_LIB_DIR)/%.netlist: gate-netlist-check
 
 .PRECIOUS: $(GATE_LIB_DIR)/%.netlist
 
-# The generated wrappers of the unit and of its blocks keep their sequence number uninitialized, and
-# a wrapper picks the newer of its combinational and clocked results by that number, so it is set to
-# zero before the compile.
 # The precompiled headers take about 160 MB a block and are deleted once the library is made.
 $(GATE_LIB_DIR)/%/built: $(GATE_LIB_DIR)/%.netlist dv/gate/plain_modules.awk dv/gate/verilator_cells.v
 	@rm -rf $(GATE_LIB_DIR)/$*
@@ -184,10 +188,7 @@ $(GATE_LIB_DIR)/%/built: $(GATE_LIB_DIR)/%.netlist dv/gate/plain_modules.awk dv/
 	  $(VERILATOR) $(GATE_LIB_FLAGS) -j 1 --lib-create abd_$* --top-module abd_$* \
 	  --Mdir $(GATE_LIB_DIR)/$*/obj $(GATE_LIB_DIR)/$*/netlist.v $(GATE_MACROS) $(GATE_SMOKE_CELLS) \
 	  $(GATE_LIB_DIR)/$*/blocks.vlt)
-	@grep -rl --include='*.cpp' 'long long m_seqnum;' $(GATE_LIB_DIR)/$*/obj | \
-	  xargs -r sed -i 's/^\( *long long m_seqnum\);/\1 = 0;/'
-	@grep -q 'm_seqnum = 0;' $(GATE_LIB_DIR)/$*/obj/abd_$*.cpp || \
-	  { echo "FAIL $@: no sequence number in the wrapper of $*"; exit 1; }
+	$(call gate_seqnum,$(GATE_LIB_DIR)/$*/obj,$(GATE_LIB_DIR)/$*/blocks.vlt,$(GATE_LIB_DIR)/$*/obj/abd_$*.cpp)
 	$(call gate_timed,compile of $*,$(GATE_LIB_DIR)/$*/compile, \
 	  make -C $(GATE_LIB_DIR)/$*/obj -f Vabd_$*.mk -j $(GATE_SMOKE_JOBS) libabd_$*.a $(GATE_SMOKE_OPT))
 	@find $(GATE_LIB_DIR)/$*/obj -name '*.gch' -delete
