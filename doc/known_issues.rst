@@ -51,14 +51,23 @@ Sign-off steps not complete
   flat build here: Icarus needs about 9.5 KB per cell and Verilator about 23 KB per cell
   instance, for 5.7 million cells. A hierarchical Verilator build of all twelve netlists was not
   tried: its first process holds the whole design, and it held 6.1 GB with hst's netlist alone.
+  ``make gate-smoke-split`` builds each unit netlist as a library of its own, so no process holds
+  more than one unit. It passed with the tfc and twr netlists of commit 3c4a339 together in the
+  otherwise RTL chip, and has not run with all twelve and the glue netlist, which we estimate at
+  about 3.3 hours of library builds (``dv/gate/README.rst``).
   ``make gate-smoke GATE_SMOKE_UNITS=<unit>`` puts one unit's netlist into the otherwise RTL chip
   instead, verilated as hierarchical blocks without the bound checkers and started from random
   values in two-state Verilator, not from X. On the netlists of commit cc6d0f6 it passes for all
-  twelve units, one at a time; no two unit netlists have run together. The failures of lnk, unp
+  twelve units, one at a time, and tfc and twr (commit 3c4a339) passed together in
+  ``gate-smoke-split``. The failures of lnk, unp
   and rdo on netlists of commit 1aceeee came from Verilator's evaluation of the library's flop
   UDP, which let a flop take its neighbour's new value on the same edge. The build now uses a
   nonblocking flop model (``dv/gate/verilator_cells.v``), and replays in Icarus showed those
-  three netlists equal to their RTL on the smoke stimulus.
+  three netlists equal to their RTL on the smoke stimulus. The passes on the netlists of commit
+  cc6d0f6 came before the build set the sequence number of Verilator's block wrappers to zero
+  (Verilator 5.052 leaves it without an initial value, and a wrapper keeps the newer of its
+  combinational and clocked results by it), so they may rest on memory that started at zero.
+  Only tfc and twr have passed ``gate-smoke`` again since.
 
 Failing tests and missed coverage
 ---------------------------------
@@ -90,8 +99,8 @@ Deviations and weaknesses
 - Hierarchical synthesis maps a repeated slice once only because read_slang
   runs with ``--disable-instance-caching=false``, which its authors mark as
   experimental. Its known failure is an elaboration error, not a wrong netlist.
-  The netlists of all twelve units, synthesized this way, pass ``make gate-smoke`` one at a
-  time.
+  The netlists of all twelve units, synthesized this way, passed ``make gate-smoke`` one at a
+  time on commit cc6d0f6.
 - Reset crosses kept modules with more than 64 loads in the joined chip before
   placement (444 loads in 309 instances on commit cc6d0f6), and it is untimed
   before placement. No other net of the joined chip does. Its buffer tree is
