@@ -35,6 +35,7 @@ PNR_PARAMS_rdo_frame_writer :=
 PNR_PARAMS_rdo_tower_writer :=
 # A block with many ports for its cells gets a lower utilization, so that its edge holds the pins
 PNR_UTILIZATION_rdo_tower_writer := 25
+PNR_UTILIZATION_hst_smooth_window := 25
 PNR_TIMEOUT ?= 10800
 # PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
 # detailed route the kernel killed for memory. Its runtime adds the time of the run before.
