@@ -34,7 +34,6 @@ ABD_SYN_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeram7_64x256 fakeram7_256x2
 export ADDITIONAL_LEFS = $(foreach macro,$(ABD_SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ABD_SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
-export TAPCELL_TCL = $(ABD_SYN_DIR)/pnr_rows.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # LAYOUT (make pnr)
