@@ -8,32 +8,42 @@ Sign-off steps not complete
 ---------------------------
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
-  either corner, for tfc (whole), twr, sed, lnk, bdt and prp (at their layout sizes) and the two
-  slice modules of hst (``abd_hst_smooth_bin`` and ``abd_hst_scatter_bin``, whole at full size)
-  only. clu routed with no DRC violation and fails hold at BC by 17.7 ps at 91 endpoints, the
-  write-data pins of its FIFO macros fed straight from the write register; no hold repair ran
-  after detailed routing, and a run with a hold margin has not been made. unp, acc, out and the
-  parts of rdo have no routed block, so they have no DRC count and no routed slack at either
-  corner, and the requirements' layout check is not met.
-  Detailed routing took 7.7 to 11.6 GB at four threads for 22,000 to 37,000 cells, so at most two
-  routes fit the 23 GB machine beside the gate-level builds. The best figure of each unit, at
-  the last stage it reached, is in ``syn/README.rst`` (Layout).
+  either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu and acc (at their layout
+  sizes), hst's slice modules, merge and smoothing window, and rdo's APB slave, register file,
+  pointer table, acceptance part, statistics, frame writer, tower writer and ring. The
+  requirements' layout check is not met, because these did not:
+
+  - out failed twice in hold repair at CTS, which reached its buffer limit with -226.5 ps left at
+    its registered inputs. Its clock tree is far deeper than the 200 ps that the constraints
+    assume for a neighbouring unit's tree.
+  - The readout part of rdo did not get past CTS in three runs. Its 16 RAM macros abut at their
+    halos and leave channels without rows, where the tie cells of their pins and then two leaf
+    clock buffers were put, so detailed placement failed. Allowing a larger displacement fixed
+    the ties, but the detailed placement inside CTS takes no such setting, and rows kept in the
+    channels broke the power grid. Its best figure is +618.4 ps of setup slack after placement.
+  - The detailed route of hst's row engine (``abd_hst_engine``) was still running when these
+    figures were taken, so it has no routed figure. It had no setup or hold failure after global
+    routing.
+  - rdo's own top (a cycle counter and the multiplexers of the active L1A latency and throttle
+    depth) is in no part.
+
+  acc's detailed route took 19.9 GiB alone at four threads, after the kernel had killed it twice
+  beside other jobs, so it cannot run beside anything else here. The figures of every run are in
+  ``syn/README.rst`` (Layout).
 - The layout sizes are larger than planned and some break the rule of two of every slice. The
-  smallest size of acc that keeps two of each has 45,011 cells, above the 40,000 at which a
+  smallest size of acc that keeps two of each has 45,625 cells, above the 40,000 at which a
   block may be reduced, because every lane carries the full moment and sum widths. hst at 13 phi
   bins (the least that holds the 13-term window) has 71,162 cells, so hst is laid out as its
-  submodules: the two slice modules whole, and the merge, the row engine with the store, and the
-  smoothing window at reduced sizes. Only the slice modules have been run. rdo at its smallest
-  depths still has 90,443 cells (its 1,024-bit tower rows do not shrink with a parameter), so
-  it has size lines for two parts, the readout path and the tower
-  ring, neither of which was run, and its APB slave, register file, pointer table and throttle
-  are in no part. prp is laid out with one lane and one mean,
-  fraction and width. clu's 16-seed window has one middle compare level instead of two, bdt's
-  score sum folds to one adder at two trees, and acc's sort, prefix and route networks are one
-  level deep.
-- The hst slice layouts hold every port to the 800 ps budgets, so they include no wire between
-  slices or from the store's read port, and hst's merge, row engine and store have no layout
-  figure. They were run while every slice registered its own controls. The controls now arrive
+  submodules: the two slice modules whole, and the merge (16 records per cycle instead of 32),
+  the row engine with the store, and the smoothing window at 13 bins. rdo at its smallest depths
+  still has 90,443 cells (its 1,024-bit tower rows do not shrink with a parameter), so it is laid
+  out as its nine submodules, the ring at the frame ring's 256 bits rather than the tower ring's
+  1,024. prp is laid out with one lane and one mean, fraction and width. clu's 16-seed window has
+  one middle compare level instead of two, bdt's score sum folds to one adder at two trees, and
+  acc's sort, prefix and route networks are one level deep.
+- Every part is laid out with its ports held to the 800 ps budgets, so no wire between hst's
+  slices, between rdo's parts or from a store's read port is in any layout. The hst slices were
+  run while every slice registered its own controls. The controls now arrive
   registered from ``abd_hst_engine`` and ``abd_hst_smooth_window``, and the slices were not laid
   out again.
 - The reduced sizes were checked with Verilator lint and slang only. No unit testbench was run at
@@ -41,12 +51,14 @@ Sign-off steps not complete
   full size, Yosys proved the parameterized unp, twr (its top with a stub slot, and the slot),
   and acc's send, seeds, bank, route and sort network equal to the RTL before the change. acc's
   merge timed out, and hst, sed, clu, prp, bdt, out, lnk and rdo were not compared this way;
-  they rest on their unit tests and ``make test``.
+  they rest on their unit tests and ``make test``. When hst's own logic moved into
+  ``abd_hst_engine`` and ``abd_hst_smooth_window``, Yosys proved the flattened unit equal to the
+  one before (``equiv_simple`` and ``equiv_induct``, registers matched by name) at 13 phi bins
+  and 2 records per cycle only, with the RAM simulation model in place of the macros.
 - Core inputs are timed from a virtual clock whose 200 ps source latency stands for the clock
   tree of a neighbouring unit. It is a single estimate: the tree of tfc measured 183 to 206 ps and
-  that of out about 450 ps, so a large block still needs hold buffers on its inputs. The
-  unfinished layout run of acc started before this change and used inputs timed from the ideal
-  clock, and out has not run since its hold repair failed on them.
+  that of out about 450 ps, so a large block still needs hold buffers on its inputs. acc needed
+  9,920 after CTS, and out's hold repair reached its buffer limit.
 - The synthesized netlist of the full chip has not passed a whole-chip case. It does not fit a
   flat build here: Icarus needs about 9.5 KB per cell and Verilator about 23 KB per cell
   instance, for 5.7 million cells. A hierarchical Verilator build of all twelve netlists was not
@@ -72,8 +84,8 @@ Sign-off steps not complete
 Failing tests and missed coverage
 ---------------------------------
 
-No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. One
-``.ci/run`` from a clean checkout of commit f212b48 passed the 84 tests of
+No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. The
+``.ci/run`` from a clean checkout of commit 244804b, as that of f212b48 before it, passed the 84 tests of
 ``make test`` with 0 failures, 40 mutant rows with none surviving unproved, and
 ``make coverage`` gave lines 99.79% (3,847 of 3,855), branches 99.85% (2,029 of
 2,032, each RTL branch counted once) and 68 of 68 cover points. The eight unhit
