@@ -60,9 +60,10 @@ GATE_SMOKE_RTL_PATTERN := ^rtl/($(subst $(gate_space),|,$(foreach unit,$(GATE_SM
 # The generated block makefile names two targets in one rule, so a parallel make verilates the
 # same block twice at once. Verilator is therefore run without --build, which verilates one block
 # at a time (-j 1), and the compile is a second make over the verilated blocks.
-GATE_SMOKE_FLAGS := --cc --exe --main --timing --hierarchical -fno-dfg --x-initial unique --x-assign unique
-GATE_SMOKE_FLAGS += -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
-GATE_SMOKE_FLAGS += --output-split 20000 --output-split-cfuncs 5000
+GATE_VERILATOR_FLAGS := -fno-dfg --x-initial unique --x-assign unique
+GATE_VERILATOR_FLAGS += -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
+GATE_VERILATOR_FLAGS += --output-split 20000 --output-split-cfuncs 5000
+GATE_SMOKE_FLAGS := --cc --exe --main --timing --hierarchical $(GATE_VERILATOR_FLAGS)
 GATE_SMOKE_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Verilator turns the sequential UDP of the library's flop model into a blocking update, so a flop
@@ -84,6 +85,33 @@ define gate_timed
 	if [ $$status -ne 0 ]; then \
 	  tail -n 20 $(2).log; echo "FAIL $@: $(1), exit status $$status, see $(2).log"; exit 1; \
 	fi
+endef
+
+# $(call gate_blocks,NETLIST,TOP,OUT) writes a Verilator control file that makes every module of
+# NETLIST but TOP a hierarchical block
+define gate_blocks
+	@{ echo '`verilator_config'; \
+	  awk '$$1 == "module" {name = $$2; sub(/\(.*/, "", name); \
+	    if (name != "$(2)") print "hier_block -module \"" name "\""}' $(1); \
+	} > $(3)
+endef
+
+# $(call gate_case,WORK) writes the smoke case and the model's expected output into WORK/case
+define gate_case
+	@echo "MODEL smoke"
+	@$(PYTHON) dv/tb/top_case.py dv/tests/cases/top_smoke.json $(1)/case \
+	  > $(1)/case.log 2>&1 || { cat $(1)/case.log; exit 1; }
+endef
+
+# $(call gate_run,WORK) plays the case on WORK/obj/tb_ctp and checks its log and its readout
+define gate_run
+	@start=$$(date +%s); status=0; log=$(1)/run.log; \
+	timeout $(TEST_TIMEOUT) $(1)/obj/tb_ctp $(SIM_FLAGS) +case=$(1)/case > $$log 2>&1 || status=$$?; \
+	echo "run took $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ] || ! grep -qx 'PASS tb_ctp' $$log || grep -qE '^(%Error|%Fatal|FAIL)' $$log; then \
+	  tail -n 30 $$log; echo "FAIL $@: exit status $$status, see $$log"; exit 1; \
+	fi
+	$(call readout_check,$(1)/case)
 endef
 
 # Verilator 5.052 declares the sequence number of a hierarchical block's wrapper without an initial
@@ -113,17 +141,12 @@ gate-smoke:
 	@cat $(GATE_SMOKE_NETLISTS) > $(GATE_SMOKE_WORK)/joined.v
 	@awk -f dv/gate/plain_modules.awk $(GATE_SMOKE_WORK)/joined.v $(GATE_SMOKE_WORK)/joined.v \
 	  > $(GATE_SMOKE_WORK)/netlist.v
-	@{ echo '`verilator_config'; \
-	  awk '$$1 == "module" {name = $$2; sub(/\(.*/, "", name); \
-	    if (name != "abd_ctp") print "hier_block -module \"" name "\""}' $(GATE_SMOKE_WORK)/netlist.v; \
-	} > $(GATE_SMOKE_WORK)/blocks.vlt
+	$(call gate_blocks,$(GATE_SMOKE_WORK)/netlist.v,abd_ctp,$(GATE_SMOKE_WORK)/blocks.vlt)
 	@$(if $(GATE_SMOKE_WHOLE),echo "+incdir+rtl",grep -vE '$(GATE_SMOKE_RTL_PATTERN)' $(TOP_F)) \
 	  > $(GATE_SMOKE_WORK)/rtl.f
 
 # CASE
-	@echo "MODEL smoke"
-	@$(PYTHON) dv/tb/top_case.py dv/tests/cases/top_smoke.json $(GATE_SMOKE_WORK)/case \
-	  > $(GATE_SMOKE_WORK)/case.log 2>&1 || { cat $(GATE_SMOKE_WORK)/case.log; exit 1; }
+	$(call gate_case,$(GATE_SMOKE_WORK))
 
 # BUILD
 	@echo "BUILD gate smoke ($(GATE_SMOKE_NAME)), logs in $(GATE_SMOKE_WORK)"
@@ -138,14 +161,7 @@ gate-smoke:
 
 # RUN AND CHECK
 	@echo "RUN   gate smoke ($(GATE_SMOKE_NAME))"
-	@start=$$(date +%s); status=0; log=$(GATE_SMOKE_WORK)/run.log; \
-	timeout $(TEST_TIMEOUT) $(GATE_SMOKE_WORK)/obj/tb_ctp $(SIM_FLAGS) +case=$(GATE_SMOKE_WORK)/case \
-	  > $$log 2>&1 || status=$$?; \
-	echo "run took $$(( $$(date +%s) - start )) s"; \
-	if [ $$status -ne 0 ] || ! grep -qx 'PASS tb_ctp' $$log || grep -qE '^(%Error|%Fatal|FAIL)' $$log; then \
-	  tail -n 30 $$log; echo "FAIL gate-smoke: exit status $$status, see $$log"; exit 1; \
-	fi
-	$(call readout_check,$(GATE_SMOKE_WORK)/case)
+	$(call gate_run,$(GATE_SMOKE_WORK))
 	@echo "PASS  gate-smoke ($(GATE_SMOKE_NAME))"
 
 # GATE-LEVEL SMOKE RUN, ONE LIBRARY PER UNIT
@@ -155,9 +171,7 @@ gate-smoke:
 # with the libraries. No process holds more than one unit, so the whole chip fits the machine. A
 # library is kept in $(BUILD)/gate/lib/<unit> until its netlist changes.
 GATE_LIB_DIR := $(BUILD)/gate/lib
-GATE_LIB_FLAGS := --cc --hierarchical -fno-dfg --x-initial unique --x-assign unique --timescale 1ps/1ps
-GATE_LIB_FLAGS += -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
-GATE_LIB_FLAGS += --output-split 20000 --output-split-cfuncs 5000
+GATE_LIB_FLAGS := --cc --hierarchical $(GATE_VERILATOR_FLAGS) --timescale 1ps/1ps
 GATE_SPLIT_WORK := $(BUILD)/gate/split_$(GATE_SMOKE_NAME)
 GATE_SPLIT_LIBS := $(foreach unit,$(GATE_SMOKE_UNITS),$(GATE_LIB_DIR)/$(unit)/obj/libabd_$(unit).a)
 GATE_SPLIT_STAMPS := $(foreach unit,$(GATE_SMOKE_UNITS),$(GATE_LIB_DIR)/$(unit)/built)
@@ -179,10 +193,7 @@ $(GATE_LIB_DIR)/%/built: $(GATE_LIB_DIR)/%.netlist dv/gate/plain_modules.awk dv/
 	@mkdir -p $(GATE_LIB_DIR)/$*
 	@awk -f dv/gate/plain_modules.awk $(GATE_NETLIST_DIR)/abd_$*.v $(GATE_NETLIST_DIR)/abd_$*.v \
 	  > $(GATE_LIB_DIR)/$*/netlist.v
-	@{ echo '`verilator_config'; \
-	  awk '$$1 == "module" {name = $$2; sub(/\(.*/, "", name); \
-	    if (name != "abd_$*") print "hier_block -module \"" name "\""}' $(GATE_LIB_DIR)/$*/netlist.v; \
-	} > $(GATE_LIB_DIR)/$*/blocks.vlt
+	$(call gate_blocks,$(GATE_LIB_DIR)/$*/netlist.v,abd_$*,$(GATE_LIB_DIR)/$*/blocks.vlt)
 	@echo "LIB   $* from $(GATE_NETLIST_DIR)/abd_$*.v"
 	$(call gate_timed,verilation of $*,$(GATE_LIB_DIR)/$*/verilate, \
 	  $(VERILATOR) $(GATE_LIB_FLAGS) -j 1 --lib-create abd_$* --top-module abd_$* \
@@ -215,16 +226,12 @@ gate-smoke-split: gate-netlist-check $(GATE_SPLIT_STAMPS)
 	  grep -vE '$(GATE_SMOKE_RTL_PATTERN)' $(TOP_F)) > $(GATE_SPLIT_WORK)/rtl.f
 
 # CASE
-	@echo "MODEL smoke"
-	@$(PYTHON) dv/tb/top_case.py dv/tests/cases/top_smoke.json $(GATE_SPLIT_WORK)/case \
-	  > $(GATE_SPLIT_WORK)/case.log 2>&1 || { cat $(GATE_SPLIT_WORK)/case.log; exit 1; }
+	$(call gate_case,$(GATE_SPLIT_WORK))
 
 # TESTBENCH
 	@echo "BUILD gate smoke from libraries ($(GATE_SMOKE_NAME))"
 	$(call gate_timed,verilation of tb_ctp,$(GATE_SPLIT_WORK)/verilate, \
-	  $(VERILATOR) --cc --exe --main --timing -fno-dfg --x-initial unique --x-assign unique \
-	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --output-split 20000 --output-split-cfuncs 5000 \
-	  -j 1 --top-module tb_ctp --Mdir $(GATE_SPLIT_WORK)/obj -o tb_ctp --timescale 1ps/1ps \
+	  $(VERILATOR) --cc --exe --main --timing $(GATE_VERILATOR_FLAGS) -j 1 --top-module tb_ctp --Mdir $(GATE_SPLIT_WORK)/obj -o tb_ctp --timescale 1ps/1ps \
 	  -f $(GATE_SPLIT_WORK)/rtl.f $(GATE_SMOKE_TB) $(GATE_SPLIT_WRAPPERS) $(GATE_MACROS) \
 	  $(GATE_SMOKE_CELLS) $(abspath $(GATE_SPLIT_LIBS)))
 	$(call gate_timed,compile of tb_ctp,$(GATE_SPLIT_WORK)/compile, \
@@ -232,12 +239,5 @@ gate-smoke-split: gate-netlist-check $(GATE_SPLIT_STAMPS)
 
 # RUN AND CHECK
 	@echo "RUN   gate smoke from libraries ($(GATE_SMOKE_NAME))"
-	@start=$$(date +%s); status=0; log=$(GATE_SPLIT_WORK)/run.log; \
-	timeout $(TEST_TIMEOUT) $(GATE_SPLIT_WORK)/obj/tb_ctp $(SIM_FLAGS) +case=$(GATE_SPLIT_WORK)/case \
-	  > $$log 2>&1 || status=$$?; \
-	echo "run took $$(( $$(date +%s) - start )) s"; \
-	if [ $$status -ne 0 ] || ! grep -qx 'PASS tb_ctp' $$log || grep -qE '^(%Error|%Fatal|FAIL)' $$log; then \
-	  tail -n 30 $$log; echo "FAIL gate-smoke-split: exit status $$status, see $$log"; exit 1; \
-	fi
-	$(call readout_check,$(GATE_SPLIT_WORK)/case)
+	$(call gate_run,$(GATE_SPLIT_WORK))
 	@echo "PASS  gate-smoke-split ($(GATE_SMOKE_NAME))"
