@@ -11,7 +11,15 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set tree_latency 200
 set_clock_latency $tree_latency [get_clocks clk]
 create_clock -name clk_io -period $clk_period
-set_clock_latency -source $tree_latency [get_clocks clk_io]
+
+# A unit whose own tree is deeper than 200 ps takes the source latency of its inputs from its own
+# measured tree (ABD_IO_LATENCY, set per unit in syn/pnr.mk), because its neighbours then sit on
+# a balanced tree of the same depth
+set io_latency $tree_latency
+if {[info exists ::env(ABD_IO_LATENCY)] && $::env(ABD_IO_LATENCY) ne ""} {
+  set io_latency $::env(ABD_IO_LATENCY)
+}
+set_clock_latency -source $io_latency [get_clocks clk_io]
 
 # APB clock at 100 MHz, asynchronous to the core. Only the two-flop synchronizers cross, so no
 # path between the two clocks is timed.

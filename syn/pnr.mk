@@ -36,6 +36,14 @@ PNR_PARAMS_rdo_tower_writer :=
 # A block with many ports for its cells gets a lower utilization, so that its edge holds the pins
 PNR_UTILIZATION_rdo_tower_writer := 25
 PNR_UTILIZATION_hst_smooth_window := 25
+# The readout part's 16 RAM macros are placed in rows and columns. At the common 2 um halo they
+# abut, and the channels between them hold no row for tie cells and leaf clock buffers. At 6 um
+# every channel keeps 8 um of rows after the 2 um row halo, wider than the 5.4 um pitch of the
+# power stripes.
+PNR_HALO_rdo_readout := 6 6
+# The inputs of a unit whose own clock tree is deeper than the 200 ps of the constraints are timed
+# from a source latency of at most its smallest leaf insertion delay (syn/README.rst, Layout)
+PNR_IO_LATENCY_out :=
 PNR_TIMEOUT ?= 10800
 # PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
 # detailed route the kernel killed for memory. Its runtime adds the time of the run before.
@@ -48,7 +56,10 @@ PNR_TOP = abd_$(PNR_NAME)
 PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_NAME))
 PNR_UTILIZATION = $(PNR_UTILIZATION_$(PNR_NAME))
-PNR_FLOW = $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) WORK_HOME=$(abspath $(PNR_WORK))
+PNR_HALO = $(PNR_HALO_$(PNR_NAME))
+PNR_IO_LATENCY = $(PNR_IO_LATENCY_$(PNR_NAME))
+PNR_FLOW = env ABD_IO_LATENCY=$(PNR_IO_LATENCY) $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) \
+  WORK_HOME=$(abspath $(PNR_WORK)) $(if $(PNR_HALO),MACRO_PLACE_HALO="$(PNR_HALO)")
 
 .PHONY: pnr pnr-report
 
