@@ -5,6 +5,9 @@
 #                        one submodule of the unit (abd_<unit>_<module>) whole, in
 #                        $(BUILD)/pnr/<unit>_<module>
 # make pnr-report        one row per finished or failed run in $(BUILD)/pnr
+# make pnr-tree UNIT=<unit> [PART=<module>]
+#                        the same run up to CTS without hold repair, in $(BUILD)/pnr/<name>_tree,
+#                        and the insertion delay of its clock leaves
 # Units past 40,000 cells are laid out at a reduced size of the same RTL, set through the unit's
 # parameters (the flow's VERILOG_TOP_PARAMS, a list of name and value). syn/README.rst gives each
 # size and why it was chosen.
@@ -41,9 +44,12 @@ PNR_UTILIZATION_hst_smooth_window := 25
 # every channel keeps 8 um of rows after the 2 um row halo, wider than the 5.4 um pitch of the
 # power stripes.
 PNR_HALO_rdo_readout := 6 6
-# The inputs of a unit whose own clock tree is deeper than the 200 ps of the constraints are timed
-# from a source latency of at most its smallest leaf insertion delay (syn/README.rst, Layout)
-PNR_IO_LATENCY_out :=
+# A unit whose own clock tree is deeper than the 200 ps of the constraints takes the source latency
+# of its inputs from its own tree, at most the smallest register leaf of make pnr-tree at the same
+# size and settings. A neighbouring unit on the chip's balanced tree launches from flops whose clock
+# arrives no earlier. out's register leaves measured 477.4 to 536.0 ps at WC, and the clock pins of
+# its RAM macros, on a tree of their own, 268.6 ps.
+PNR_IO_LATENCY_out := 470
 PNR_TIMEOUT ?= 10800
 # PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
 # detailed route the kernel killed for memory. Its runtime adds the time of the run before.
@@ -61,7 +67,7 @@ PNR_IO_LATENCY = $(PNR_IO_LATENCY_$(PNR_NAME))
 PNR_FLOW = env ABD_IO_LATENCY=$(PNR_IO_LATENCY) $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) \
   WORK_HOME=$(abspath $(PNR_WORK)) $(if $(PNR_HALO),MACRO_PLACE_HALO="$(PNR_HALO)")
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-report pnr-tree
 
 # Synthesis is flat, because a reduced unit is small enough for abc to map as one module, and
 # the reset ports are timed like every other input.
@@ -93,3 +99,18 @@ pnr:
 
 pnr-report:
 	@python3 syn/pnr_report.py $(wildcard $(BUILD)/pnr/*)
+
+pnr-tree: PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)_tree
+pnr-tree:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr-tree: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "FAIL pnr-tree: no unit $(UNIT)"; exit 1; }
+	@rm -rf $(PNR_WORK); mkdir -p $(PNR_WORK)
+	@echo "TREE  $(PNR_TOP) ($(if $(PNR_PARAMS),$(PNR_PARAMS),full size)), log in $(PNR_WORK)/flow.log"
+	@TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(PNR_FLOW) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=0 \
+	  $(if $(PNR_UTILIZATION),CORE_UTILIZATION=$(PNR_UTILIZATION)) SKIP_CTS_REPAIR_TIMING=1 cts \
+	  > $(PNR_WORK)/flow.log 2>&1 || { tail -n 20 $(PNR_WORK)/flow.log; echo "FAIL pnr-tree $(PNR_TOP)"; exit 1; }
+	@TMPDIR=/tmp timeout 1800 $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_tree.tcl > $(PNR_WORK)/tree.log 2>&1 || \
+	  { tail -n 20 $(PNR_WORK)/tree.log; echo "FAIL pnr-tree $(PNR_TOP): see $(PNR_WORK)/tree.log"; exit 1; }
+	@grep -q '^register leaves ' $(PNR_WORK)/tree.log || \
+	  { echo "FAIL pnr-tree $(PNR_TOP): no register leaves in $(PNR_WORK)/tree.log"; exit 1; }
+	@sed -n '/^register leaves /p; /^Clock clk$$/,/^ *latency$$/p' $(PNR_WORK)/tree.log
