@@ -42,8 +42,10 @@ PNR_UTILIZATION_hst_smooth_window := 25
 # The readout part's 16 RAM macros are placed in rows and columns. At the common 2 um halo they
 # abut, and the channels between them hold no row for tie cells and leaf clock buffers. At 6 um
 # every channel keeps 8 um of rows after the 2 um row halo, wider than the 5.4 um pitch of the
-# power stripes.
+# power stripes. The macros and their halos then need a die at 25 percent utilization, because at
+# 40 the macro placer found no tiling for them (MPL-0003).
 PNR_HALO_rdo_readout := 6 6
+PNR_UTILIZATION_rdo_readout := 25
 # A unit whose own clock tree is deeper than the 200 ps of the constraints takes the source latency
 # of its inputs from its own tree, at most the smallest register leaf of make pnr-tree at the same
 # size and settings. A neighbouring unit on the chip's balanced tree launches from flops whose clock
