@@ -1387,9 +1387,40 @@ top level.
   ``cfg_rdata`` and ``cfg_hit`` one cycle later. ``cfg_copy`` with ``cfg_bank``
   copies the other bank into ``cfg_bank`` in one cycle. Scalar registers of both
   banks are exported by rdo as ``cfg_scalars0`` and ``cfg_scalars1``. rdo
-  drives every unit with its own register copy of ``cfg_valid``, ``cfg_write``,
-  ``cfg_addr``, ``cfg_wdata``, ``cfg_bank``, ``cfg_copy`` and ``stat_clear``,
-  and all copies carry the same values on the same cycles.
+  drives every unit with its own register copy of the fields that the unit
+  reads, and all copies carry the same values on the same cycles. Every unit
+  takes ``cfg_valid``, ``cfg_write`` and the whole of ``cfg_addr``. A unit's
+  ``cfg_wdata`` holds only its bits of the written word, at their places in
+  the word (clu's ``cfg_wdata[20:16]`` is the R2 field of ``LAYER``).
+
+  .. list-table::
+     :header-rows: 1
+
+     * - unit
+       - ``cfg_wdata``
+       - ``cfg_bank`` and ``cfg_copy``
+       - ``stat_clear``
+     * - tfc, lnk, twr, sed, out
+       - none
+       - no
+       - yes
+     * - unp
+       - 13:0
+       - yes
+       - yes
+     * - hst
+       - 10:8
+       - yes
+       - no
+     * - clu
+       - 20:16
+       - yes
+       - yes
+     * - bdt
+       - 19:0
+       - yes
+       - no
+
 * ``lnk_*`` (lnk to unp): the 16 words of a read cycle, the per-lane usable,
   TC-word and tower-word bits, the event's ``T_max`` and per-lane error bits.
 * ``unp_lane_misaligned`` (unp to lnk): a one-cycle pulse per lane, registered

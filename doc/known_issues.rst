@@ -25,7 +25,8 @@ Sign-off steps not complete
     figures were taken, so it has no routed figure. It had no setup or hold failure after global
     routing.
   - rdo's own top (a cycle counter and the multiplexers of the active L1A latency and throttle
-    depth) is in no part.
+    depth) is in no part. rdo's register file has not been laid out again since each unit's copy
+    of the configuration port was cut to the fields the unit reads.
 
   acc's detailed route took 19.9 GiB alone at four threads, after the kernel had killed it twice
   beside other jobs, so it cannot run beside anything else here. The figures of every run are in
@@ -117,10 +118,6 @@ Deviations and weaknesses
   placement (444 loads in 309 instances on commit cc6d0f6), and it is untimed
   before placement. No other net of the joined chip does. Its buffer tree is
   left to the layout flow, which times reset like every other input.
-- Every unit with a configuration port takes its own registered copy of the whole
-  port from rdo, and the copies are kept. Units that take no writes, bank
-  copies or statistics clears leave those bits of their copy open, so about 100
-  kept flops drive nothing.
 - With S = 14 we count one spare cycle when three rows are open at the TC end
   and at least two for every other close, from the stage counts of hst and
   sed. These margins are not measured.

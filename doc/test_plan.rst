@@ -499,8 +499,10 @@ checker, and every test that binds the checker runs it.
      - ``tag_copy_matches_word_seq``, ``tag_copy_matches_send_seq``,
        ``slot_copy_matches_group``
      - ``abd_acc_checker``, ``abd_acc_send_checker``
-   * - rdo configuration port per unit
-     - copy 0 against rdo's own registers, every copy against copy 0
+   * - rdo configuration port fields per unit
+     - ``unit_valid_matches_port``, ``unit_fields_match_port``, ``unit_bank_matches_port``,
+       ``unit_clear_matches_port`` against rdo's own registers, ``unit_wdata_matches_decode``
+       against the written word at the access decode
      - ``abd_rdo_checker``
    * - clu FIFO write register
      - ``write_register_follows_store``, ``no_read_of_word_in_write_register``,
@@ -898,7 +900,7 @@ Branches still missed
 
 These three arms were reached by no run of ``make test`` in the CI runs above
 (line numbers of commit ``4b228af``; the unit sizes have since become parameters
-and moved them to 128, 173 and 465):
+and moved them to 128, 170 and 462):
 
 - ``abd_unp_tables.v`` line 114, the dropped-record counter held at
   ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.

@@ -34,10 +34,10 @@ module abd_ctp (
   wire [`ABD_CFG_UNITS-1:0]          cfg_valid;
   wire [`ABD_CFG_UNITS-1:0]          cfg_write;
   wire [`ABD_CFG_UNITS*`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr;
-  wire [`ABD_CFG_UNITS*`ABD_CFG_DATA_WIDTH-1:0] cfg_wdata;
-  wire [`ABD_CFG_UNITS-1:0]          cfg_bank;
-  wire [`ABD_CFG_UNITS-1:0]          cfg_copy;
-  wire [`ABD_CFG_UNITS-1:0]          stat_clear;
+  wire [`ABD_CFG_WDATA_COPY_WIDTH-1:0] cfg_wdata;
+  wire [`ABD_CFG_BANK_UNITS-1:0]     cfg_bank;
+  wire [`ABD_CFG_BANK_UNITS-1:0]     cfg_copy;
+  wire [`ABD_CFG_CLEAR_UNITS-1:0]    stat_clear;
   wire [`ABD_CS_WIDTH-1:0]           cfg_scalars0;
   wire [`ABD_CS_WIDTH-1:0]           cfg_scalars1;
   wire [`ABD_CFG_DATA_WIDTH-1:0]     tfc_cfg_rdata;
@@ -238,8 +238,7 @@ module abd_ctp (
       .cfg_valid(cfg_valid[`ABD_CFG_UNIT_TFC]),
       .cfg_write(cfg_write[`ABD_CFG_UNIT_TFC]),
       .cfg_addr(cfg_addr[`ABD_CFG_UNIT_TFC*`ABD_CFG_ADDR_WIDTH+:`ABD_CFG_ADDR_WIDTH]),
-      .cfg_wdata(cfg_wdata[`ABD_CFG_UNIT_TFC*`ABD_CFG_DATA_WIDTH+:`ABD_CFG_DATA_WIDTH]),
-      .stat_clear(stat_clear[`ABD_CFG_UNIT_TFC]),
+      .stat_clear(stat_clear[`ABD_CFG_CLEAR_TFC]),
       .cfg_rdata(tfc_cfg_rdata),
       .cfg_hit(tfc_cfg_hit),
       .commit_req(commit_req),
@@ -290,8 +289,7 @@ module abd_ctp (
       .cfg_valid(cfg_valid[`ABD_CFG_UNIT_LNK]),
       .cfg_write(cfg_write[`ABD_CFG_UNIT_LNK]),
       .cfg_addr(cfg_addr[`ABD_CFG_UNIT_LNK*`ABD_CFG_ADDR_WIDTH+:`ABD_CFG_ADDR_WIDTH]),
-      .cfg_wdata(cfg_wdata[`ABD_CFG_UNIT_LNK*`ABD_CFG_DATA_WIDTH+:`ABD_CFG_DATA_WIDTH]),
-      .stat_clear(stat_clear[`ABD_CFG_UNIT_LNK]),
+      .stat_clear(stat_clear[`ABD_CFG_CLEAR_LNK]),
       .cfg_rdata(lnk_cfg_rdata),
       .cfg_hit(lnk_cfg_hit),
       .s_unp_lane_misaligned(unp_lane_misaligned),
@@ -338,10 +336,10 @@ module abd_ctp (
       .cfg_valid(cfg_valid[`ABD_CFG_UNIT_UNP]),
       .cfg_write(cfg_write[`ABD_CFG_UNIT_UNP]),
       .cfg_addr(cfg_addr[`ABD_CFG_UNIT_UNP*`ABD_CFG_ADDR_WIDTH+:`ABD_CFG_ADDR_WIDTH]),
-      .cfg_wdata(cfg_wdata[`ABD_CFG_UNIT_UNP*`ABD_CFG_DATA_WIDTH+:`ABD_CFG_DATA_WIDTH]),
-      .cfg_bank(cfg_bank[`ABD_CFG_UNIT_UNP]),
-      .cfg_copy(cfg_copy[`ABD_CFG_UNIT_UNP]),
-      .stat_clear(stat_clear[`ABD_CFG_UNIT_UNP]),
+      .cfg_wdata(cfg_wdata[`ABD_CFG_WDATA_COPY_UNP]),
+      .cfg_bank(cfg_bank[`ABD_CFG_BANK_UNP]),
+      .cfg_copy(cfg_copy[`ABD_CFG_BANK_UNP]),
+      .stat_clear(stat_clear[`ABD_CFG_CLEAR_UNP]),
       .cfg_rdata(unp_cfg_rdata),
       .cfg_hit(unp_cfg_hit),
       .cfg_scalars0(cfg_scalars0),
@@ -389,7 +387,7 @@ module abd_ctp (
       .cfg_valid(cfg_valid[`ABD_CFG_UNIT_TWR]),
       .cfg_write(cfg_write[`ABD_CFG_UNIT_TWR]),
       .cfg_addr(cfg_addr[`ABD_CFG_UNIT_TWR*`ABD_CFG_ADDR_WIDTH+:`ABD_CFG_ADDR_WIDTH]),
-      .stat_clear(stat_clear[`ABD_CFG_UNIT_TWR]),
+      .stat_clear(stat_clear[`ABD_CFG_CLEAR_TWR]),
       .cfg_rdata(twr_cfg_rdata),
       .cfg_hit(twr_cfg_hit),
       .m_twr_valid(twr_valid),
@@ -421,9 +419,9 @@ module abd_ctp (
       .cfg_valid(cfg_valid[`ABD_CFG_UNIT_HST]),
       .cfg_write(cfg_write[`ABD_CFG_UNIT_HST]),
       .cfg_addr(cfg_addr[`ABD_CFG_UNIT_HST*`ABD_CFG_ADDR_WIDTH+:`ABD_CFG_ADDR_WIDTH]),
-      .cfg_wdata(cfg_wdata[`ABD_CFG_UNIT_HST*`ABD_CFG_DATA_WIDTH+:`ABD_CFG_DATA_WIDTH]),
-      .cfg_bank(cfg_bank[`ABD_CFG_UNIT_HST]),
-      .cfg_copy(cfg_copy[`ABD_CFG_UNIT_HST]),
+      .cfg_wdata(cfg_wdata[`ABD_CFG_WDATA_COPY_HST]),
+      .cfg_bank(cfg_bank[`ABD_CFG_BANK_HST]),
+      .cfg_copy(cfg_copy[`ABD_CFG_BANK_HST]),
       .cfg_rdata(hst_cfg_rdata),
       .cfg_hit(hst_cfg_hit),
       .cfg_scalars0(cfg_scalars0),
@@ -453,10 +451,7 @@ module abd_ctp (
       .cfg_valid(cfg_valid[`ABD_CFG_UNIT_SED]),
       .cfg_write(cfg_write[`ABD_CFG_UNIT_SED]),
       .cfg_addr(cfg_addr[`ABD_CFG_UNIT_SED*`ABD_CFG_ADDR_WIDTH+:`ABD_CFG_ADDR_WIDTH]),
-      .cfg_wdata(cfg_wdata[`ABD_CFG_UNIT_SED*`ABD_CFG_DATA_WIDTH+:`ABD_CFG_DATA_WIDTH]),
-      .cfg_bank(cfg_bank[`ABD_CFG_UNIT_SED]),
-      .cfg_copy(cfg_copy[`ABD_CFG_UNIT_SED]),
-      .stat_clear(stat_clear[`ABD_CFG_UNIT_SED]),
+      .stat_clear(stat_clear[`ABD_CFG_CLEAR_SED]),
       .cfg_rdata(sed_cfg_rdata),
       .cfg_hit(sed_cfg_hit),
       .cfg_scalars0(cfg_scalars0),
@@ -500,10 +495,10 @@ module abd_ctp (
       .cfg_valid(cfg_valid[`ABD_CFG_UNIT_CLU]),
       .cfg_write(cfg_write[`ABD_CFG_UNIT_CLU]),
       .cfg_addr(cfg_addr[`ABD_CFG_UNIT_CLU*`ABD_CFG_ADDR_WIDTH+:`ABD_CFG_ADDR_WIDTH]),
-      .cfg_wdata(cfg_wdata[`ABD_CFG_UNIT_CLU*`ABD_CFG_DATA_WIDTH+:`ABD_CFG_DATA_WIDTH]),
-      .cfg_bank(cfg_bank[`ABD_CFG_UNIT_CLU]),
-      .cfg_copy(cfg_copy[`ABD_CFG_UNIT_CLU]),
-      .stat_clear(stat_clear[`ABD_CFG_UNIT_CLU]),
+      .cfg_wdata(cfg_wdata[`ABD_CFG_WDATA_COPY_CLU]),
+      .cfg_bank(cfg_bank[`ABD_CFG_BANK_CLU]),
+      .cfg_copy(cfg_copy[`ABD_CFG_BANK_CLU]),
+      .stat_clear(stat_clear[`ABD_CFG_CLEAR_CLU]),
       .cfg_rdata(clu_cfg_rdata),
       .cfg_hit(clu_cfg_hit),
       .m_clu_valid(clu_valid),
@@ -605,9 +600,9 @@ module abd_ctp (
       .cfg_valid(cfg_valid[`ABD_CFG_UNIT_BDT]),
       .cfg_write(cfg_write[`ABD_CFG_UNIT_BDT]),
       .cfg_addr(cfg_addr[`ABD_CFG_UNIT_BDT*`ABD_CFG_ADDR_WIDTH+:`ABD_CFG_ADDR_WIDTH]),
-      .cfg_wdata(cfg_wdata[`ABD_CFG_UNIT_BDT*`ABD_CFG_DATA_WIDTH+:`ABD_CFG_DATA_WIDTH]),
-      .cfg_bank(cfg_bank[`ABD_CFG_UNIT_BDT]),
-      .cfg_copy(cfg_copy[`ABD_CFG_UNIT_BDT]),
+      .cfg_wdata(cfg_wdata[`ABD_CFG_WDATA_COPY_BDT]),
+      .cfg_bank(cfg_bank[`ABD_CFG_BANK_BDT]),
+      .cfg_copy(cfg_copy[`ABD_CFG_BANK_BDT]),
       .cfg_rdata(bdt_cfg_rdata),
       .cfg_hit(bdt_cfg_hit),
       .m_bdt_valid(bdt_valid),
@@ -656,10 +651,7 @@ module abd_ctp (
       .cfg_valid(cfg_valid[`ABD_CFG_UNIT_OUT]),
       .cfg_write(cfg_write[`ABD_CFG_UNIT_OUT]),
       .cfg_addr(cfg_addr[`ABD_CFG_UNIT_OUT*`ABD_CFG_ADDR_WIDTH+:`ABD_CFG_ADDR_WIDTH]),
-      .cfg_wdata(cfg_wdata[`ABD_CFG_UNIT_OUT*`ABD_CFG_DATA_WIDTH+:`ABD_CFG_DATA_WIDTH]),
-      .cfg_bank(cfg_bank[`ABD_CFG_UNIT_OUT]),
-      .cfg_copy(cfg_copy[`ABD_CFG_UNIT_OUT]),
-      .stat_clear(stat_clear[`ABD_CFG_UNIT_OUT]),
+      .stat_clear(stat_clear[`ABD_CFG_CLEAR_OUT]),
       .cfg_rdata(out_cfg_rdata),
       .cfg_hit(out_cfg_hit),
       .m_out_data(m_out_data),

@@ -120,7 +120,8 @@
 `define ABD_CFG_ADDR_WIDTH 14               // word address, byte address bits 15:2
 `define ABD_CFG_DATA_WIDTH 32
 
-// Configuration port copy of each unit
+// Configuration port copy of each unit, with cfg_valid, cfg_write and the whole word address.
+// A unit takes the other fields only when it reads them.
 `define ABD_CFG_UNIT_TFC 0
 `define ABD_CFG_UNIT_LNK 1
 `define ABD_CFG_UNIT_UNP 2
@@ -131,6 +132,36 @@
 `define ABD_CFG_UNIT_BDT 7
 `define ABD_CFG_UNIT_OUT 8
 `define ABD_CFG_UNITS 9
+
+// Bit of cfg_bank and cfg_copy of each unit with banked tables
+`define ABD_CFG_BANK_UNP 0
+`define ABD_CFG_BANK_HST 1
+`define ABD_CFG_BANK_CLU 2
+`define ABD_CFG_BANK_BDT 3
+`define ABD_CFG_BANK_UNITS 4
+
+// Bit of stat_clear of each unit with statistics
+`define ABD_CFG_CLEAR_TFC 0
+`define ABD_CFG_CLEAR_LNK 1
+`define ABD_CFG_CLEAR_UNP 2
+`define ABD_CFG_CLEAR_TWR 3
+`define ABD_CFG_CLEAR_SED 4
+`define ABD_CFG_CLEAR_CLU 5
+`define ABD_CFG_CLEAR_OUT 6
+`define ABD_CFG_CLEAR_UNITS 7
+
+// Bits of the written word that each unit with tables takes
+`define ABD_CFG_WDATA_UNP 13:0              // layer gain and region, type weight, row prescale
+`define ABD_CFG_WDATA_HST 10:8              // row half width
+`define ABD_CFG_WDATA_CLU 20:16             // layer R2
+`define ABD_CFG_WDATA_BDT 19:0              // tree node or leaf
+
+// Place of those bits on rdo's bus of written data copies
+`define ABD_CFG_WDATA_COPY_UNP 13:0
+`define ABD_CFG_WDATA_COPY_HST 16:14
+`define ABD_CFG_WDATA_COPY_CLU 21:17
+`define ABD_CFG_WDATA_COPY_BDT 41:22
+`define ABD_CFG_WDATA_COPY_WIDTH 42
 
 // SCALAR CONFIGURATION VECTOR, one per bank
 `define ABD_CS_P 4:0

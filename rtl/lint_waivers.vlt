@@ -20,14 +20,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp_vote.v" -match "*'tower_inde
 lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp.v" -match "*'product*'*"
 // The unpacker reads only the rows, phi bins and lane mask of the scalar set
 lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp.v" -match "*'scalars'*"
-// Reserved register bits are ignored on write
-lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp_tables.v" -match "*'cfg_wdata'*"
 
-// tfc and lnk read only their own fields of the scalar vectors and take no configuration writes
+// tfc and lnk read only their own fields of the scalar vectors, which every unit gets whole
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tfc/abd_tfc.v" -match "*'cfg_scalars*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tfc/abd_tfc.v" -match "*'cfg_wdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/abd_lnk.v" -match "*'cfg_scalars*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/abd_lnk.v" -match "*'cfg_wdata'*"
 // A unit built with fewer lanes, as for layout, reads only the low bits of the lane mask
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/abd_lnk.v" -match "*'mask_all'*"
 
@@ -39,9 +35,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu*.v" -match "*'cell_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu*.v" -match "*'energy_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu*.v" -match "*'seed_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s1_cell'*"
-
-// clu stores only the R2 field of LAYER[l]; gain and region of the same address live in unp
-lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'cfg_wdata'*"
 
 // clu releases on the close of raw rows; rows finished, the final count and the cap flags are for acc
 // and for the bound checker, which holds sed to its timing
@@ -102,13 +95,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/abd_rdo_ring.v" -match "*'overflow'*
 
 // The readout checker binds its copy-time part to the copy engine
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_rdo_readout_checker.sv"
-
-// Every unit has its own copy of the whole configuration port, and the units that take no writes,
-// bank copies or statistics clears leave those bits of their copy open
-lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'cfg_wdata'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'cfg_bank'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'cfg_copy'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/abd_ctp.v" -match "*'stat_clear'*"
 
 // The histogram checker binds its row control part to the smoothing stage
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_hst_checker.sv"

@@ -31,13 +31,14 @@ module abd_rdo_checker (
     input logic stat_clear,
     input logic [`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
     input logic [2:0] regs_state,
+    input logic [31:0] op_wdata,
     input logic [`ABD_CFG_UNITS-1:0] unit_cfg_valid,
     input logic [`ABD_CFG_UNITS-1:0] unit_cfg_write,
     input logic [`ABD_CFG_UNITS*`ABD_CFG_ADDR_WIDTH-1:0] unit_cfg_addr,
-    input logic [`ABD_CFG_UNITS*32-1:0] unit_cfg_wdata,
-    input logic [`ABD_CFG_UNITS-1:0] unit_cfg_bank,
-    input logic [`ABD_CFG_UNITS-1:0] unit_cfg_copy,
-    input logic [`ABD_CFG_UNITS-1:0] unit_stat_clear,
+    input logic [`ABD_CFG_WDATA_COPY_WIDTH-1:0] unit_cfg_wdata,
+    input logic [`ABD_CFG_BANK_UNITS-1:0] unit_cfg_bank,
+    input logic [`ABD_CFG_BANK_UNITS-1:0] unit_cfg_copy,
+    input logic [`ABD_CFG_CLEAR_UNITS-1:0] unit_stat_clear,
     input logic commit_req,
     input logic active_epoch,
     input logic m_throttle,
@@ -167,39 +168,54 @@ module abd_rdo_checker (
       cfg_valid && cfg_write |-> cfg_bank == !active_epoch);
 
   // UNIT COPIES
-  // Copy 0 equals the registers that rdo keeps for itself, and every other copy equals copy 0. The
-  // access fields have no reset, so they are compared from the first access decode after a reset.
+  // Every copy equals the registers that rdo keeps for itself, and every written data field equals
+  // its bits of the word taken at the access decode. The access fields have no reset, so they are
+  // compared from the first access decode after a reset.
   localparam int UNITS = `ABD_CFG_UNITS;
+  localparam int BANK_UNITS = `ABD_CFG_BANK_UNITS;
+  localparam int CLEAR_UNITS = `ABD_CFG_CLEAR_UNITS;
   localparam int ADDR_WIDTH = `ABD_CFG_ADDR_WIDTH;
   localparam logic [2:0] REGS_DECODE = 3'd1;
   logic fields_loaded;
+  logic [31:0] decode_wdata;
 
   always @(posedge clk) begin
     if (rst) fields_loaded <= 1'b0;
     else if (regs_state == REGS_DECODE) fields_loaded <= 1'b1;
+    if (regs_state == REGS_DECODE) decode_wdata <= op_wdata;
   end
 
-  unit_copy_zero_matches_port :
-  assert property (@(posedge clk) disable iff (rst)
-      unit_cfg_valid[0] == cfg_valid && unit_cfg_bank[0] == cfg_bank &&
-      unit_cfg_copy[0] == cfg_copy && unit_stat_clear[0] == stat_clear);
-  unit_fields_zero_match_port :
-  assert property (@(posedge clk) disable iff (rst) fields_loaded |->
-      unit_cfg_write[0] == cfg_write && unit_cfg_addr[0+:ADDR_WIDTH] == cfg_addr);
-
   generate
-    for (genvar unit = 1; unit < UNITS; unit++) begin : g_unit_copy
-      unit_copy_matches_first :
-      assert property (@(posedge clk) disable iff (rst)
-          unit_cfg_valid[unit] == unit_cfg_valid[0] && unit_cfg_bank[unit] == unit_cfg_bank[0] &&
-          unit_cfg_copy[unit] == unit_cfg_copy[0] && unit_stat_clear[unit] == unit_stat_clear[0]);
-      unit_fields_match_first :
+    for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit_copy
+      unit_valid_matches_port :
+      assert property (@(posedge clk) disable iff (rst) unit_cfg_valid[unit] == cfg_valid);
+      unit_fields_match_port :
       assert property (@(posedge clk) disable iff (rst) fields_loaded |->
-          unit_cfg_write[unit] == unit_cfg_write[0] &&
-          unit_cfg_addr[unit*ADDR_WIDTH+:ADDR_WIDTH] == unit_cfg_addr[0+:ADDR_WIDTH] &&
-          unit_cfg_wdata[unit*32+:32] == unit_cfg_wdata[0+:32]);
+          unit_cfg_write[unit] == cfg_write &&
+          unit_cfg_addr[unit*ADDR_WIDTH+:ADDR_WIDTH] == cfg_addr);
+    end
+
+    for (genvar unit = 0; unit < BANK_UNITS; unit++) begin : g_bank_copy
+      unit_bank_matches_port :
+      assert property (@(posedge clk) disable iff (rst)
+          unit_cfg_bank[unit] == cfg_bank && unit_cfg_copy[unit] == cfg_copy);
+    end
+
+    for (genvar unit = 0; unit < CLEAR_UNITS; unit++) begin : g_clear_copy
+      unit_clear_matches_port :
+      assert property (@(posedge clk) disable iff (rst) unit_stat_clear[unit] == stat_clear);
     end
   endgenerate
+
+  unit_wdata_matches_decode :
+  assert property (@(posedge clk) disable iff (rst) fields_loaded |->
+      unit_cfg_wdata[`ABD_CFG_WDATA_COPY_UNP] == decode_wdata[`ABD_CFG_WDATA_UNP] &&
+      unit_cfg_wdata[`ABD_CFG_WDATA_COPY_HST] == decode_wdata[`ABD_CFG_WDATA_HST] &&
+      unit_cfg_wdata[`ABD_CFG_WDATA_COPY_CLU] == decode_wdata[`ABD_CFG_WDATA_CLU] &&
+      unit_cfg_wdata[`ABD_CFG_WDATA_COPY_BDT] == decode_wdata[`ABD_CFG_WDATA_BDT]);
+
+  // The written word's bits above every unit's fields have no copy
+  wire unused_wdata = &{1'b0, decode_wdata};
 
   // Throttle raised through a core reset, and moved only on the last cycle of a crossing
   throttle_in_reset :
@@ -463,6 +479,7 @@ bind abd_rdo abd_rdo_checker u_checker (
     .stat_clear(u_regs.stat_clear),
     .cfg_addr(u_regs.cfg_addr),
     .regs_state(u_regs.state_reg),
+    .op_wdata(u_regs.op_wdata_reg),
     .unit_cfg_valid(cfg_valid),
     .unit_cfg_write(cfg_write),
     .unit_cfg_addr(cfg_addr),

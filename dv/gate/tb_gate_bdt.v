@@ -4,12 +4,14 @@
 
 module tb_gate_bdt;
 
-  wire       clk;
-  wire       rst;
-  wire       cfg_hit;
-  wire       m_bdt_valid;
-  wire [3:0] m_bdt_lane_valid;
-  wire       m_bdt_event_end;
+  wire                      clk;
+  wire                      rst;
+  wire                      cfg_hit;
+  wire                      m_bdt_valid;
+  wire [               3:0] m_bdt_lane_valid;
+  wire                      m_bdt_event_end;
+
+  wire [`ABD_CFG_WDATA_BDT] cfg_wdata = 0;
 
   abd_bdt u_dut (
       .clk(clk),
@@ -33,7 +35,7 @@ module tb_gate_bdt;
       .cfg_valid(1'b0),
       .cfg_write(1'b0),
       .cfg_addr({`ABD_CFG_ADDR_WIDTH{1'b0}}),
-      .cfg_wdata({`ABD_CFG_DATA_WIDTH{1'b0}}),
+      .cfg_wdata(cfg_wdata),
       .cfg_bank(1'b0),
       .cfg_copy(1'b0),
       .cfg_rdata(),

@@ -11,6 +11,8 @@ module tb_gate_clu;
   wire [`ABD_RECORDS_PER_CYCLE-1:0] m_clu_cell_valid;
   wire                              m_clu_event_end;
 
+  wire [`ABD_CFG_WDATA_CLU] cfg_wdata = 0;
+
   abd_clu u_dut (
       .clk(clk),
       .rst(rst),
@@ -37,7 +39,7 @@ module tb_gate_clu;
       .cfg_valid(1'b0),
       .cfg_write(1'b0),
       .cfg_addr({`ABD_CFG_ADDR_WIDTH{1'b0}}),
-      .cfg_wdata({`ABD_CFG_DATA_WIDTH{1'b0}}),
+      .cfg_wdata(cfg_wdata),
       .cfg_bank(1'b0),
       .cfg_copy(1'b0),
       .stat_clear(1'b0),

@@ -4,13 +4,15 @@
 
 module tb_gate_hst;
 
-  wire       clk;
-  wire       rst;
-  wire       cfg_hit;
-  wire       m_hst_valid;
-  wire       m_hst_first;
-  wire [1:0] m_hst_row_valid;
-  wire       m_hst_event_end;
+  wire                      clk;
+  wire                      rst;
+  wire                      cfg_hit;
+  wire                      m_hst_valid;
+  wire                      m_hst_first;
+  wire [               1:0] m_hst_row_valid;
+  wire                      m_hst_event_end;
+
+  wire [`ABD_CFG_WDATA_HST] cfg_wdata = 0;
 
   abd_hst u_dut (
       .clk(clk),
@@ -29,7 +31,7 @@ module tb_gate_hst;
       .cfg_valid(1'b0),
       .cfg_write(1'b0),
       .cfg_addr({`ABD_CFG_ADDR_WIDTH{1'b0}}),
-      .cfg_wdata({`ABD_CFG_DATA_WIDTH{1'b0}}),
+      .cfg_wdata(cfg_wdata),
       .cfg_bank(1'b0),
       .cfg_copy(1'b0),
       .cfg_rdata(),

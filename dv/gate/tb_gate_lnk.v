@@ -33,7 +33,6 @@ module tb_gate_lnk;
       .cfg_valid(1'b0),
       .cfg_write(1'b0),
       .cfg_addr({`ABD_CFG_ADDR_WIDTH{1'b0}}),
-      .cfg_wdata({`ABD_CFG_DATA_WIDTH{1'b0}}),
       .cfg_rdata(),
       .cfg_hit(cfg_hit),
       .stat_clear(1'b0),

@@ -17,6 +17,8 @@ module tb_gate_unp;
   wire [`ABD_RECORDS_PER_CYCLE-1:0] m_unp_tower_valid;
   wire                              m_unp_event_valid;
 
+  wire [`ABD_CFG_WDATA_UNP] cfg_wdata = 0;
+
   abd_unp u_dut (
       .clk(clk),
       .rst(rst),
@@ -40,7 +42,7 @@ module tb_gate_unp;
       .cfg_valid(1'b0),
       .cfg_write(1'b0),
       .cfg_addr({`ABD_CFG_ADDR_WIDTH{1'b0}}),
-      .cfg_wdata({`ABD_CFG_DATA_WIDTH{1'b0}}),
+      .cfg_wdata(cfg_wdata),
       .cfg_bank(1'b0),
       .cfg_copy(1'b0),
       .stat_clear(1'b0),

@@ -30,4 +30,4 @@ coverage_off -file "rtl/prp/abd_prp_width.v" -lines 239
 
 // hst sends one or two rows on every valid cycle and takes two rows on its end cycle, so the rank
 // stage's row_valid is 01 or 11 and the fall-through of this if chain is dead
-coverage_off -file "rtl/sed/abd_sed.v" -lines 191
+coverage_off -file "rtl/sed/abd_sed.v" -lines 188

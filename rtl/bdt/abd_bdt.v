@@ -30,7 +30,7 @@ module abd_bdt #(
     input  wire                            cfg_valid,
     input  wire                            cfg_write,
     input  wire [ `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input  wire [ `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input  wire [      `ABD_CFG_WDATA_BDT] cfg_wdata,
     input  wire                            cfg_bank,
     input  wire                            cfg_copy,
     output wire [ `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,

@@ -10,7 +10,7 @@ module abd_bdt_tables #(
     input  wire                                                 cfg_valid,
     input  wire                                                 cfg_write,
     input  wire [                      `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input  wire [                      `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input  wire [                           `ABD_CFG_WDATA_BDT] cfg_wdata,
     input  wire                                                 cfg_bank,
     input  wire                                                 cfg_copy,
     output reg  [                      `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
@@ -113,8 +113,5 @@ module abd_bdt_tables #(
       cfg_rdata <= cfg_valid && !cfg_write ? read_data : {DATA_WIDTH{1'b0}};
     end
   end
-
-  // Reserved register bits are ignored on write
-  wire unused_wdata = ^cfg_wdata[DATA_WIDTH-1:NODE_WIDTH];
 
 endmodule

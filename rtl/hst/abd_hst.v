@@ -23,7 +23,7 @@ module abd_hst #(
     input                                          cfg_valid,
     input                                          cfg_write,
     input  [              `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input  [              `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input  [                   `ABD_CFG_WDATA_HST] cfg_wdata,
     input                                          cfg_bank,
     input                                          cfg_copy,
     output [              `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,

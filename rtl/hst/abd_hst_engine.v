@@ -22,7 +22,7 @@ module abd_hst_engine #(
     input                                                 cfg_valid,
     input                                                 cfg_write,
     input      [                 `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input      [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input      [                      `ABD_CFG_WDATA_HST] cfg_wdata,
     input                                                 cfg_bank,
     input                                                 cfg_copy,
     output reg [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
@@ -574,6 +574,6 @@ module abd_hst_engine #(
   assign m_next_phi_bins = geometry_phi_bins;
 
   // Fields of the shared buses that the histogram does not read
-  wire unused_inputs = &{1'b0, cfg_wdata, scalars};
+  wire unused_inputs = &{1'b0, scalars};
 
 endmodule

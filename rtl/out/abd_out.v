@@ -42,9 +42,6 @@ module abd_out #(
     input  wire                           cfg_valid,
     input  wire                           cfg_write,
     input  wire [`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input  wire [`ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
-    input  wire                           cfg_bank,
-    input  wire                           cfg_copy,
     input  wire                           stat_clear,
     output reg  [`ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
     output reg                            cfg_hit,
@@ -482,7 +479,7 @@ module abd_out #(
     end
   end
 
-  // Only the scalars of the output unit are used, and the unit has no tables to write or copy
-  wire unused_inputs = ^{cfg_wdata, cfg_bank, cfg_copy, event_scalars, period_slots[8]};
+  // Only the output fields of the scalar set are read, and a period's slot count fits eight bits
+  wire unused_inputs = ^{event_scalars, period_slots[8]};
 
 endmodule

@@ -21,10 +21,10 @@ module abd_rdo_regs (
     output     [                    `ABD_CFG_UNITS-1:0] unit_cfg_valid,
     output     [                    `ABD_CFG_UNITS-1:0] unit_cfg_write,
     output     [`ABD_CFG_UNITS*`ABD_CFG_ADDR_WIDTH-1:0] unit_cfg_addr,
-    output     [`ABD_CFG_UNITS*`ABD_CFG_DATA_WIDTH-1:0] unit_cfg_wdata,
-    output     [                    `ABD_CFG_UNITS-1:0] unit_cfg_bank,
-    output     [                    `ABD_CFG_UNITS-1:0] unit_cfg_copy,
-    output     [                    `ABD_CFG_UNITS-1:0] unit_stat_clear,
+    output     [         `ABD_CFG_WDATA_COPY_WIDTH-1:0] unit_cfg_wdata,
+    output     [               `ABD_CFG_BANK_UNITS-1:0] unit_cfg_bank,
+    output     [               `ABD_CFG_BANK_UNITS-1:0] unit_cfg_copy,
+    output     [              `ABD_CFG_CLEAR_UNITS-1:0] unit_stat_clear,
     input      [               `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
     input                                               cfg_hit,
     output reg [                     `ABD_CS_WIDTH-1:0] cfg_scalars0,
@@ -41,6 +41,9 @@ module abd_rdo_regs (
   localparam DATA_WIDTH = `ABD_CFG_DATA_WIDTH;
   localparam CS_WIDTH = `ABD_CS_WIDTH;
   localparam UNITS = `ABD_CFG_UNITS;
+  localparam BANK_UNITS = `ABD_CFG_BANK_UNITS;
+  localparam CLEAR_UNITS = `ABD_CFG_CLEAR_UNITS;
+  localparam WDATA_COPY_WIDTH = `ABD_CFG_WDATA_COPY_WIDTH;
 
   localparam [6:0] LATENCY_MIN = `ABD_LATENCY_MIN;
 
@@ -369,17 +372,17 @@ module abd_rdo_regs (
   end
 
   // UNIT COPIES
-  // Every unit gets its own copy of the port, because the port reaches kept modules in every unit
-  // and one driver cannot be buffered across them before placement. The copies load from the same
-  // next state as the registers above, so Yosys would merge them if their always blocks were not
-  // marked keep.
+  // Every unit gets its own copy of the port fields that it reads, because the port reaches kept
+  // modules in every unit and one driver cannot be buffered across them before placement. The
+  // copies load from the same next state as the registers above, so Yosys would merge them if
+  // their always blocks were not marked keep.
   (* keep *) reg [UNITS-1:0] unit_cfg_valid_reg;
   (* keep *) reg [UNITS-1:0] unit_cfg_write_reg;
   (* keep *) reg [UNITS*ADDR_WIDTH-1:0] unit_cfg_addr_reg;
-  (* keep *) reg [UNITS*DATA_WIDTH-1:0] unit_cfg_wdata_reg;
-  (* keep *) reg [UNITS-1:0] unit_cfg_bank_reg;
-  (* keep *) reg [UNITS-1:0] unit_cfg_copy_reg;
-  (* keep *) reg [UNITS-1:0] unit_stat_clear_reg;
+  (* keep *) reg [WDATA_COPY_WIDTH-1:0] unit_cfg_wdata_reg;
+  (* keep *) reg [BANK_UNITS-1:0] unit_cfg_bank_reg;
+  (* keep *) reg [BANK_UNITS-1:0] unit_cfg_copy_reg;
+  (* keep *) reg [CLEAR_UNITS-1:0] unit_stat_clear_reg;
 
   genvar unit;
 
@@ -389,17 +392,8 @@ module abd_rdo_regs (
     for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_unit
       (* keep *)
       always @(posedge clk) begin
-        if (rst) begin
-          unit_cfg_valid_reg[unit]  <= 1'b0;
-          unit_cfg_copy_reg[unit]   <= 1'b0;
-          unit_stat_clear_reg[unit] <= 1'b0;
-          unit_cfg_bank_reg[unit]   <= 1'b1;
-        end else begin
-          unit_cfg_valid_reg[unit]  <= state_reg == STATE_DECODE && forward;
-          unit_cfg_copy_reg[unit]   <= commit_done;
-          unit_stat_clear_reg[unit] <= clear_write;
-          unit_cfg_bank_reg[unit]   <= !active_epoch;
-        end
+        if (rst) unit_cfg_valid_reg[unit] <= 1'b0;
+        else unit_cfg_valid_reg[unit] <= state_reg == STATE_DECODE && forward;
       end
 
       (* keep *)
@@ -407,11 +401,60 @@ module abd_rdo_regs (
         if (state_reg == STATE_DECODE) begin
           unit_cfg_write_reg[unit] <= op_write_reg;
           unit_cfg_addr_reg[unit*ADDR_WIDTH+:ADDR_WIDTH] <= op_addr_reg;
-          unit_cfg_wdata_reg[unit*DATA_WIDTH+:DATA_WIDTH] <= op_wdata_reg;
         end
       end
     end
+
+    for (unit = 0; unit < BANK_UNITS; unit = unit + 1) begin : g_bank_unit
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          unit_cfg_copy_reg[unit] <= 1'b0;
+          unit_cfg_bank_reg[unit] <= 1'b1;
+        end else begin
+          unit_cfg_copy_reg[unit] <= commit_done;
+          unit_cfg_bank_reg[unit] <= !active_epoch;
+        end
+      end
+    end
+
+    for (unit = 0; unit < CLEAR_UNITS; unit = unit + 1) begin : g_clear_unit
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) unit_stat_clear_reg[unit] <= 1'b0;
+        else unit_stat_clear_reg[unit] <= clear_write;
+      end
+    end
   endgenerate
+
+  // Written data fields of the units with tables
+  (* keep *)
+  always @(posedge clk) begin
+    if (state_reg == STATE_DECODE) begin
+      unit_cfg_wdata_reg[`ABD_CFG_WDATA_COPY_UNP] <= op_wdata_reg[`ABD_CFG_WDATA_UNP];
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (state_reg == STATE_DECODE) begin
+      unit_cfg_wdata_reg[`ABD_CFG_WDATA_COPY_HST] <= op_wdata_reg[`ABD_CFG_WDATA_HST];
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (state_reg == STATE_DECODE) begin
+      unit_cfg_wdata_reg[`ABD_CFG_WDATA_COPY_CLU] <= op_wdata_reg[`ABD_CFG_WDATA_CLU];
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (state_reg == STATE_DECODE) begin
+      unit_cfg_wdata_reg[`ABD_CFG_WDATA_COPY_BDT] <= op_wdata_reg[`ABD_CFG_WDATA_BDT];
+    end
+  end
 
   assign unit_cfg_valid  = unit_cfg_valid_reg;
   assign unit_cfg_write  = unit_cfg_write_reg;

@@ -19,9 +19,6 @@ module abd_sed #(
     input                                                 cfg_valid,
     input                                                 cfg_write,
     input      [                 `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input      [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
-    input                                                 cfg_bank,
-    input                                                 cfg_copy,
     input                                                 stat_clear,
     output reg [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
     output reg                                            cfg_hit,
@@ -312,7 +309,7 @@ module abd_sed #(
     end
   end
 
-  // Statistics are read-only and not banked
-  wire unused_inputs = &{1'b0, cfg_wdata, cfg_bank, cfg_copy, hst_scalars};
+  // Only the seed threshold of the scalar set is read
+  wire unused_inputs = &{1'b0, hst_scalars};
 
 endmodule

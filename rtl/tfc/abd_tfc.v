@@ -13,7 +13,6 @@ module abd_tfc (
     input  wire                              cfg_valid,
     input  wire                              cfg_write,
     input  wire [   `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input  wire [   `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
     output wire [   `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
     output wire                              cfg_hit,
     input  wire                              stat_clear,

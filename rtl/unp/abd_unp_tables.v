@@ -11,7 +11,7 @@ module abd_unp_tables #(
     input                                     cfg_valid,
     input                                     cfg_write,
     input      [     `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input      [     `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata,
+    input      [          `ABD_CFG_WDATA_UNP] cfg_wdata,
     input                                     cfg_bank,
     input                                     cfg_copy,
     input                                     stat_clear,

@@ -48,7 +48,7 @@ module tb_clu;
   logic                          cfg_valid;
   logic                          cfg_write;
   logic [13:0]                   cfg_addr;
-  logic [31:0]                   cfg_wdata;
+  logic [`ABD_CFG_WDATA_CLU]     cfg_wdata;
   logic                          cfg_bank;
   logic                          cfg_copy;
   logic                          stat_clear;
@@ -229,13 +229,14 @@ module tb_clu;
     cfg_write = write;
     cfg_addr = address;
     cfg_bank = bank;
-    cfg_wdata = data;
+    cfg_wdata = data[`ABD_CFG_WDATA_CLU];
     @(negedge clk);
     cfg_valid = 1'b0;
     cfg_write = 1'b0;
     if (cfg_hit !== expect_hit || (!write && cfg_rdata !== expected)) begin
-      $display("FAIL cfg %s 0x%04x bank %0d: hit %0b rdata 0x%08x, expected hit %0b rdata 0x%08x",
-               write ? "write" : "read", address, bank, cfg_hit, cfg_rdata, expect_hit, expected);
+      $display({"FAIL cfg %s 0x%04x bank %0d data 0x%08x: hit %0b rdata 0x%08x, ",
+                "expected hit %0b rdata 0x%08x"}, write ? "write" : "read", address, bank, data,
+               cfg_hit, cfg_rdata, expect_hit, expected);
       errors++;
     end
   endtask

@@ -33,7 +33,7 @@ module tb_hst;
   logic cfg_valid = 1'b0;
   logic cfg_write = 1'b0;
   logic [`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr = '0;
-  logic [`ABD_CFG_DATA_WIDTH-1:0] cfg_wdata = '0;
+  logic [`ABD_CFG_WDATA_HST] cfg_wdata = '0;
   logic cfg_bank = 1'b0;
   logic cfg_copy = 1'b0;
   logic stat_clear = 1'b0;
@@ -114,9 +114,6 @@ module tb_hst;
       .cfg_valid(cfg_valid),
       .cfg_write(cfg_write),
       .cfg_addr(cfg_addr),
-      .cfg_wdata(cfg_wdata),
-      .cfg_bank(cfg_bank),
-      .cfg_copy(cfg_copy),
       .stat_clear(stat_clear),
       .cfg_rdata(sed_cfg_rdata),
       .cfg_hit(sed_cfg_hit),
@@ -203,14 +200,15 @@ module tb_hst;
   endtask
 
   // CONFIGURATION PORT
-  task automatic cfg_access(input bit write, input bit bank, input logic [31:0] address, input int data,
-                            output logic [31:0] read_data, output logic hit);
+  task automatic cfg_access(input bit write, input bit bank, input logic [31:0] address,
+                            input logic [`ABD_CFG_WDATA_HST] wdata, output logic [31:0] read_data,
+                            output logic hit);
     cfg_valid <= 1'b1;
     cfg_write <= write;
     cfg_bank <= bank;
     cfg_addr <= address[`ABD_CFG_ADDR_WIDTH-1:0];
     if (address[31:`ABD_CFG_ADDR_WIDTH] != 0) $fatal(1, "address 0x%h out of range", address);
-    cfg_wdata <= data;
+    cfg_wdata <= wdata;
     @(posedge clk);
     cfg_valid <= 1'b0;
     cfg_write <= 1'b0;
@@ -224,19 +222,19 @@ module tb_hst;
     logic hit;
     for (int bank = 0; bank < 2; bank++) begin
       for (int row = 0; row < `ABD_ROWS; row++) begin
-        cfg_access(1'b1, bank[0], int'(`ABD_ADDR_ROW_BASE) + row,
-                   (half_width[bank][row] << 8) | ($urandom & 32'hFFFF_F8FF), data, hit);
+        cfg_access(1'b1, bank[0], int'(`ABD_ADDR_ROW_BASE) + row, 3'(half_width[bank][row]), data,
+                   hit);
         if (!hit || data != 0) fail($sformatf("row %0d write: hit %0b data %h", row, hit, data));
       end
     end
     for (int bank = 0; bank < 2; bank++) begin
       for (int row = 0; row < `ABD_ROWS; row++) begin
-        cfg_access(1'b0, bank[0], int'(`ABD_ADDR_ROW_BASE) + row, 0, data, hit);
+        cfg_access(1'b0, bank[0], int'(`ABD_ADDR_ROW_BASE) + row, 3'd0, data, hit);
         if (!hit || data != (half_width[bank][row] << 8))
           fail($sformatf("bank %0d row %0d read: hit %0b data %h", bank, row, hit, data));
       end
     end
-    cfg_access(1'b0, 1'b0, int'(`ABD_ADDR_ROW_BASE) + `ABD_ROWS, 0, data, hit);
+    cfg_access(1'b0, 1'b0, int'(`ABD_ADDR_ROW_BASE) + `ABD_ROWS, 3'd0, data, hit);
     if (hit || data != 0) fail("a read past the row table was answered");
   endtask
 
@@ -433,16 +431,16 @@ module tb_hst;
                      longest_double_close_run));
 
     // STATISTICS
-    cfg_access(1'b0, 1'b0, int'(`ABD_ADDR_CHIP_STAT_BASE) + `ABD_CSTAT_SEED_CAP, 0, data, hit);
+    cfg_access(1'b0, 1'b0, int'(`ABD_ADDR_CHIP_STAT_BASE) + `ABD_CSTAT_SEED_CAP, 3'd0, data, hit);
     if (!hit || data != seed_cap_events)
       fail($sformatf("seed cap events %0d, expected %0d", data, seed_cap_events));
-    cfg_access(1'b0, 1'b1, int'(`ABD_ADDR_CHIP_STAT_BASE) + `ABD_CSTAT_WINDOW_CAP, 0, data, hit);
+    cfg_access(1'b0, 1'b1, int'(`ABD_ADDR_CHIP_STAT_BASE) + `ABD_CSTAT_WINDOW_CAP, 3'd0, data, hit);
     if (!hit || data != window_cap_events)
       fail($sformatf("window cap events %0d, expected %0d", data, window_cap_events));
     stat_clear <= 1'b1;
     @(posedge clk);
     stat_clear <= 1'b0;
-    cfg_access(1'b0, 1'b0, int'(`ABD_ADDR_CHIP_STAT_BASE) + `ABD_CSTAT_SEED_CAP, 0, data, hit);
+    cfg_access(1'b0, 1'b0, int'(`ABD_ADDR_CHIP_STAT_BASE) + `ABD_CSTAT_SEED_CAP, 3'd0, data, hit);
     if (!hit || data != 0) fail("seed cap events not cleared");
 
     // BANK COPY
@@ -451,7 +449,7 @@ module tb_hst;
     @(posedge clk);
     cfg_copy <= 1'b0;
     for (int row = 0; row < `ABD_ROWS; row += 7) begin
-      cfg_access(1'b0, 1'b0, int'(`ABD_ADDR_ROW_BASE) + row, 0, data, hit);
+      cfg_access(1'b0, 1'b0, int'(`ABD_ADDR_ROW_BASE) + row, 3'd0, data, hit);
       if (data != (half_width[1][row] << 8)) fail($sformatf("row %0d not copied", row));
     end
 

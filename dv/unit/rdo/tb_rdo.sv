@@ -39,10 +39,10 @@ module tb_rdo;
   logic [`ABD_CFG_UNITS-1:0] unit_cfg_valid;
   logic [`ABD_CFG_UNITS-1:0] unit_cfg_write;
   logic [`ABD_CFG_UNITS*14-1:0] unit_cfg_addr;
-  logic [`ABD_CFG_UNITS*32-1:0] unit_cfg_wdata;
-  logic [`ABD_CFG_UNITS-1:0] unit_cfg_bank;
-  logic [`ABD_CFG_UNITS-1:0] unit_cfg_copy;
-  logic [`ABD_CFG_UNITS-1:0] unit_stat_clear;
+  logic [`ABD_CFG_WDATA_COPY_WIDTH-1:0] unit_cfg_wdata;
+  logic [`ABD_CFG_BANK_UNITS-1:0] unit_cfg_bank;
+  logic [`ABD_CFG_BANK_UNITS-1:0] unit_cfg_copy;
+  logic [`ABD_CFG_CLEAR_UNITS-1:0] unit_stat_clear;
   logic cfg_valid;
   logic cfg_write;
   logic [13:0] cfg_addr;
@@ -65,14 +65,22 @@ module tb_rdo;
   logic rdo_last;
   logic throttle;
 
-  // The unit model sees copy 0, and the checker compares every other copy with it
+  // The unit stand-in sees the first copy of each field and the written word put together from the
+  // units' data fields, and the checker compares every copy with rdo's own registers
   assign cfg_valid  = unit_cfg_valid[0];
   assign cfg_write  = unit_cfg_write[0];
   assign cfg_addr   = unit_cfg_addr[13:0];
-  assign cfg_wdata  = unit_cfg_wdata[31:0];
   assign cfg_bank   = unit_cfg_bank[0];
   assign cfg_copy   = unit_cfg_copy[0];
   assign stat_clear = unit_stat_clear[0];
+
+  always_comb begin
+    cfg_wdata = '0;
+    cfg_wdata[`ABD_CFG_WDATA_BDT] = unit_cfg_wdata[`ABD_CFG_WDATA_COPY_BDT];
+    cfg_wdata[`ABD_CFG_WDATA_CLU] = unit_cfg_wdata[`ABD_CFG_WDATA_COPY_CLU];
+    cfg_wdata[`ABD_CFG_WDATA_HST] = unit_cfg_wdata[`ABD_CFG_WDATA_COPY_HST];
+    cfg_wdata[`ABD_CFG_WDATA_UNP] = unit_cfg_wdata[`ABD_CFG_WDATA_COPY_UNP];
+  end
 
   abd_rdo u_dut (
       .pclk          (pclk),

@@ -24,7 +24,6 @@ module tb_tfc;
   logic                              cfg_valid;
   logic                              cfg_write;
   logic [   `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr;
-  logic [   `ABD_CFG_DATA_WIDTH-1:0] cfg_wdata;
   logic [   `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata;
   logic                              cfg_hit;
   logic                              stat_clear;
@@ -545,7 +544,6 @@ module tb_tfc;
     cfg_valid = 1'b0;
     cfg_write = 1'b0;
     cfg_addr = '0;
-    cfg_wdata = '0;
     stat_clear = 1'b0;
     commit_req = 1'b0;
     for (int bank = 0; bank < 2; bank++) begin

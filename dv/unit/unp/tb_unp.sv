@@ -108,7 +108,7 @@ module tb_unp;
       .cfg_valid              (stimulus.cfg_valid),
       .cfg_write              (stimulus.cfg_write),
       .cfg_addr               (stimulus.cfg_addr),
-      .cfg_wdata              (stimulus.cfg_wdata),
+      .cfg_wdata              (stimulus.cfg_wdata[`ABD_CFG_WDATA_UNP]),
       .cfg_bank               (stimulus.cfg_bank),
       .cfg_copy               (stimulus.cfg_copy),
       .stat_clear             (stimulus.stat_clear),
