@@ -24,9 +24,10 @@ Sign-off steps not complete
   - The detailed route of hst's row engine (``abd_hst_engine``) was still running when these
     figures were taken, so it has no routed figure. It had no setup or hold failure after global
     routing.
-  - rdo's own top (a cycle counter and the multiplexers of the active L1A latency and throttle
-    depth) is in no part. rdo's register file has not been laid out again since each unit's copy
-    of the configuration port was cut to the fields the unit reads.
+  - rdo's part with the cycle counter and the multiplexers of the active L1A latency and
+    throttle depth (``abd_rdo_timing``) has not been laid out. rdo's register file (now with
+    copies of only the port fields each unit reads) and statistics part (now merging its answer
+    into the units' answer) have not been laid out again since those changes.
 
   acc's detailed route took 19.9 GiB alone at four threads, after the kernel had killed it twice
   beside other jobs, so it cannot run beside anything else here. The figures of every run are in
@@ -38,7 +39,7 @@ Sign-off steps not complete
   submodules: the two slice modules whole, and the merge (16 records per cycle instead of 32),
   the row engine with the store, and the smoothing window at 13 bins. rdo at its smallest depths
   still has 90,443 cells (its 1,024-bit tower rows do not shrink with a parameter), so it is laid
-  out as its nine submodules, the ring at the frame ring's 256 bits rather than the tower ring's
+  out as its ten submodules, the ring at the frame ring's 256 bits rather than the tower ring's
   1,024. prp is laid out with one lane and one mean, fraction and width. clu's 16-seed window has
   one middle compare level instead of two, bdt's score sum folds to one adder at two trees, and
   acc's sort, prefix and route networks are one level deep.

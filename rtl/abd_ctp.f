@@ -67,6 +67,7 @@ rtl/rdo/abd_rdo_tower_writer.v
 rtl/rdo/abd_rdo_pointer.v
 rtl/rdo/abd_rdo_accept.v
 rtl/rdo/abd_rdo_stats.v
+rtl/rdo/abd_rdo_timing.v
 rtl/rdo/abd_rdo_crc.v
 rtl/rdo/abd_rdo_derand.v
 rtl/rdo/abd_rdo_packet.v

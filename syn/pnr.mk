@@ -31,6 +31,7 @@ PNR_PARAMS_rdo_regs :=
 PNR_PARAMS_rdo_pointer :=
 PNR_PARAMS_rdo_accept :=
 PNR_PARAMS_rdo_stats :=
+PNR_PARAMS_rdo_timing :=
 PNR_PARAMS_rdo_frame_writer :=
 PNR_PARAMS_rdo_tower_writer :=
 # A block with many ports for its cells gets a lower utilization, so that its edge holds the pins

@@ -119,8 +119,8 @@ module abd_rdo #(
   wire                           own_cfg_write;
   wire [`ABD_CFG_ADDR_WIDTH-1:0] own_cfg_addr;
   wire                           own_stat_clear;
-  wire [`ABD_CFG_DATA_WIDTH-1:0] stats_cfg_rdata;
-  wire                           stats_cfg_hit;
+  wire [`ABD_CFG_DATA_WIDTH-1:0] port_cfg_rdata;
+  wire                           port_cfg_hit;
 
   abd_rdo_regs u_regs (
       .clk              (clk),
@@ -146,8 +146,8 @@ module abd_rdo #(
       .unit_cfg_bank    (cfg_bank),
       .unit_cfg_copy    (cfg_copy),
       .unit_stat_clear  (stat_clear),
-      .cfg_rdata        (cfg_rdata | stats_cfg_rdata),
-      .cfg_hit          (cfg_hit | stats_cfg_hit),
+      .cfg_rdata        (port_cfg_rdata),
+      .cfg_hit          (port_cfg_hit),
       .cfg_scalars0     (cfg_scalars0),
       .cfg_scalars1     (cfg_scalars1),
       .commit_req       (commit_req),
@@ -159,17 +159,22 @@ module abd_rdo #(
   );
 
   // CYCLE COUNT AND ACTIVE SETTINGS
-  reg [`ABD_RDO_TIME_WIDTH-1:0] time_reg;
+  wire [   `ABD_RDO_TIME_WIDTH-1:0] time_now;
+  wire [`ABD_L1A_LATENCY_WIDTH-1:0] l1a_latency;
+  wire [                       3:0] throttle_depth;
 
-  always @(posedge clk) begin
-    if (rst) time_reg <= {`ABD_RDO_TIME_WIDTH{1'b0}};
-    else time_reg <= time_reg + 1'b1;
-  end
-
-  wire [`ABD_L1A_LATENCY_WIDTH-1:0] l1a_latency = active_epoch ? cfg_scalars1[`ABD_CS_L1A_LATENCY] :
-                                                                 cfg_scalars0[`ABD_CS_L1A_LATENCY];
-  wire [                       3:0] throttle_depth = active_epoch ?
-      cfg_scalars1[`ABD_CS_THROTTLE_DEPTH] : cfg_scalars0[`ABD_CS_THROTTLE_DEPTH];
+  abd_rdo_timing u_timing (
+      .clk            (clk),
+      .rst            (rst),
+      .active_epoch   (active_epoch),
+      .l1a_latency0   (cfg_scalars0[`ABD_CS_L1A_LATENCY]),
+      .l1a_latency1   (cfg_scalars1[`ABD_CS_L1A_LATENCY]),
+      .throttle_depth0(cfg_scalars0[`ABD_CS_THROTTLE_DEPTH]),
+      .throttle_depth1(cfg_scalars1[`ABD_CS_THROTTLE_DEPTH]),
+      .time_now       (time_now),
+      .l1a_latency    (l1a_latency),
+      .throttle_depth (throttle_depth)
+  );
 
   // FRAME RING
   wire frame_write_valid;
@@ -189,7 +194,7 @@ module abd_rdo #(
   abd_rdo_frame_writer u_frame_writer (
       .clk          (clk),
       .rst          (rst),
-      .time_now     (time_reg),
+      .time_now     (time_now),
       .s_out_data   (s_out_data),
       .s_out_valid  (s_out_valid),
       .s_out_sof    (s_out_sof),
@@ -344,7 +349,7 @@ module abd_rdo #(
       .locked            (locked),
       .l1a_latency       (l1a_latency),
       .throttle_depth    (throttle_depth),
-      .time_now          (time_reg),
+      .time_now          (time_now),
       .s_l1a_valid       (s_l1a_valid),
       .s_l1a_bunch       (s_l1a_bunch),
       .s_l1a_orbit       (s_l1a_orbit),
@@ -411,8 +416,10 @@ module abd_rdo #(
       .cfg_valid  (own_cfg_valid),
       .cfg_write  (own_cfg_write),
       .cfg_addr   (own_cfg_addr),
-      .cfg_rdata  (stats_cfg_rdata),
-      .cfg_hit    (stats_cfg_hit)
+      .s_cfg_rdata(cfg_rdata),
+      .s_cfg_hit  (cfg_hit),
+      .m_cfg_rdata(port_cfg_rdata),
+      .m_cfg_hit  (port_cfg_hit)
   );
 
 endmodule

@@ -2,21 +2,23 @@
 `include "abd_ctp_defs.vh"
 
 module abd_rdo_stats (
-    input                                clk,
-    input                                rst,
-    input                                stat_clear,
-    input                                accepted,
-    input                                throttled,
-    input                                refused,
-    input                                not_held,
-    input                                overflow,
-    input                                sent_word,
-    input                                sent_packet,
-    input                                cfg_valid,
-    input                                cfg_write,
-    input      [`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    output reg [`ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output reg                           cfg_hit
+    input                            clk,
+    input                            rst,
+    input                            stat_clear,
+    input                            accepted,
+    input                            throttled,
+    input                            refused,
+    input                            not_held,
+    input                            overflow,
+    input                            sent_word,
+    input                            sent_packet,
+    input                            cfg_valid,
+    input                            cfg_write,
+    input  [`ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input  [`ABD_CFG_DATA_WIDTH-1:0] s_cfg_rdata,
+    input                            s_cfg_hit,
+    output [`ABD_CFG_DATA_WIDTH-1:0] m_cfg_rdata,
+    output                           m_cfg_hit
 );
 
   localparam COUNTERS = 7;
@@ -44,16 +46,22 @@ module abd_rdo_stats (
   // CONFIGURATION PORT
   wire [`ABD_CFG_ADDR_WIDTH-1:0] offset = cfg_addr - BASE;
   wire select = offset < COUNTERS;
+  reg cfg_hit_reg;
+  reg [`ABD_CFG_DATA_WIDTH-1:0] cfg_rdata_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      cfg_hit   <= 1'b0;
-      cfg_rdata <= {`ABD_CFG_DATA_WIDTH{1'b0}};
+      cfg_hit_reg   <= 1'b0;
+      cfg_rdata_reg <= {`ABD_CFG_DATA_WIDTH{1'b0}};
     end else begin
-      cfg_hit <= cfg_valid && select;
-      cfg_rdata <= cfg_valid && select && !cfg_write ? count_reg[offset[2:0]] :
-                                                       {`ABD_CFG_DATA_WIDTH{1'b0}};
+      cfg_hit_reg <= cfg_valid && select;
+      cfg_rdata_reg <= cfg_valid && select && !cfg_write ? count_reg[offset[2:0]] :
+                                                           {`ABD_CFG_DATA_WIDTH{1'b0}};
     end
   end
+
+  // The counters' answer joins those of the other units on the port
+  assign m_cfg_rdata = s_cfg_rdata | cfg_rdata_reg;
+  assign m_cfg_hit   = s_cfg_hit | cfg_hit_reg;
 
 endmodule
