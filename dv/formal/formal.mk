@@ -3,7 +3,7 @@
 FORMAL_TIMEOUT ?= 1200
 # Tasks run side by side, each sby task on one core
 FORMAL_PARALLEL ?= 6
-FORMAL_JOBS := handshake:prove handshake:cover
+FORMAL_JOBS := handshake:prove handshake:div4 handshake:div32 handshake:cover
 FORMAL_JOBS += throttle:depth0 throttle:depth1 throttle:depth3 throttle:depth15 throttle:decision
 FORMAL_JOBS += throttle:cover
 FORMAL_JOBS += records:bmc records:cover derand:prove derand:cover ring:prove ring:cover

@@ -1,5 +1,7 @@
 [tasks]
 prove
+div4 prove
+div32 prove
 bmc
 cover
 
@@ -19,6 +21,8 @@ cover: smtbmc yices
 [script]
 read_slang -I rtl rtl/common/abd_sync_bits.v rtl/common/abd_reset_sync.v rtl/rdo/abd_rdo_apb.v rtl/rdo/abd_rdo_regs.v
 read_verilog -formal -sv -I rtl handshake_harness.sv
+div4: chparam -set PCLK_RATIO 4 handshake_harness
+div32: chparam -set PCLK_RATIO 32 handshake_harness
 prep -top handshake_harness
 flatten
 # Data and the scalar banks do not steer the handshake, so they are left free

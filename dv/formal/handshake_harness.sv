@@ -1,6 +1,8 @@
 `include "abd_ctp_defs.vh"
 
-module handshake_harness (
+module handshake_harness #(
+    parameter PCLK_RATIO = 0
+) (
     input        pclk_tick,
     input        rst_pick,
     input        presetn_pick,
@@ -17,50 +19,83 @@ module handshake_harness (
     input        sched_locked
 );
 
-  // The core clock toggles on every solver step. Each phase of pclk lasts three to six steps,
-  // so an APB cycle spans three to six core cycles (3.6 in the chip testbench).
-  localparam PCLK_PHASE_MIN = 3;
-  localparam PCLK_PHASE_MAX = 6;
-  localparam STARTUP_STEPS = 36;
-  localparam RST_CYCLES_MIN = 8;
-  localparam READY_BOUND = 16;
+  // The core clock toggles on every solver step. With PCLK_RATIO at 0, each phase of pclk lasts one
+  // to PCLK_PHASE_MAX steps, so pclk runs anywhere from clk down to clk/32 and may drift. Otherwise
+  // pclk is clk/PCLK_RATIO, from any starting phase.
+  localparam PCLK_PHASE_MAX = 32;
+
+  // PREADY within READY_PCLK pclk periods plus READY_CLK clk periods of the end of the setup phase
+  localparam READY_PCLK = 5;
+  localparam READY_CLK = 10;
+  localparam READY_WAIT_MAX = PCLK_RATIO == 0 ? READY_PCLK + READY_CLK :
+                              READY_PCLK + READY_CLK / PCLK_RATIO;
 
   // CLOCKS
   reg       clk = 1'b0;
   reg       pclk = 1'b0;
-  reg [2:0] pclk_steps = 3'd0;
-  reg [5:0] startup_steps = 6'd0;
+  reg [4:0] pclk_steps = 5'd0;
+  reg       first_phase = 1'b1;
+  wire      pclk_toggle;
+
+  generate
+    if (PCLK_RATIO == 0) begin : g_drifting
+      assign pclk_toggle = pclk_tick || pclk_steps == PCLK_PHASE_MAX - 1;
+    end else begin : g_fixed
+      assign pclk_toggle = pclk_steps == PCLK_RATIO - 1 || first_phase && pclk_tick;
+    end
+  endgenerate
+
+  wire clk_rise = !clk;
+  wire pclk_rise = pclk_toggle && !pclk;
 
   always @($global_clock) begin
     clk <= !clk;
-    if (pclk_steps >= PCLK_PHASE_MIN - 1 && (pclk_tick || pclk_steps == PCLK_PHASE_MAX - 1)) begin
-      pclk       <= !pclk;
-      pclk_steps <= 3'd0;
+    if (pclk_toggle) begin
+      pclk        <= !pclk;
+      pclk_steps  <= 5'd0;
+      first_phase <= 1'b0;
     end else begin
-      pclk_steps <= pclk_steps + 3'd1;
+      pclk_steps <= pclk_steps + 5'd1;
     end
-    if (startup_steps != STARTUP_STEPS) startup_steps <= startup_steps + 6'd1;
   end
 
-  wire startup = startup_steps != STARTUP_STEPS;
+  // Startup ends once both reset synchronizers without a reset of their own have filled
+  reg [1:0] startup_pclk = 2'd0;
+  reg [2:0] startup_clk = 3'd0;
+
+  always @($global_clock) begin
+    if (pclk_rise && startup_pclk != 2'd3) startup_pclk <= startup_pclk + 2'd1;
+    if (clk_rise && startup_clk != 3'd7) startup_clk <= startup_clk + 3'd1;
+  end
+
+  wire startup = startup_pclk != 2'd3 || startup_clk != 3'd7;
 
   // RESETS
-  // Both resets are held through the startup, so that the synchronizers without reset fill.
-  // A later core reset lasts long enough for the APB side to see it.
+  // Both resets are held through the startup. Later, a core reset covers at least two pclk rising
+  // edges and an APB reset at least eight clk rising edges, as the shortest allowed resets do.
+  localparam APB_RESET_CLK = 8;
+
   reg rst = 1'b1;
   reg presetn = 1'b0;
-  reg [3:0] rst_cycles = 4'd0;
+  reg [1:0] rst_pclk = 2'd0;
+  reg [3:0] presetn_clk = 4'd0;
+
+  always @($global_clock) begin
+    if (!rst) rst_pclk <= 2'd0;
+    else if (pclk_rise && rst_pclk != 2'd2) rst_pclk <= rst_pclk + 2'd1;
+    if (presetn) presetn_clk <= 4'd0;
+    else if (clk_rise && presetn_clk != APB_RESET_CLK) presetn_clk <= presetn_clk + 4'd1;
+  end
 
   always @(posedge clk) begin
     if (startup) rst <= 1'b1;
-    else if (rst && rst_cycles < RST_CYCLES_MIN) rst <= 1'b1;
+    else if (rst && rst_pclk != 2'd2) rst <= 1'b1;
     else rst <= rst_pick;
-    if (!rst) rst_cycles <= 4'd0;
-    else if (rst_cycles != 4'd15) rst_cycles <= rst_cycles + 4'd1;
   end
 
   always @(posedge pclk) begin
     if (startup) presetn <= 1'b0;
+    else if (!presetn && presetn_clk != APB_RESET_CLK) presetn <= 1'b0;
     else presetn <= presetn_pick;
   end
 
@@ -185,8 +220,65 @@ module handshake_harness (
   end
 
   always @* begin
-    if (!startup) assert (waited < READY_BOUND);
+    if (!startup) assert (waited <= READY_WAIT_MAX);
   end
+
+  // HANDSHAKE STEPS
+  // With a drifting pclk, each step is bounded in rising edges of the clock that takes it, which
+  // gives the bound in time for any ratio: the core drops the acknowledge, the APB side raises a
+  // waiting request, the core acknowledges it, and the APB side raises PREADY. A request that has
+  // met a reset of either domain is not counted, because it ends with PSLVERR or is cut.
+  localparam ACK_DROP_CLK = 4;
+  localparam REQUEST_PCLK = 3;
+  localparam ACK_RAISE_CLK = 6;
+  localparam READY_AFTER_ACK_PCLK = 3;
+
+  // In the access phase, the APB side waits for an idle acknowledge while the request is low and
+  // for the acknowledge while it is high
+  wire access_open = psel && penable && !pready;
+  wire waiting_idle = access_open && !req;
+  wire waiting_ack = access_open && req;
+
+  generate
+    if (PCLK_RATIO == 0) begin : g_steps
+      reg [2:0] req_low_clk = 3'd0;
+      reg [2:0] req_high_clk = 3'd0;
+      reg       req_spoiled = 1'b0;
+      reg [1:0] ack_low_pclk = 2'd0;
+      reg [1:0] ack_high_pclk = 2'd0;
+      reg [1:0] presetn_pclk = 2'd0;
+
+      always @($global_clock) begin
+        if (req) req_low_clk <= 3'd0;
+        else if (clk_rise && req_low_clk != ACK_DROP_CLK) req_low_clk <= req_low_clk + 3'd1;
+
+        if (!req) req_spoiled <= 1'b0;
+        else if (rst || !presetn) req_spoiled <= 1'b1;
+
+        if (!req || rst || !presetn || req_spoiled) req_high_clk <= 3'd0;
+        else if (clk_rise && req_high_clk != ACK_RAISE_CLK) req_high_clk <= req_high_clk + 3'd1;
+
+        if (ack) ack_low_pclk <= 2'd0;
+        else if (pclk_rise && ack_low_pclk != REQUEST_PCLK) ack_low_pclk <= ack_low_pclk + 2'd1;
+
+        if (!ack) ack_high_pclk <= 2'd0;
+        else if (pclk_rise && ack_high_pclk != READY_AFTER_ACK_PCLK)
+          ack_high_pclk <= ack_high_pclk + 2'd1;
+
+        if (!presetn) presetn_pclk <= 2'd0;
+        else if (pclk_rise && presetn_pclk != REQUEST_PCLK) presetn_pclk <= presetn_pclk + 2'd1;
+      end
+
+      always @* begin
+        if (!startup) begin
+          if (req_low_clk == ACK_DROP_CLK) assert (!ack);
+          if (ack_low_pclk == REQUEST_PCLK && presetn_pclk == REQUEST_PCLK) assert (!waiting_idle);
+          if (req_high_clk == ACK_RAISE_CLK) assert (ack);
+          if (ack_high_pclk == READY_AFTER_ACK_PCLK) assert (!waiting_ack);
+        end
+      end
+    end
+  endgenerate
 
   // COVERS
   reg [1:0] completed = 2'd0;
@@ -197,6 +289,7 @@ module handshake_harness (
 
   always @* begin
     cover (completed == 2'd2);
+    cover (!startup && waited == READY_WAIT_MAX);
     cover (psel && penable && pready && pslverr && rst);
   end
 
