@@ -115,10 +115,32 @@ module abd_rdo_checker (
   assert property (@(posedge pclk) disable iff (!presetn) s_apb_penable |-> s_apb_psel);
 
   // PREADY BOUND
-  // Access cycles without PREADY, the same count as the handshake proof, which holds for an APB
-  // cycle of three or more core cycles
-  localparam int READY_BOUND = 16;
-  logic [4:0] ready_wait;
+  // PREADY within READY_PCLK pclk periods plus READY_CLK clk periods of the end of the setup phase,
+  // which is READY_PCLK + floor(READY_CLK * Tclk / Tpclk) wait cycles. Both periods are measured.
+  localparam int READY_PCLK = 5;
+  localparam int READY_CLK = 10;
+  realtime clk_edge;  // reals start at 0.0
+  realtime clk_period;
+  realtime pclk_edge;
+  realtime pclk_period;
+  int ready_wait_max;
+  logic [5:0] ready_wait;
+
+  always @(posedge clk) begin
+    if (clk_edge > 0.0) clk_period <= $realtime - clk_edge;
+    clk_edge <= $realtime;
+  end
+
+  always @(posedge pclk) begin
+    if (pclk_edge > 0.0) pclk_period <= $realtime - pclk_edge;
+    pclk_edge <= $realtime;
+  end
+
+  always_comb begin
+    if (clk_period > 0.0 && pclk_period > 0.0)
+      ready_wait_max = READY_PCLK + int'($floor(READY_CLK * clk_period / pclk_period));
+    else ready_wait_max = READY_PCLK + READY_CLK;
+  end
 
   always @(posedge pclk) begin
     if (!presetn || !(s_apb_psel && s_apb_penable) || s_apb_pready) ready_wait <= '0;
@@ -126,7 +148,7 @@ module abd_rdo_checker (
   end
 
   ready_within_bound :
-  assert property (@(posedge pclk) disable iff (!presetn) int'(ready_wait) < READY_BOUND);
+  assert property (@(posedge pclk) disable iff (!presetn) int'(ready_wait) <= ready_wait_max);
 
   // Four-phase request: raised only on an idle acknowledge, dropped only on the acknowledge or a
   // core reset, with the access fields held while it is high
