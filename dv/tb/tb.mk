@@ -26,6 +26,7 @@ TOP_CASES += rdo_orbit_wrap rdo_burst rdo_node_events_p6 rdo_full_copy_p24 rdo_c
   trees_random trees_saturate trees_commit towers_full_p24 towers_p6
 TOP_CASES += rdo_loaded_p6 rdo_depth0 rdo_depth15 rdo_l1a_latency1000
 TOP_CASES += lane_mask out_threshold zero_energy rdo_reset_busy smoke
+TOP_CASES += apb_pclk_equal apb_pclk_div32
 TOP_LATENCY_CASES := latency_p6 latency_p12
 
 # The occupancy cases hold 2,000 events each and run whole as soaks outside CI (make soak). make test

@@ -5,9 +5,10 @@ module tb_ctp
 ;
 
   localparam int CLK_HALF_PS = 1389;  // 360 MHz
-  localparam int PCLK_HALF_PS = 5000;  // 100 MHz, 3.6 core cycles per APB cycle
+  localparam int PCLK_PS = 10000;  // 100 MHz, 3.6 core cycles, unless the case sets pclk_ps
   localparam int PCLK_OFFSET_PS = 1733;
-  localparam int RESET_CYCLES = 32;  // covers the four APB cycles of the first APB reset
+  localparam int RESET_CYCLES = 32;  // at least, and longer than the first APB reset
+  localparam int APB_RESET_CYCLES = 8;  // shortest APB reset in core cycles
   localparam int WATCHDOG_CYCLES = 20000;  // past the end of the run
   localparam int APB_POLL_TRIES = 200;
   localparam int APB_LEAD = 12;  // cycles ahead of the model's write cycle
@@ -19,20 +20,24 @@ module tb_ctp
   logic rst;
   logic presetn;
   int cycle;  // index of the next rising edge of clk, 0 being the first with rst low
+  int pclk_half_ps = PCLK_PS / 2;
+  int reset_cycles = RESET_CYCLES;
 
   initial begin
     clk = 1'b0;
     forever #(CLK_HALF_PS) clk = ~clk;
   end
 
+  // The half period comes from the case and is never zero
   initial begin
     pclk = 1'b0;
     #(PCLK_OFFSET_PS);
-    forever #(PCLK_HALF_PS) pclk = ~pclk;
+    /* verilator lint_off ZERODLY */
+    forever #(pclk_half_ps) pclk = ~pclk;
+    /* verilator lint_on ZERODLY */
   end
 
   initial begin
-    cycle = -RESET_CYCLES;
     rst = 1'b1;
     presetn = 1'b0;
   end
@@ -527,6 +532,13 @@ module tb_ctp
 
     u_reader.open_case(ok);
     if (!ok) $fatal(1, "case files missing");
+
+    // The first core reset lasts at least five APB cycles, so that it covers the first APB reset
+    // and the APB side sees it at any pclk. Both are set before the first clock edge.
+    if (u_reader.pclk_ps > 0) pclk_half_ps = u_reader.pclk_ps / 2;
+    reset_cycles = (10 * pclk_half_ps + 2 * CLK_HALF_PS - 1) / (2 * CLK_HALF_PS);
+    if (reset_cycles < RESET_CYCLES) reset_cycles = RESET_CYCLES;
+    cycle = -reset_cycles;
     u_reader.read_lane_settings(ok);
     if (!ok) $fatal(1, "lane settings unreadable");
     u_fc.configure(u_reader.case_dir, ok);
@@ -560,6 +572,7 @@ module tb_ctp
              u_scoreboard.expected.size());
 
     repeat (4) @(posedge pclk);
+    while (cycle < APB_RESET_CYCLES - reset_cycles) @(posedge pclk);
     presetn <= 1'b1;
     while (cycle < 0) @(negedge clk);
     rst = 1'b0;

@@ -18,6 +18,7 @@ module tb_ctp_reader
   int resets_first[$];
   int resets_last[$];
   int busy_resets[$];  // first cycles that must meet a readout word with throttle low
+  int pclk_ps;  // APB clock period, 0 for the testbench default
 
   // OPEN AND RUN PARAMETERS
   function automatic int open_file(string name, bit required);
@@ -43,6 +44,7 @@ module tb_ctp_reader
     rdo_mode = 1;
     rdo_seed = 1;
     rdo_duty = 600;
+    pclk_ps = 0;
     case_file = open_file("case.txt", 1'b1);
     if (case_file == 0) return;
     while ($fscanf(case_file, " %s %d", key, value) == 2) begin
@@ -52,6 +54,7 @@ module tb_ctp_reader
       else if (key == "rdo_seed") rdo_seed = value;
       else if (key == "rdo_duty") rdo_duty = value;
       else if (key == "reset_busy") busy_resets.push_back(value);
+      else if (key == "pclk_ps") pclk_ps = value;
       else if (key == "reset" && $fscanf(case_file, " %d", last) == 1) begin
         resets_first.push_back(value);
         resets_last.push_back(last);

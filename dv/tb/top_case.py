@@ -139,6 +139,8 @@ def main(argv=None):
         for item in case.get("resets", []):
             if item.get("busy"):
                 handle.write("reset_busy %d\n" % cycle_of(item, lock))
+        if "pclk_ps" in case:
+            handle.write("pclk_ps %d\n" % case["pclk_ps"])
 
     # The readout check after the run reuses this model run instead of repeating it
     try:
