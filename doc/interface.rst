@@ -26,8 +26,8 @@ Each domain has its own synchronous reset: ``rst`` (active high, core) and
 through a two-flop synchronizer.
 
 * Lanes and fast control are ignored on every cycle with ``rst`` high, and an APB
-  access made while the core is in reset completes in its first access cycle
-  with PSLVERR.
+  access made while the core is in reset completes with PSLVERR, on the cycles
+  given under APB transfers.
 * The core outputs are flops with a synchronous reset, so they follow ``rst``
   one cycle late. When ``rst`` is high on cycles ``r0`` to ``r1`` (sampled high
   at the rising edges that end them), the output lanes and the readout port are
@@ -55,8 +55,12 @@ through a two-flop synchronizer.
   has seen the core reset both rise and fall and the request line is low, so a
   request raised before the core reset ended is completed by the APB side with
   PSLVERR and never performed, however short the core reset was.
-* ``pclk`` must not be faster than ``clk``. ``rst`` must be held for at least two
-  ``pclk`` periods and ``presetn`` for at least eight ``clk`` cycles.
+* ``pclk`` may run at any frequency from that of ``clk`` down to ``clk``/32
+  (11.25 MHz), and the layout constraints time it at 100 MHz. We stop at
+  ``clk``/32 because the shortest core reset that the APB side is sure to see,
+  two ``pclk`` periods, is already 64 cycles there, and that is the range the
+  handshake proof covers. ``rst`` must be held for at least two ``pclk``
+  periods and ``presetn`` for at least eight ``clk`` cycles.
 
 Top-level ports
 ---------------
@@ -1238,6 +1242,86 @@ side of the record order follows from the derandomizer proof, because the
 packets at the port are exactly the packets of the write stream. The two ring
 rules are asserted in ``abd_rdo_checker`` for both rings, and the copy
 engine's reads are also asserted in ``records:bmc``.
+
+APB transfers
+-------------
+
+The APB slave hands each access to the core through a four-phase request and
+acknowledge, and each of the two crosses its clock boundary through a two-flop
+synchronizer. The slave raises the request at the end of the setup phase once
+it has seen the acknowledge of the previous access low, and asserts PREADY once
+it has seen the acknowledge high. The request falls when the transfer
+completes, and the core drops the acknowledge when it has seen the request low.
+
+PREADY is asserted no later than five ``pclk`` periods plus ten ``clk``
+periods after the end of the setup phase. An access therefore has at most
+``5 + floor(10 * f_pclk / f_clk)`` wait cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``pclk``
+     - wait cycles at most
+   * - equal to ``clk`` (360 MHz)
+     - 15
+   * - 100 MHz
+     - 7
+   * - slower than ``clk``/10 (36 MHz), down to ``clk``/32
+     - 5
+
+The worst case is an access set up right after the previous one. The previous
+request falls when that transfer completes, one ``pclk`` period before the new
+setup phase ends. The core drops its acknowledge within four ``clk`` cycles of
+the fall, the slave raises the new request within three ``pclk`` cycles after
+that, the core acknowledges within six ``clk`` cycles (four for the registers
+that the register file answers itself), and PREADY follows within three
+``pclk`` cycles.
+
+The bound holds for every access that is not cut by an APB reset, including
+those that meet a core reset. Counting the ``pclk`` rising edges after ``rst``
+rises or falls:
+
+* An access whose setup phase ends between the third rising edge after ``rst``
+  rises and the second rising edge after it falls, both included, completes in
+  its first access cycle with PSLVERR and is not performed.
+* An access in progress when ``rst`` rises gets PREADY with PSLVERR on the
+  third rising edge after it, unless PREADY came earlier. Whatever it wrote is
+  cleared by the core reset.
+* An access whose setup phase ends on the third rising edge after ``rst`` falls,
+  or later, is performed as usual.
+* An APB reset ends the access in progress without PREADY. The first access
+  after it waits two ``pclk`` cycles for the acknowledge synchronizer to refill,
+  which the bound covers.
+
+``make formal`` proves the bound with SymbiYosys on ``abd_rdo_apb`` and
+``abd_rdo_regs``. The master makes any sequence of reads and writes over eight
+registers that include every kind (answered by the register file, forwarded to
+a unit, read-only), the units answer with any data and hit, and either reset
+may come at any time and last any allowed length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - ``pclk``
+     - proved by PDR
+   * - ``handshake:prove``
+     - each half period anywhere from one ``clk`` half period to 32, so the
+       ratio may drift over the whole range
+     - at most 15 wait cycles, and each step above within its count of rising
+       edges of the clock that takes it (4 ``clk``, 3 ``pclk``, 6 ``clk``,
+       3 ``pclk``), which sum to the bound in time at any ratio
+   * - ``handshake:div4``
+     - ``clk``/4 from any phase, next to the 100 MHz of the constraints
+     - at most 7 wait cycles
+   * - ``handshake:div32``
+     - ``clk``/32 from any phase
+     - at most 5 wait cycles
+
+``handshake:cover`` reaches two completed accesses, PSLVERR during a core reset
+and a wait of 15 cycles, so the bound is met exactly at ``pclk`` equal to
+``clk``. ``abd_rdo_checker`` asserts the bound in every simulation, with the
+two clock periods measured (``ready_within_bound``).
 
 Register map
 ------------

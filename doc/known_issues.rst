@@ -198,10 +198,6 @@ Deviations and weaknesses
   with nonblocking assignments, Verilator 5.052 applied them out of order and
   the setup phase was lost, which showed as an access without PREADY about once
   in 500 accesses. The exact trigger inside Verilator was not pinned down.
-- The 16-cycle PREADY bound of the handshake proof and of the rdo checker
-  assumes an APB cycle of three to six core cycles and a core reset of at least
-  eight cycles. The specification only says that ``pclk`` must not be faster
-  than ``clk``.
 - The whole-chip loaded readout case (``test-top-rdo_loaded_p6``) sends 153
   L1As, 35 of them full records. The runs of 2,000 L1As per case are the
   rdo-alone soak runs of ``make soak-readout``, outside CI. Their testbench takes

@@ -79,8 +79,8 @@ Tests
    * - ``test-latency``
      - the smallest passing L by bisection on the two latency cases
    * - ``make formal``
-     - the derandomizer with the packetizer, nothing lost or duplicated, at a
-       reduced size
+     - the readout proofs at reduced sizes and the APB handshake proofs, as
+       listed in the interface specification (readout proofs, APB transfers)
    * - ``make soak-readout``
      - rdo alone in ``tb_rdo_soak`` with model frames and towers, 2,000
        throttled Poisson L1As per case at P = 6, 12 and 24 under heavy
@@ -102,8 +102,9 @@ to full), ``mode_change``, ``resets``, ``showers_p6``,
 ``rdo_ignore_throttle``, ``rdo_resync``, ``rdo_resets``, ``rdo_commit_inflight``,
 the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
 ``rdo_depth15`` and ``rdo_l1a_latency1000``, and ``trees_random``,
-``trees_saturate``, ``trees_commit``, ``towers_full_p24`` and ``towers_p6``. The
-directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
+``trees_saturate``, ``trees_commit``, ``towers_full_p24`` and ``towers_p6``, and
+the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
+``apb_pclk_div32`` (``clk``/32, the slowest supported). The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
 ``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``.
 
@@ -404,14 +405,24 @@ Readout, throttle and APB (rdo)
      - ``test-rdo-readout``, ``test-top-rdo_burst``
      - ``cover_record_waits``
    * - APB access during a core reset completes with PSLVERR
-     - ``test-rdo``, ``test-top-rdo_resets``
+     - ``test-rdo``, ``test-top-rdo_resets``, ``test-top-apb_pclk_equal``,
+       ``test-top-apb_pclk_div32``
      - ``cover_apb_in_core_reset``
    * - APB reset cutting an access (``CUT_SEEN``, ``CUT_APPLIED``)
-     - ``test-rdo``, ``test-top-resets``
+     - ``test-rdo``, ``test-top-resets``, ``test-top-apb_pclk_equal``,
+       ``test-top-apb_pclk_div32``
      - ``cover_apb_cut``
    * - access in the first cycle after each reset ends
-     - ``test-rdo``, ``test-top-resets``, ``test-top-rdo_resets``
+     - ``test-rdo``, ``test-top-resets``, ``test-top-rdo_resets``, and at both
+       ends of the ``pclk`` range ``test-top-apb_pclk_equal`` and
+       ``test-top-apb_pclk_div32``
      - ``cover_access_after_apb_reset``, ``cover_access_after_core_reset``
+   * - PREADY within five ``pclk`` periods plus ten ``clk`` periods of the
+       setup phase, for ``pclk`` from ``clk`` down to ``clk``/32
+     - ``handshake:prove``, ``handshake:div4`` and ``handshake:div32`` of
+       ``make formal``; ``ready_within_bound`` in every test with rdo, at
+       ``pclk`` equal to ``clk``, 100 MHz and ``clk``/32
+     - ``handshake:cover`` (a wait of 15 cycles at ``pclk`` equal to ``clk``)
 
 Top level
 ---------

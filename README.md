@@ -94,6 +94,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 23 readout cases, with no lost, duplicated, refused or overflow record where the sender obeys throttle | every word and the throttle of every crossing |
 | throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5, and `make soak-readout` passed again on a418ca6 with 1,548, 584 and 245 L1As held back by throttle; `make throttle-duty` was not run again); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
 | readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
+| APB wait for PREADY | `make formal` (handshake:prove, div4, div32), `make test` (test-top-apb_pclk_equal, _div32) | proved by PDR: at most 15 wait cycles for any `pclk` from `clk` down to `clk`/32, drifting, and every handshake step within its edge count; at most 7 at `clk`/4 and 5 at `clk`/32; the cover reaches 15 at `pclk` equal to `clk`; both whole-chip cases pass with the bound asserted | PREADY within 5 `pclk` plus 10 `clk` periods of the setup phase |
 | deliberate test bugs | `make mutants` | 40 rows; 36 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
 | line, branch and cover point coverage | `make coverage` | lines 99.79% (3,847 of 3,855; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,029 of 2,032, each RTL branch counted once; lcov's count per instance 97.05%), 68 of 68 cover points, on commits a418ca6, f212b48 and 244804b | 90%, every cover point |
 | full-chip synthesis and timing | `make synth`, `make synth-timing SYN_REPAIR=0` | 5,692,540 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit); only reset crosses kept modules with more than 64 loads; commit cc6d0f6, see `syn/README.rst` | 360 MHz at the slow corner |
