@@ -406,6 +406,13 @@ discarded.
   then realigns the lane at that word 0, that count stands for the vote's loss,
   the vote adds none, and the lane shows as aligned again from the cycle after
   the vote is known.
+* A lane that loses alignment by itself (an empty read, an overflow or a failed
+  header) after the judged word and before the vote is known counts that loss
+  and shows as not aligned when it happens. That count stands for the vote's
+  loss. The lane still hunts from the judged word, and a header that it failed
+  in between counts no header error and no word. A realignment that only the
+  vote gives shows from the cycle after the vote is known, and a loss of it
+  before then is counted when the vote is known.
 
 A lane takes part in an event (is usable) from word 0 if it is active, aligned
 and its header passes. It stays usable until it loses alignment.
@@ -1394,9 +1401,10 @@ top level.
   TC-word and tower-word bits, the event's ``T_max`` and per-lane error bits.
 * ``unp_lane_misaligned`` (unp to lnk): a one-cycle pulse per lane, registered
   after the vote, five cycles after lnk read the judged word. lnk treats the lane
-  as lost right after that read and hunts the words written since. The word read
-  next has already left lnk marked usable, so unp masks it, and lnk withdraws its
-  word count and CRC error.
+  as lost right after that read and hunts the words written since, also when the
+  lane has lost alignment by itself in between. The word read next has already
+  left lnk marked usable, so unp masks it, and lnk withdraws its word count and
+  CRC error.
 * ``unp_*`` (unp to hst, clu, acc, twr): 32 cell slots (valid, row, phi, layer,
   ``E``, ``H``, region), the open row before and after the cycle, the pair, the
   TC-end strobe, the event's weighted input total and its flags; and 32 tower
