@@ -182,9 +182,20 @@ module abd_lnk_lane_checker (
     input logic       redirect,
     input logic       advance_two,
     input logic       relost,
-    input logic       count_second
+    input logic       count_second,
+    input logic       keep_on_hand,
+    input logic       misaligned,
+    input logic       aligned,
+    input logic [3:0] tentative_reg,
+    input logic       tentative_start,
+    input logic       undo,
+    input logic       count_loss,
+    input logic       stat_aligned,
+    input logic [1:0] realign_late,
+    input logic       lost_since
 );
 
+  localparam logic [1:0] STATE_HUNT = 2'd0;
   localparam logic [1:0] STATE_WAIT = 2'd1;
   localparam logic [1:0] STATE_ALIGNED = 2'd2;
 
@@ -197,15 +208,20 @@ module abd_lnk_lane_checker (
   fifo_occupancy_bound :
   assert property (occupancy <= `ABD_DESKEW_DEPTH);
 
-  // A write on a full FIFO only follows a header error, which empties it on the same edge
-  fifo_no_write_when_full :
-  assert property (write_enable && full |-> header_fail);
+  // Every word is written, so a write on a full FIFO must empty it or move its read pointer
+  // back to a held header on the same edge
+  fifo_write_when_full_flushes :
+  assert property (write_enable && full |-> flush || rewind);
 
   fifo_no_read_when_empty :
   assert property (pop |-> !empty);
 
   fifo_flush_empties :
-  assert property (flush && !write_enable |=> empty);
+  assert property (flush && !rewind && !keep_on_hand |=> empty);
+
+  // A hunting lane moves its read pointer past every word it writes
+  fifo_hunt_holds_nothing :
+  assert property (state_reg == STATE_HUNT |-> empty);
 
   // ALIGNMENT
   lane_state_legal :
@@ -274,6 +290,39 @@ module abd_lnk_lane_checker (
 
   vote_rewind_seen :
   cover property (rewind);
+
+  // LOSS BEFORE THE PULSE
+  // A lane that lost alignment alone holds a header for at most four cycles, until a pulse keeps
+  // or drops it or the window closes, and shows no alignment meanwhile
+  tentative_one_window :
+  assert property ($onehot0(tentative_reg));
+
+  tentative_hold_waits :
+  assert property (tentative_start |=> state_reg == STATE_WAIT && !empty);
+
+  tentative_not_shown :
+  assert property (tentative_reg != 0 |-> !stat_aligned);
+
+  tentative_undo_reads_nothing :
+  assert property (undo |-> !read_ok && (flush || rewind));
+
+  // A lane that realigned in the window and is no longer aligned has lost alignment since, so the
+  // pulse reaches it
+  vote_relost_after_loss :
+  assert property (misaligned && !aligned && realign_late != 0 |-> lost_since);
+
+  // The loss of a lane that lost alignment alone stands for the vote's
+  vote_late_counts_nothing :
+  assert property (vote && !aligned |-> !count_loss);
+
+  vote_late_seen :
+  cover property (vote && !aligned);
+
+  tentative_kept_seen :
+  cover property (misaligned && tentative_reg != 0 && vote && realigned);
+
+  tentative_undo_seen :
+  cover property (undo);
 
   // COVER POINTS
   cover_empty_read :
@@ -351,5 +400,15 @@ bind abd_lnk_lane abd_lnk_lane_checker u_checker (
     .redirect(redirect),
     .advance_two(advance_two),
     .relost(relost),
-    .count_second(count_second)
+    .count_second(count_second),
+    .keep_on_hand(keep_on_hand),
+    .misaligned(misaligned),
+    .aligned(aligned),
+    .tentative_reg(tentative_reg),
+    .tentative_start(tentative_start),
+    .undo(undo),
+    .count_loss(count_loss),
+    .stat_aligned(stat_aligned),
+    .realign_late(realign_at[3:2]),
+    .lost_since(lost_since)
 );

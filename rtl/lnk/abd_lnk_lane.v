@@ -99,7 +99,9 @@ module abd_lnk_lane #(
 
   // FIFO POINTERS AND ALIGNMENT STATE
   // An aligned lane pops one word on every cycle, packet word or gap word, so its occupancy stays
-  // equal to its skew. The pointers carry one extra bit to tell full from empty.
+  // equal to its skew. The pointers carry one extra bit to tell full from empty. Every word is
+  // written, and a hunting lane moves its read pointer past the words it drops, so that a pulse can
+  // still hunt the words behind a header that the lane dropped while the vote was pending.
   reg [1:0] state_reg;
   reg [ADDR_WIDTH:0] write_pointer_reg;
   reg [ADDR_WIDTH:0] read_pointer_reg;
@@ -108,6 +110,8 @@ module abd_lnk_lane #(
   wire empty = occupancy == 0;
   wire full = occupancy[ADDR_WIDTH];
   wire aligned = state_reg == STATE_ALIGNED;
+  wire waiting = state_reg == STATE_WAIT;
+  wire hunting = state_reg == STATE_HUNT;
 
   // VOTE LOSS
   // The vote pulse comes five cycles after the read of the word it judged (the word leaves lnk
@@ -121,10 +125,12 @@ module abd_lnk_lane #(
   reg [DEPTH-1:0] bc0_entry_reg;  // entry holds a BC0 header
   reg [HISTORY*POINTER_WIDTH-1:0] write_history_reg;  // write pointer 1 to 4 cycles ago
   reg [(HISTORY-1)*POINTER_WIDTH-1:0] read_history_reg;  // read pointer 1 to 3 cycles ago
-  reg [HISTORY-2:0] bc0_read_history_reg;  // aligned pop of a bunch-0 word 0, 1 to 3 ago
+  reg [HISTORY-2:0] bc0_read_history_reg;  // pop of a bunch-0 word 0, 1 to 3 ago
+  reg [HISTORY-1:0] loss_history_reg;  // lost alignment without a pulse, 1 to 4 cycles ago
   wire header_fail;
-  wire bc0_slot_read = read_valid && read_bc0_slot && aligned;
-  wire bc0_read = bc0_slot_read && !empty;
+  wire lost_since = |loss_history_reg;
+  wire bc0_slot_read = read_valid && read_bc0_slot;
+  wire bc0_read = bc0_slot_read && (aligned || waiting) && !empty;
 
   // First header written since the judged read, at most four entries
   wire [POINTER_WIDTH-1:0] hunt_start = write_history_reg[(HISTORY-1)*POINTER_WIDTH+:POINTER_WIDTH];
@@ -141,6 +147,26 @@ module abd_lnk_lane #(
       begin
         hunt_found  = 1'b1;
         hunt_header = hunt_start + entry[POINTER_WIDTH-1:0];
+      end
+    end
+  end
+
+  // First header written in the last three cycles. A lane that loses alignment alone holds it in
+  // case a pulse follows, and falls back to it when none does.
+  wire [POINTER_WIDTH-1:0] recent_start = write_history_reg[2*POINTER_WIDTH+:POINTER_WIDTH];
+  wire [POINTER_WIDTH-1:0] recent_count = write_pointer_reg - recent_start;
+  reg recent_found;
+  reg [POINTER_WIDTH-1:0] recent_header;
+  integer recent_entry;
+
+  always @* begin
+    recent_found  = 1'b0;
+    recent_header = recent_start;
+    for (recent_entry = HISTORY - 2; recent_entry >= 0; recent_entry = recent_entry - 1) begin
+      if (recent_entry < recent_count &&
+          bc0_entry_reg[recent_start[ADDR_WIDTH-1:0]+recent_entry[ADDR_WIDTH-1:0]]) begin
+        recent_found  = 1'b1;
+        recent_header = recent_start + recent_entry[POINTER_WIDTH-1:0];
       end
     end
   end
@@ -169,7 +195,8 @@ module abd_lnk_lane #(
 
   // A lane one word ahead took that header on the read before the bunch-0 word 0, 1 or 2 cycles
   // ago. The lane and its pipeline then hold for one cycle, which moves the header onto word 0
-  // and every later word onto its own read.
+  // and every later word onto its own read. A lane that lost alignment since the judged read
+  // has read no header early.
   localparam BEHIND_AGES = 2;
 
   wire [POINTER_WIDTH-1:0] hunt_next = hunt_header + 1'b1;
@@ -178,7 +205,7 @@ module abd_lnk_lane #(
 
   always @* begin
     for (behind_age = 1; behind_age <= BEHIND_AGES; behind_age = behind_age + 1) begin
-      behind_at[behind_age-1] = realign_bc0[behind_age] && hunt_found &&
+      behind_at[behind_age-1] = !lost_since && realign_bc0[behind_age] && hunt_found &&
           realign_read[behind_age*POINTER_WIDTH+:POINTER_WIDTH] == hunt_next &&
           hunt_header - hunt_start <
           realign_write[(behind_age+1)*POINTER_WIDTH+:POINTER_WIDTH] - hunt_start;
@@ -188,8 +215,20 @@ module abd_lnk_lane #(
   // A lane two words ahead read the header two cycles before the bunch-0 word 0 read of one
   // cycle ago, so the header is in the out stage. It is brought back into the usable stage and
   // the next word is read again, since no hold can move a word backwards.
-  wire two_ahead = realign_bc0[1] && hunt_found &&
+  wire two_ahead = !lost_since && realign_bc0[1] && hunt_found &&
       realign_read[POINTER_WIDTH+:POINTER_WIDTH] == hunt_next + 1'b1;
+
+  // A loss older than any realignment in the window is the loss of the judged alignment
+  reg old_loss;
+  integer loss_age;
+
+  always @* begin
+    old_loss = 1'b0;
+    for (loss_age = 1; loss_age <= HISTORY; loss_age = loss_age + 1) begin
+      if (loss_history_reg[loss_age-1] && (realign_at >> loss_age) == {HISTORY{1'b0}})
+        old_loss = 1'b1;
+    end
+  end
 
   // DEFERRED HEADER ERROR
   // A word 0 read two cycles before the pulse has failed its check on the word after the header.
@@ -207,11 +246,26 @@ module abd_lnk_lane #(
   wire deferred_keep = deferred_fail && write_pointer_reg != write_last &&
       bc0_entry_reg[write_last[ADDR_WIDTH-1:0]];
 
-  wire vote = aligned && misaligned && !deferred_fail;
-  wire realigned = |realign_at || |behind_at || two_ahead;
+  // TENTATIVE HOLD
+  // A lane that loses alignment alone on an empty read or an overflow may still hear the pulse of
+  // a word it read up to four cycles before. It holds the first header written from three cycles
+  // before the loss on, and reads it at a bunch-0 word 0, but that alignment stands only if the
+  // pulse comes. Without one the lane falls back to the hunt that starts after the loss.
+  reg [HISTORY-1:0] tentative_reg;  // holding since a loss 1 to 4 cycles ago
+  reg tentative_lost_reg;  // the tentative alignment was lost again
+  wire tentative = |tentative_reg;
+
+  // A pulse judges the lane's alignment unless a deferred header error has already ended it. A
+  // lane that lost alignment since the judged read takes the pulse as well: one that realigned on
+  // the header and lost it again counts it, and any other moves its hunt back to that read. The
+  // pulse is the last input to every decision, so that it only selects between results.
+  wire pulse_takes = aligned ? !deferred_reg || behind_at[1] : lost_since;
+  wire vote_kill = misaligned && pulse_takes;
+  wire relost = vote_kill && !aligned && |realign_at[HISTORY-1:2];
+  wire vote = vote_kill && !relost;
+  wire undo = tentative_reg[HISTORY-1] && !misaligned;
+  wire realigned = aligned ? |realign_at || |behind_at || two_ahead : realign_at[0];
   wire vote_drop = vote && !realigned;
-  wire rewind = vote_drop && hunt_found || deferred_keep;
-  wire [POINTER_WIDTH-1:0] rewind_pointer = deferred_keep ? write_last : hunt_header;
   wire hold = vote && |behind_at;
   wire hold_usable = vote && behind_at[0];  // the header is in the usable stage
   wire hold_out = vote && behind_at[1];  // the header is in the out stage
@@ -222,10 +276,6 @@ module abd_lnk_lane #(
   wire [POINTER_WIDTH-1:0] redirect_pointer = two_ahead ? hunt_next : hunt_header;
   wire [ADDR_WIDTH-1:0] read_address = redirect ? redirect_pointer[ADDR_WIDTH-1:0]
                                                  : read_pointer_reg[ADDR_WIDTH-1:0];
-
-  // A lane that realigned on a header and lost alignment again before the pulse still takes
-  // the vote, which belongs to the alignment before the header
-  wire relost = misaligned && !aligned && |realign_at[HISTORY-1:2];
 
   wire pop_bc0_header = aligned && !empty && !hold && !redirect &&
       bc0_entry_reg[read_pointer_reg[ADDR_WIDTH-1:0]];
@@ -241,11 +291,12 @@ module abd_lnk_lane #(
   end
 
   // Stages holding words of the old event are cleared; a realigned lane keeps the new event's
-  // words, which were read from the realigning read on.
-  wire vote_kill = vote || relost;
-  wire kill_check = vote_kill && !(realigned && |realign_at[HISTORY-1:1]);
-  wire kill_usable = vote_kill && !(realigned && |realign_at[HISTORY-1:2]);
-  wire kill_out = vote_kill && !(realigned && realign_at[HISTORY-1]);
+  // words, which were read from the realigning read on. A fallback clears the words read on the
+  // tentative alignment.
+  wire window_end = tentative_reg[HISTORY-1];
+  wire kill_check = misaligned ? pulse_takes && !(|realign_at[HISTORY-1:1]) : window_end;
+  wire kill_usable = misaligned ? pulse_takes && !(|realign_at[HISTORY-1:2]) : window_end;
+  wire kill_out = misaligned ? pulse_takes && !realign_at[HISTORY-1] : window_end;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -261,28 +312,57 @@ module abd_lnk_lane #(
 
   // The word on hand arrived before the read of this cycle, so the read does not make room for
   // it. A header error belongs to the read before that word and has already emptied the FIFO.
-  wire write_request = word_valid && (state_reg != STATE_HUNT || header_seen);
-  wire overflow = write_request && full && !header_fail && !rewind;
+  wire write_enable = word_valid;
+  wire rewind_vote = vote_drop && hunt_found || deferred_keep || undo && recent_found;
+  wire overflow = word_valid && full && !header_fail && !rewind_vote;
   wire pop_aligned = aligned && !empty;
-  wire pop_align = state_reg == STATE_WAIT && read_valid && read_bc0_slot && !empty;
+  wire pop_align = waiting && read_valid && read_bc0_slot && !empty;
   wire pop = pop_aligned || pop_align;
   wire pop_read = pop && !hold || redirect;
   wire empty_read = aligned && empty && !hold && !redirect;
-  wire hunt_on_hand = header_fail || vote_drop && !hunt_found;
+  wire hunt_on_hand = header_fail || vote_drop && !hunt_found || undo && !recent_found;
   wire flush = overflow || empty_read || hunt_on_hand;
+
+  // The hold is not taken next to a bunch-0 word 0 read, because a pulse for the alignment that
+  // read belongs to a later word and never reaches back to the loss
+  wire bc0_recent = bc0_slot_read || |bc0_read_history_reg;
+  wire tentative_header = recent_found || word_valid && header_seen;
+  wire tentative_start = aligned && !tentative && !misaligned && !deferred_reg && !header_fail &&
+      (empty_read || word_valid && full) && !bc0_recent && tentative_header;
+  wire rewind = rewind_vote || tentative_start;
+  wire [POINTER_WIDTH-1:0] rewind_pointer = deferred_keep ? write_last : vote_drop ? hunt_header :
+      recent_found ? recent_header : write_pointer_reg;
 
   // After a header error or a vote loss the word on hand is hunted, after a rewind it joins the
   // held header, and after any other loss it is dropped
-  wire write_enable = hunt_on_hand ? word_valid && header_seen :
-      rewind ? word_valid : write_request && !flush;
+  wire keep_on_hand = word_valid && header_seen && (hunt_on_hand || hunting && !flush);
+  wire skip_on_hand = word_valid && !keep_on_hand;
   wire read_ok = read_valid && pop_read && !flush && !rewind;
 
   // Aligned at this read. An overflow or a vote pulse that flushes the lane here was decided
   // before the read, and the model counts the lane as hunting from that point.
-  wire read_aligned = (aligned || pop_align) && !overflow && !vote_drop;
+  wire read_aligned = (aligned || pop_align || redirect) && !overflow && !vote_drop;
+
+  // A loss without a pulse opens the window in which a pulse may still judge the old alignment
+  wire lost_alone = aligned && !tentative && !vote && (flush || rewind);
+  wire tentative_resolve = misaligned && tentative;
+  wire [HISTORY-1:0] tentative_next = {tentative_reg[HISTORY-2:0], tentative_start};
 
   always @(posedge clk) begin
     if (write_enable) bc0_entry_reg[write_pointer_reg[ADDR_WIDTH-1:0]] <= header_seen;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      loss_history_reg   <= {HISTORY{1'b0}};
+      tentative_reg      <= {HISTORY{1'b0}};
+      tentative_lost_reg <= 1'b0;
+    end else begin
+      loss_history_reg <= {loss_history_reg[HISTORY-2:0], lost_alone};
+      tentative_reg <= tentative_resolve ? {HISTORY{1'b0}} : tentative_next;
+      tentative_lost_reg <= !tentative_resolve && |tentative_next &&
+          (tentative_lost_reg || aligned && tentative && (flush || rewind));
+    end
   end
 
   always @(posedge clk) begin
@@ -293,17 +373,20 @@ module abd_lnk_lane #(
     end else begin
       write_pointer_reg <= write_pointer_reg + {{ADDR_WIDTH{1'b0}}, write_enable};
       if (rewind) read_pointer_reg <= rewind_pointer;
-      else if (flush) read_pointer_reg <= write_pointer_reg;
+      else if (flush || hunting && !redirect)
+        read_pointer_reg <= write_pointer_reg + {{ADDR_WIDTH{1'b0}}, skip_on_hand};
       else if (redirect) read_pointer_reg <= redirect_pointer + 1'b1;
       else read_pointer_reg <= read_pointer_reg + {{ADDR_WIDTH{1'b0}}, pop_read};
 
       if (rewind) begin
         state_reg <= STATE_WAIT;
       end else if (flush) begin
-        state_reg <= write_enable ? STATE_WAIT : STATE_HUNT;
+        state_reg <= keep_on_hand ? STATE_WAIT : STATE_HUNT;
+      end else if (redirect) begin
+        state_reg <= STATE_ALIGNED;
       end else begin
         case (state_reg)
-          STATE_HUNT: if (write_enable) state_reg <= STATE_WAIT;
+          STATE_HUNT: if (keep_on_hand) state_reg <= STATE_WAIT;
           STATE_WAIT: if (pop_align) state_reg <= STATE_ALIGNED;
           default: state_reg <= STATE_ALIGNED;
         endcase
@@ -538,11 +621,14 @@ module abd_lnk_lane #(
   // Alignment losses
   // A header error counts when its check fails, also when its loss waits a cycle for a pulse
   // that may realign the lane, and that count then stands for the vote. A realigned lane that
-  // fails again on the pulse cycle counts both losses.
-  wire vote_count = read_active && misaligned && (aligned && !deferred_reg || relost);
-  wire header_count = header_fail_now || late_fail;
-  wire other_count = aligned && read_active && (overflow || empty_read);
-  wire count_loss = vote_count || header_count || other_count;
+  // fails again on the pulse cycle counts both losses. A loss alone since the judged read also
+  // stands for the vote, and the losses of a tentative alignment count only if the pulse keeps it.
+  wire tentative_void = tentative && !(vote && realigned);
+  wire vote_count = read_active && misaligned && !old_loss && (aligned && !deferred_reg || relost);
+  wire tentative_count = read_active && relost && tentative_lost_reg;
+  wire header_count = (header_fail_now || late_fail) && !tentative_void;
+  wire other_count = aligned && read_active && (overflow || empty_read) && !tentative_void;
+  wire count_loss = vote_count || tentative_count || header_count || other_count;
   wire count_second = vote_count && realigned && (header_count || other_count);
   wire [STAT_WIDTH-1:0] losses_two = align_losses_reg + {{(STAT_WIDTH - 2) {1'b0}}, 2'd2};
 
@@ -573,8 +659,9 @@ module abd_lnk_lane #(
     end
   end
 
-  // A lane waiting for a pulse after a failed header already shows the loss
-  wire status_aligned = aligned && !deferred_reg;
+  // A lane waiting for a pulse after a failed header already shows the loss, and a tentative
+  // alignment shows once the pulse has kept it
+  wire status_aligned = aligned && !deferred_reg && !tentative;
 
   assign stat_words = words_reg;
   assign stat_packets = packets_reg;
