@@ -101,8 +101,9 @@ class Scenario:
         seq = 0
         for orbit in orbits:
             epoch = 1 if orbit in (2, 3, 4) else 0
-            # Orbits 6 to 9 have no tail gap, so each BC0 slot follows the last slot directly
-            p = 8 if 6 <= orbit <= 9 else P_OF_EPOCH[epoch]
+            # Orbits 6 to 9 and 11 have no tail gap, so the next BC0 slot follows the last slot
+            # directly
+            p = 8 if 6 <= orbit <= 9 or orbit == 11 else P_OF_EPOCH[epoch]
             bunch = 0
             while bunch + p <= ORBIT:
                 start = self.crossing(orbit, bunch)
@@ -151,6 +152,7 @@ class Model:
         self.event = None
         self.usable_hold = [False] * LANES
         self.vote_losses = set()
+        self.alone = {}        # lane -> strobe cycle of its last loss without a vote
 
     def flush(self, lane):
         self.fifo[lane].clear()
@@ -162,17 +164,17 @@ class Model:
 
     def run(self):
         s = self.s
-        reset_end = -1
+        self.reset_end = -1
         for c in range(-SCH_OFFSET, self.cycles):
             port = c + SCH_OFFSET
             if port in s.resets:
                 self.reset_lanes()
-                reset_end = port
+                self.reset_end = port
                 self.drop_outputs_after(port)
                 continue
             self.read(c, s.sch.get(port), s.votes.get(port + 3, 0), s.votes.get(port, 0))
             for lane in range(LANES):
-                if c > reset_end and c in s.lanes[lane]:
+                if c > self.reset_end and c in s.lanes[lane]:
                     self.arrive(c, lane, s.lanes[lane][c])
             self.status[port + 1] = [
                 (self.state[lane] == ALIGNED) | (self.usable_hold[lane]
@@ -195,8 +197,10 @@ class Model:
         aligned = [False] * LANES
         for lane in range(LANES):
             active = bool(mask >> lane & 1)
-            if votes >> lane & 1 and self.state[lane] == ALIGNED:
-                self.lose_after(c - 2, lane)
+            # A lane that lost alignment alone after the judged read still takes the vote
+            if votes >> lane & 1 and (self.state[lane] == ALIGNED
+                                       or self.alone.get(lane, -1) > c):
+                self.lose_after(c - 2, lane, self.state[lane] != ALIGNED)
             if pulses >> lane & 1 and lane in self.vote_losses:
                 self.vote_losses.discard(lane)
                 self.count(strobe, lane, LOSSES, active)
@@ -210,6 +214,7 @@ class Model:
                         read_ok[lane] = True
                 else:
                     self.count(strobe, lane, LOSSES, active)
+                    self.alone[lane] = strobe
                     self.flush(lane)
             elif (self.state[lane] == WAIT and sch and sch[1] and sch[6] == 0
                   and fifo and fifo[0][0] <= c - 2):
@@ -220,13 +225,15 @@ class Model:
         if sch:
             self.word(c, sch, mask, values, read_ok, aligned)
 
-    def lose_after(self, judged, lane):
+    def lose_after(self, judged, lane, late=False):
         """The lane is lost right after read cycle judged: it hunts the words that arrived from
-        then on. The word read one cycle later has left, but its counts are withdrawn."""
+        then on. The word read one cycle later has left, but its counts are withdrawn. A late lane
+        has already lost alignment alone, which counted, so the vote counts nothing."""
         c = judged + 2
         pulse = c + SCH_OFFSET + 3
-        before = list(self.fifo[lane])
-        kept = [item for item in before if item[0] >= judged]
+        before = [] if late else list(self.fifo[lane])
+        kept = [(a, self.s.lanes[lane][a]) for a in range(max(judged, self.reset_end + 1), c)
+                if a in self.s.lanes[lane]]
         while kept and not (kept[0][1] >> 56 == MARKER and kept[0][1] >> 55 & 1):
             kept.pop(0)
         self.fifo[lane] = deque(kept)
@@ -244,9 +251,13 @@ class Model:
                 self.count(c + 1 + 3, lane, LOSSES)
                 self.override[(pulse, lane)] = 0
                 self.late_check[lane] = pulse
+        alone = None if late or replaced else self.alone_before_pulse(c, lane, before)
         for cycle in range(c + 3, pulse + 1):
-            self.override.setdefault((cycle, lane), self.status[c + 2][lane])
-        if not replaced:
+            shown = self.status[c + 2][lane] if alone is None or cycle <= alone else 0
+            self.override.setdefault((cycle, lane), shown)
+        if alone is not None:
+            self.count(alone, lane, LOSSES)
+        elif not (replaced or late):
             self.vote_losses.add(lane)
         out = judged + 1 + SCH_OFFSET + OUT_OFFSET
         item = self.expected.get(out)
@@ -257,6 +268,28 @@ class Model:
                 self.increments.remove((out, lane, CRC_ERRORS))
         if self.event is not None:
             self.event["usable"][lane] = False
+
+    def alone_before_pulse(self, c, lane, before):
+        """Strobe cycle on which the lane, had it stayed aligned, would lose alignment alone before
+        its pulse (on strobe c + 5): an empty read, an overflow or a failed word 0 of a slot not
+        at bunch 0. None if it would not, or if it would first read a bunch-0 word 0."""
+        fifo = deque(before)
+        for read in range(c, c + 3):
+            sch = self.s.sch.get(read + SCH_OFFSET)
+            if sch and sch[1] and sch[6] == 0:
+                return None
+            if not (fifo and fifo[0][0] <= read - 2):
+                return read + SCH_OFFSET
+            value = fifo.popleft()[1]
+            if sch and sch[1]:
+                active = bool(MASK[sch[4]] >> lane & 1)
+                if active and not header_good(value, sch[6], sch[5]):
+                    return read + SCH_OFFSET + 1
+            if read in self.s.lanes[lane]:
+                fifo.append((read, self.s.lanes[lane][read]))
+                if len(fifo) > DEPTH:
+                    return read + 3
+        return None
 
     def arrive(self, c, lane, value):
         fifo = self.fifo[lane]
@@ -271,6 +304,7 @@ class Model:
                 sch = self.s.sch.get(c + 1 + SCH_OFFSET)
                 mask = MASK[sch[4]] if sch else self.mask_hold
                 self.count(c + 3, lane, LOSSES, bool(mask >> lane & 1))
+                self.alone[lane] = c + 3
             self.flush(lane)
 
     def word(self, c, sch, mask, values, read_ok, aligned):
@@ -384,7 +418,8 @@ def build(seed):
         faults[(7, 0, lane)] = "counts"
     for lane in (1, 7, 8, 10, 11):
         faults[(8, 0, lane)] = "counts"
-    s.schedule(range(0, 11), faults)
+    faults[(11, 32, 11)] = "marker"
+    s.schedule(range(0, 13), faults)
 
     # Skews: the window edges on alternate lanes, swapped after the reset
     skews1 = [2 if lane % 2 == 0 else 28 for lane in range(LANES)]
@@ -433,7 +468,12 @@ def build(seed):
     # Lane 9 at orbit 8 and lane 12 at orbit 10 hear no vote, so word 0 fails its check
     slip(14, 9, 1)
     slip(12, 10, 1)
-    s.send(skews2, switch, s.crossing(11, 0), lost2)
+    # Lanes that lose the last words of orbit 11 read an empty FIFO while the BC0 header of orbit
+    # 12 arrives: lanes 1, 3 and 5 at skew 2 on the CRC word, lane 7 (skew 3) one word earlier,
+    # lane 9 (skew 5) three and lane 13 (skew 27) twenty-five words earlier
+    for lane, words in ((1, 1), (3, 1), (5, 1), (7, 2), (9, 4), (13, 26)):
+        slip(lane, 12, words)
+    s.send(skews2, switch, s.crossing(13, 0), lost2)
 
     # Vote pulses judge the word strobed five cycles before them
     def vote(orbit, bunch, word, lane):
@@ -467,6 +507,16 @@ def build(seed):
     vote(7, 32, 70, 1)          # in step, skew 2, the check two cycles before the pulse
     vote(7, 32, 67, 10)         # two ahead, pulse on the word 0 read
     vote(8, 32, 69, 14)         # one ahead, word 0 failed before the pulse
+    # Empty reads between the judged word and the pulse of orbit 11. The lane hunts from the
+    # judged read, so it keeps the BC0 header that arrived just before its empty read. Lane 1
+    # hears no pulse and drops that header.
+    vote(11, 32, 69, 3)         # empty read 2 after the judged read, BC0 word 0 read 2 before the pulse
+    vote(11, 32, 67, 5)         # empty read 4 after, pulse on the BC0 word 0 read
+    vote(11, 32, 68, 7)         # empty read 2 after, BC0 word 0 read 1 before the pulse
+    vote(11, 32, 64, 9)         # empty read 4 after, pulse 3 cycles before the BC0 word 0 read
+    vote(11, 32, 45, 13)        # empty read 1 after, pulse long before the BC0 word 0 read
+    # Lane 11 fails word 0 of the next slot between its judged word and the pulse
+    vote(11, 24, 70, 11)
 
     s.resets.update(range(0, 4))
     s.resets.update(range(reset_at, reset_at + 4))
@@ -483,7 +533,7 @@ def build(seed):
     final = s.crossing(5, 14)
     for offset, address in enumerate(addresses):
         s.reads[final + offset] = address
-    for orbit in (7, 8, 9, 10):
+    for orbit in (7, 8, 9, 10, 12):
         last = s.crossing(orbit, 20)
         for offset, address in enumerate(addresses):
             s.reads[last + offset] = address
@@ -494,7 +544,14 @@ def build(seed):
         start = s.crossing(orbit, 0)
         for cycle in range(start - 2, start + 12):
             s.reads[cycle] = STAT_BASE + 8 * lane + index
-    cycles = s.crossing(11, 0) + 40
+    # Every cycle where a loss between the judged word and the pulse counts or shows
+    last_slot = s.crossing(11, 32)
+    for first, last, lane, index in ((0, 9, 11, LOSSES), (10, 16, 11, STATUS),
+                                     (44, 54, 13, LOSSES), (62, 72, 9, LOSSES),
+                                     (72, 84, 3, STATUS), (84, 90, 5, LOSSES)):
+        for cycle in range(last_slot + first, last_slot + last):
+            s.reads[cycle] = STAT_BASE + 8 * lane + index
+    cycles = s.crossing(13, 0) + 40
     return s, cycles
 
 
