@@ -133,7 +133,14 @@ Deviations and weaknesses
 - A lane that loses alignment by itself (an empty read or a FIFO overflow)
   between the judged word and the vote pulse counts that loss when it happens
   and hunts from there. A BC0 header that arrived in between is dropped, so the
-  lane realigns one orbit later than the model. No test reaches this.
+  lane realigns one orbit later than the model. The four
+  ``test-top-gapless-vote_bc0_then_missing_skew<S>`` tests fail on it: lane 4 is
+  voted out on word 49 of slot 170, its BC0 header for slot 171 arrives 5 - S
+  cycles later, and its next read finds the FIFO empty. The frame of slot 171
+  shows lane 4 not usable. ``vote_missing_then_bc0`` and
+  ``vote_late_then_bc0``, where the header arrives after the empty read, pass.
+  The overflow has no test, because an aligned lane gives a word on every cycle
+  and takes at most one, so its FIFO cannot fill while it stays aligned.
 - The cycle on which a ``LANE_STAT`` count or status changes after a loss is
   checked by ``test-lnk`` only, because the core cycle that samples a register
   read is not visible at the ports. The held realign, lanes two and three words

@@ -278,6 +278,29 @@ module tb_ctp
     u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
   endtask
 
+  // Lane 4 is voted out on word 49 of slot 170 and reads its FIFO empty before the vote is known,
+  // while the BC0 header of slot 171 arrives. It hunts from the judged read, so it must align on
+  // that header with a single loss.
+  localparam int WINDOW_JUDGED = 49;
+
+  task automatic vote_window(input int skew, input string order);
+    u_lanes.use_event(GAPLESS_LAST, "full", 705);
+    u_lanes.set_skew(4, skew);
+    u_lanes.rows_outside(GAPLESS_LAST, 4, WINDOW_JUDGED - 3);
+    u_lanes.expect_lane(GAPLESS_LAST, 4, "vote", WINDOW_JUDGED);
+    u_lanes.expect_window(GAPLESS_LAST, 4, order);
+    u_lanes.expect_lane(GAPLESS_LAST + 1, 4, "usable", 0);
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, HEADER_ERRORS));
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
+  endtask
+
+  // The lane loses the last skew - 1 words of slot 170, so the BC0 header arrives 5 - skew cycles
+  // after the judged read and the next read finds only that header, too new to be read
+  task automatic bc0_then_missing(input int skew);
+    vote_window(skew, "header_first");
+    u_lanes.silence(GAPLESS_LAST, 4, DIRECTED_CRC_WORD + 2 - skew, skew - 1);
+  endtask
+
   // A gapless test is named lead<L>_skew<S>_vote<J>, with _badtag or _badlength for a bad header.
   // The fields are split by hand, because $sscanf takes an underscore as part of a number.
   task automatic gapless_test(input string name, output bit found);
@@ -358,6 +381,23 @@ module tb_ctp
       // gap puts the vote pulse well ahead of the BC0 read, so the lane is already hunting there.
       "misaligned_before_bc0": slipped_before_bc0(3);
       "misaligned_before_bc0_last4": slipped_before_bc0(4);
+
+      // Gapless vote windows, the header first at every cycle that leaves room for the empty read
+      "vote_bc0_then_missing_skew2": bc0_then_missing(2);
+      "vote_bc0_then_missing_skew3": bc0_then_missing(3);
+      "vote_bc0_then_missing_skew4": bc0_then_missing(4);
+      "vote_bc0_then_missing_skew5": bc0_then_missing(5);
+
+      // At skew 2 a word lost or one cycle late two words after the judged one empties the FIFO
+      // a cycle before the header arrives
+      "vote_missing_then_bc0": begin
+        vote_window(2, "loss_first");
+        u_lanes.silence(GAPLESS_LAST, 4, WINDOW_JUDGED + 2, 1);
+      end
+      "vote_late_then_bc0": begin
+        vote_window(2, "loss_first");
+        u_lanes.delay_words(GAPLESS_LAST, 4, WINDOW_JUDGED + 2, 1);
+      end
 
       default: begin
         bit found;

@@ -113,6 +113,12 @@ module tb_lane_bfm
     if (plan_file != 0) $fdisplay(plan_file, "expect %0d %0d %0s %0d", index, lane, state, word);
   endtask
 
+  // The lane's own empty read and a BC0 header arrival both fall between its judged read and the
+  // vote; order is header_first or loss_first
+  task automatic expect_window(input int index, input int lane, input string order);
+    if (plan_file != 0) $fdisplay(plan_file, "window %0d %0d %0s", index, lane, order);
+  endtask
+
   // A statistic read at a crossing, checked against the model's count on that cycle
   task automatic expect_stat(input int crossing, input logic [15:0] addr);
     if (plan_file != 0) $fdisplay(plan_file, "stat %0d 0x%04h", crossing, addr);

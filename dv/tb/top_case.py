@@ -16,7 +16,7 @@ def cycle_of(item, lock_cycle):
 
 def read_plan(path):
     """Skews, lane faults, event kinds and lane states that a directed test lists."""
-    plan = {"skew": {}, "faults": [], "events": {}, "expect": [], "stats": []}
+    plan = {"skew": {}, "faults": [], "events": {}, "expect": [], "stats": [], "windows": []}
     with open(path) as handle:
         for line in handle:
             fields = line.split()
@@ -33,6 +33,8 @@ def read_plan(path):
             elif fields[0] == "expect":
                 plan["expect"].append((int(fields[1]), int(fields[2]), fields[3],
                                        int(fields[4])))
+            elif fields[0] == "window":
+                plan["windows"].append((int(fields[1]), int(fields[2]), fields[3]))
             elif fields[0] == "stat":
                 plan["stats"].append({"crossing": int(fields[1]), "op": "stat",
                                       "addr": fields[2]})
@@ -90,6 +92,44 @@ def check_lanes(model, expectations):
     return failures
 
 
+def check_windows(model, expectations):
+    """Confirms that a lane voted out reads an empty FIFO, and receives a BC0 header, after its
+    judged read and before the vote is known.
+
+    The order is header_first when the header arrives before the empty read and loss_first when
+    it arrives after it.
+    """
+    failures = 0
+    for index, lane, order in expectations:
+        seq = model.events[index].seq if index < len(model.events) else None
+        windows = [window for window in model.vote_windows
+                   if window.seq == seq and window.lane == lane]
+        if not windows:
+            print("FAIL plan: event %d lane %d is not voted out" % (index, lane))
+            failures += 1
+            continue
+        window = windows[0]
+        print("event %d lane %d: judged read on cycle %d, vote known on cycle %d, own empty read "
+              "on cycle %s, BC0 header arrivals on cycles %s"
+              % (index, lane, window.judged, window.known, window.empty_read,
+                 " ".join(str(cycle) for cycle in window.headers) or "none"))
+        loss = window.empty_read
+        if loss is None or not window.judged < loss < window.known:
+            print("FAIL plan: event %d lane %d expected its own empty read between the judged "
+                  "read and the vote" % (index, lane))
+            failures += 1
+            continue
+        headers = [cycle for cycle in window.headers if cycle < window.known]
+        inside = [cycle for cycle in headers
+                  if (cycle < loss if order == "header_first" else cycle > loss)]
+        if not inside:
+            print("FAIL plan: event %d lane %d expected a BC0 header %s its empty read and "
+                  "before the vote" % (index, lane,
+                                       "before" if order == "header_first" else "after"))
+            failures += 1
+    return failures
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the files of one top-level case")
     parser.add_argument("case")
@@ -130,7 +170,7 @@ def main(argv=None):
             item.update(op="r", data=value, mask=0xFFFFFFFF)
             print("statistic 0x%04x at crossing %s: %d" % (int(str(item["addr"]), 0),
                                                          item.get("crossing"), value))
-    if plan and check_lanes(model, plan["expect"]):
+    if plan and check_lanes(model, plan["expect"]) + check_windows(model, plan["windows"]):
         return 1
     run.write_files(scenario, model, args.folder)
 

@@ -7,6 +7,7 @@ from .config import ADDR_CHIP_STAT, ADDR_COMMIT, ADDR_LANE_STAT, ADDR_STAT_CLEAR
 CYCLES_PER_BX = 9
 DESKEW_DEPTH = 32
 ARRIVE_MIN = 2
+VOTE_DELAY = 5              # the vote is known this many cycles after the judged word is read
 SEQ_MASK = 0xFFFF
 EVENT_COUNT_MASK = 0xFFFFFF
 
@@ -99,6 +100,42 @@ class Lane:
         return None
 
 
+@dataclass
+class VoteWindow:
+    """The cycles of a vote loss from the judged read to the cycle on which the vote is known.
+
+    A lane declared misaligned hunts from its judged read on, so nothing here changes the
+    model's results. The FIFO as it stood at the judged read is read on, to show what the lane
+    meets while the vote is pending: its own empty read and the BC0 headers that arrive. It
+    cannot overflow, because it takes at most one word and gives one on every cycle.
+    """
+    lane: int
+    seq: int
+    judged: int                                     # cycle of the judged read
+    queued: deque
+    empty_read: int = None                          # cycle of the lane's own empty read
+    headers: list = field(default_factory=list)     # arrival cycles of BC0 headers
+
+    @property
+    def known(self):
+        return self.judged + VOTE_DELAY
+
+    def read(self, cycle):
+        if self.empty_read is not None or not self.judged < cycle <= self.known:
+            return
+        if self.queued and self.queued[0][0] <= cycle - ARRIVE_MIN:
+            self.queued.popleft()
+        else:
+            self.empty_read = cycle
+
+    def arrive(self, cycle, value):
+        if not self.judged <= cycle <= self.known:
+            return
+        if is_bc0_header(value):
+            self.headers.append(cycle)
+        self.queued.append((cycle, value))
+
+
 # The old orbit's last slot end is counted from its own gap, which equals the spec's e when
 # that orbit started at bunch 0
 def transition_gap(old, new, old_length, last_end):
@@ -142,6 +179,7 @@ class Chip:
         self.orbits = []        # (orbit, cycle of bunch 0, gap, epoch)
         self.banks = []         # (cycle of bunch 0, orbit, active Config)
         self.stat_reads = []    # (cycle, address, value) of the stimulus probes
+        self.vote_windows = []
         self.reset()
 
     def reset(self):
@@ -266,6 +304,9 @@ class Chip:
         if index is None:
             return
         for number in event.front.step(index, reads):
+            if event.front.lanes[number].disagreements >= frontend.DISAGREE_LIMIT:
+                self.vote_windows.append(VoteWindow(number, event.seq, cycle,
+                                                    deque(self.lanes[number].fifo)))
             self.lanes[number].flush()
             self.stats.alignment_losses[number] += 1
         if index == 9 * event.p - 1:
@@ -376,9 +417,16 @@ class Chip:
 
             if self.locked:
                 self.read_lanes(cycle)
+            pending = [window for window in self.vote_windows[-LANES:]
+                       if window.judged <= cycle <= window.known]
+            for window in pending:
+                window.read(cycle)
 
             for number, lane in enumerate(self.lanes):
                 value = stimulus.lanes[number].get(cycle)
+                for window in pending:
+                    if window.lane == number and value is not None:
+                        window.arrive(cycle, value)
                 if value is not None and lane.arrive(cycle, value):
                     lane.flush()
                     self.count_loss(number)

@@ -346,6 +346,38 @@ def chip_lane_faults():
     assert first.header.usable == 0xFFFF and first.header.error_lanes == 0
 
 
+def vote_window_run(skew, fault):
+    """Lane 4 voted out on word 49 of slot 170, the last of an orbit of 171 slots, with the
+    given fault on its later words."""
+    case = {"config": {"p": 6, "orbit_length": 1026, "latency": 126}, "crossings": 1040,
+            "skew": [2] * 16,
+            "events": [{"kind": "empty"}] * 170 + [{"kind": "full", "seed": 705}]}
+    plan = {"skew": {4: skew},
+            "faults": [dict(event=170, lane=4, kind="garbage", word=46, cycles=1),
+                       dict(fault, event=170, lane=4)]}
+    scenario = stimulus.build(case, plan)
+    model = chip.run(scenario.stimulus)
+    window, = model.vote_windows
+    assert (window.lane, window.seq, window.known) == (4, 170, window.judged + 5)
+    assert window.judged == model.events[170].start + 49
+    # The lane hunts from the judged read, so it aligns on the header of slot 171 and the empty
+    # read before the vote counts nothing
+    assert model.events[171].result.usable0 >> 4 & 1
+    assert model.stats.alignment_losses[4] == 1
+    return window
+
+
+@check
+def vote_window_empty_read_and_bc0():
+    # Skew 3 without the last two words: the header arrives, then the next read finds it too new
+    window = vote_window_run(3, dict(kind="down", word=52, cycles=2))
+    assert window.headers == [window.judged + 2] and window.empty_read == window.judged + 3
+
+    # Skew 2 with word 51 one cycle late: the empty read comes first
+    window = vote_window_run(2, dict(kind="late", word=51, cycles=1))
+    assert window.empty_read == window.judged + 2 and window.headers == [window.judged + 3]
+
+
 @check
 def chip_mode_change():
     model = chip.run(stimulus.build(run.load_case("mode_change")).stimulus)
