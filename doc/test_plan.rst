@@ -466,6 +466,16 @@ Top level
        (``TOP_GAPLESS`` in ``dv/tb/tb.mk``)
      - ``vote_hold_seen``, ``vote_redirect_seen``, ``vote_two_ahead_seen``,
        ``vote_relost_seen``, ``vote_double_loss_seen``
+   * - a lane voted out on word 49 of the last slot that reads its FIFO empty
+       before the vote is known, while the BC0 header of the next slot arrives
+       (before the empty read at each of the four cycles that leave room for
+       it, and after an empty read from a missing or a late word). The lane
+       must align on that header with one alignment loss. The plan run fails
+       unless the model shows the empty read and the header arrival between the
+       judged read and the vote.
+     - ``test-top-gapless-vote_bc0_then_missing_skew2`` to ``_skew5``,
+       ``-vote_missing_then_bc0``, ``-vote_late_then_bc0``
+     - none, the frames and the lane statistics are compared
 
 Register copies
 ~~~~~~~~~~~~~~~
