@@ -80,6 +80,14 @@ cycle. The header check and the 64-bit CRC step (a constant XOR matrix, at most
 52 terms and six XOR levels per bit) follow the RAM read. T_max takes two stages,
 and ``m_lnk`` leaves four cycles after the read strobe.
 
+The row vote's pulse comes five cycles after the judged read, so each lane keeps
+four cycles of pointer history and hunts the entries written since that read,
+which a pop does not erase. Every arriving word is written, also while a lane
+hunts. A lane that loses alignment by itself within those cycles holds the BC0
+header among its last four words and may align on it at a bunch-0 word 0. That
+alignment stands only if the pulse comes, and it is hidden from the status until
+then. Without a pulse the lane falls back to the hunt from its loss.
+
 Unpacker
 --------
 

@@ -130,17 +130,13 @@ Deviations and weaknesses
   32 IDs above it has one) and on event spacing for its seed and end state,
   which holds two events; an assertion fires if either is broken, and there is
   no fallback path.
-- A lane that loses alignment by itself (an empty read or a FIFO overflow)
-  between the judged word and the vote pulse counts that loss when it happens
-  and hunts from there. A BC0 header that arrived in between is dropped, so the
-  lane realigns one orbit later than the model. The four
-  ``test-top-gapless-vote_bc0_then_missing_skew<S>`` tests fail on it: lane 4 is
-  voted out on word 49 of slot 170, its BC0 header for slot 171 arrives 5 - S
-  cycles later, and its next read finds the FIFO empty. The frame of slot 171
-  shows lane 4 not usable. ``vote_missing_then_bc0`` and
-  ``vote_late_then_bc0``, where the header arrives after the empty read, pass.
-  The overflow has no test, because an aligned lane gives a word on every cycle
-  and takes at most one, so its FIFO cannot fill while it stays aligned.
+- A lane that loses alignment by itself on an empty read holds a BC0 header
+  among its last four words for four cycles, in case a vote pulse for an
+  earlier word follows. When no pulse comes and a second BC0 header arrived in
+  the three cycles after the loss, a bunch-0 word 0 read in those four cycles
+  does not align the lane on the second header, and it aligns one orbit later
+  than the specification says. It takes two BC0 headers within four words of
+  one lane, and no test has it.
 - The cycle on which a ``LANE_STAT`` count or status changes after a loss is
   checked by ``test-lnk`` only, because the core cycle that samples a register
   read is not visible at the ports. The held realign, lanes two and three words

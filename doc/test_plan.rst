@@ -141,6 +141,12 @@ Lanes (lnk)
    * - loss declared by the row vote, with the lane put back on its judged word
      - ``test-lnk``
      - ``vote_realigned_seen``, ``vote_rewind_seen``
+   * - a lane that loses alignment by itself between the judged word and the
+       pulse: empty reads with a BC0 header arriving before them, the pulse
+       before, on and after the bunch-0 word 0 read, a failed word 0 of a slot
+       not at bunch 0, and the same empty read without a pulse
+     - ``test-lnk``, ``test-top-gapless-vote_*``
+     - ``vote_late_seen``, ``tentative_kept_seen``, ``tentative_undo_seen``
    * - a lane lost in mid-event and on each of the last three words of its
        packet
      - ``test-top-directed-lost_mid``, ``-misaligned_last1`` to ``_last3``,
@@ -475,7 +481,7 @@ Top level
        judged read and the vote.
      - ``test-top-gapless-vote_bc0_then_missing_skew2`` to ``_skew5``,
        ``-vote_missing_then_bc0``, ``-vote_late_then_bc0``
-     - none, the frames and the lane statistics are compared
+     - ``vote_late_seen``, ``tentative_kept_seen``
 
 Register copies
 ~~~~~~~~~~~~~~~
@@ -927,6 +933,9 @@ These cases have no test, or their point was not hit in the runs above:
   fills a hunting lane's FIFO. It was hit at the top level only, by
   ``directed-late_bc0`` and by lanes that kept sending through the core reset of
   ``rdo_resets``.
+- No test overflows the FIFO of an aligned lane, and we found no stimulus that
+  can. An aligned lane pops a word on every cycle, a lane delivers at most one,
+  and a lane aligns only while its FIFO is not full.
 - ``vote_rewind_seen``, ``cover_spacing_error`` and ``cover_end_beside_group``
   were hit by their unit tests only. ``vote_realigned_seen`` and
   ``vote_hold_seen`` are hit at the top level by the ``test-top-gapless-*``
