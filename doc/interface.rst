@@ -409,10 +409,12 @@ discarded.
 * A lane that loses alignment by itself (an empty read, an overflow or a failed
   header) after the judged word and before the vote is known counts that loss
   and shows as not aligned when it happens. That count stands for the vote's
-  loss. The lane still hunts from the judged word, and a header that it failed
-  in between counts no header error and no word. A realignment that only the
-  vote gives shows from the cycle after the vote is known, and a loss of it
-  before then is counted when the vote is known.
+  loss. The lane still hunts from the judged word, so a header whose failed
+  check was that loss counts no header error and no word. If the hunt realigns
+  the lane before the vote is known, the lane shows as aligned from the cycle
+  after the vote is known, and a loss of that alignment before then (a failed
+  check of the header it realigned on, for example) is counted when the vote is
+  known.
 
 A lane takes part in an event (is usable) from word 0 if it is active, aligned
 and its header passes. It stays usable until it loses alignment.

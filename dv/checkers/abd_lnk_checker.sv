@@ -192,7 +192,8 @@ module abd_lnk_lane_checker (
     input logic       count_loss,
     input logic       stat_aligned,
     input logic [1:0] realign_late,
-    input logic       lost_since
+    input logic       lost_since,
+    input logic       tentative_count
 );
 
   localparam logic [1:0] STATE_HUNT = 2'd0;
@@ -324,6 +325,9 @@ module abd_lnk_lane_checker (
   tentative_undo_seen :
   cover property (undo);
 
+  tentative_relost_seen :
+  cover property (tentative_count);
+
   // COVER POINTS
   cover_empty_read :
   cover property (@(posedge clk) disable iff (rst) empty_read);
@@ -410,5 +414,6 @@ bind abd_lnk_lane abd_lnk_lane_checker u_checker (
     .count_loss(count_loss),
     .stat_aligned(stat_aligned),
     .realign_late(realign_at[3:2]),
-    .lost_since(lost_since)
+    .lost_since(lost_since),
+    .tentative_count(tentative_count)
 );

@@ -153,6 +153,7 @@ class Model:
         self.usable_hold = [False] * LANES
         self.vote_losses = set()
         self.alone = {}        # lane -> strobe cycle of its last loss without a vote
+        self.vote_only = {}    # lane -> pulse cycle up to which its realignment is the vote's
 
     def flush(self, lane):
         self.fifo[lane].clear()
@@ -255,6 +256,8 @@ class Model:
         for cycle in range(c + 3, pulse + 1):
             shown = self.status[c + 2][lane] if alone is None or cycle <= alone else 0
             self.override.setdefault((cycle, lane), shown)
+        if late or alone is not None:
+            self.vote_only[lane] = pulse
         if alone is not None:
             self.count(alone, lane, LOSSES)
         elif not (replaced or late):
@@ -329,6 +332,9 @@ class Model:
                 if active and not good:
                     header_error[lane] = True
                     late = self.late_check.get(lane)
+                    # A realignment that only the vote gives loses nothing until the vote is known
+                    if late is None and self.vote_only.get(lane, -1) > c + 3:
+                        late = self.vote_only[lane]
                     if late is None:
                         # Seen from the cycle after the check, also within a vote's wait
                         self.count(c + 3, lane, LOSSES)
@@ -419,6 +425,9 @@ def build(seed):
     for lane in (1, 7, 8, 10, 11):
         faults[(8, 0, lane)] = "counts"
     faults[(11, 32, 11)] = "marker"
+    # BC0 headers of orbit 12 that lanes 1 and 3 hold only because a vote may still come
+    for lane in (1, 3):
+        faults[(12, 0, lane)] = "counts"
     s.schedule(range(0, 13), faults)
 
     # Skews: the window edges on alternate lanes, swapped after the reset
@@ -509,8 +518,8 @@ def build(seed):
     vote(8, 32, 69, 14)         # one ahead, word 0 failed before the pulse
     # Empty reads between the judged word and the pulse of orbit 11. The lane hunts from the
     # judged read, so it keeps the BC0 header that arrived just before its empty read. Lane 1
-    # hears no pulse and drops that header.
-    vote(11, 32, 69, 3)         # empty read 2 after the judged read, BC0 word 0 read 2 before the pulse
+    # hears no pulse and drops that header, whose check fails.
+    vote(11, 32, 69, 3)         # as lane 1, but the pulse comes after that header has failed
     vote(11, 32, 67, 5)         # empty read 4 after, pulse on the BC0 word 0 read
     vote(11, 32, 68, 7)         # empty read 2 after, BC0 word 0 read 1 before the pulse
     vote(11, 32, 64, 9)         # empty read 4 after, pulse 3 cycles before the BC0 word 0 read
@@ -548,7 +557,7 @@ def build(seed):
     last_slot = s.crossing(11, 32)
     for first, last, lane, index in ((0, 9, 11, LOSSES), (10, 16, 11, STATUS),
                                      (44, 54, 13, LOSSES), (62, 72, 9, LOSSES),
-                                     (72, 84, 3, STATUS), (84, 90, 5, LOSSES)):
+                                     (72, 81, 3, LOSSES), (81, 90, 3, STATUS)):
         for cycle in range(last_slot + first, last_slot + last):
             s.reads[cycle] = STAT_BASE + 8 * lane + index
     cycles = s.crossing(13, 0) + 40
