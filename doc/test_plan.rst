@@ -144,9 +144,11 @@ Lanes (lnk)
    * - a lane that loses alignment by itself between the judged word and the
        pulse: empty reads with a BC0 header arriving before them, the pulse
        before, on and after the bunch-0 word 0 read, a failed word 0 of a slot
-       not at bunch 0, and the same empty read without a pulse
+       not at bunch 0, a held BC0 header that fails its check before the pulse,
+       and the same empty read and failing header without a pulse
      - ``test-lnk``, ``test-top-gapless-vote_*``
-     - ``vote_late_seen``, ``tentative_kept_seen``, ``tentative_undo_seen``
+     - ``vote_late_seen``, ``tentative_kept_seen``, ``tentative_undo_seen``,
+       ``tentative_relost_seen``
    * - a lane lost in mid-event and on each of the last three words of its
        packet
      - ``test-top-directed-lost_mid``, ``-misaligned_last1`` to ``_last3``,

@@ -257,8 +257,7 @@ module abd_lnk_lane #(
 
   // A pulse judges the lane's alignment unless a deferred header error has already ended it. A
   // lane that lost alignment since the judged read takes the pulse as well: one that realigned on
-  // the header and lost it again counts it, and any other moves its hunt back to that read. The
-  // pulse is the last input to every decision, so that it only selects between results.
+  // the header and lost it again counts it, and any other moves its hunt back to that read.
   wire pulse_takes = aligned ? !deferred_reg || behind_at[1] : lost_since;
   wire vote_kill = misaligned && pulse_takes;
   wire relost = vote_kill && !aligned && |realign_at[HISTORY-1:2];
@@ -292,7 +291,8 @@ module abd_lnk_lane #(
 
   // Stages holding words of the old event are cleared; a realigned lane keeps the new event's
   // words, which were read from the realigning read on. A fallback clears the words read on the
-  // tentative alignment.
+  // tentative alignment. The pulse only selects between the two, because it arrives late in the
+  // cycle and its path runs on through the usable flags to T_max.
   wire window_end = tentative_reg[HISTORY-1];
   wire kill_check = misaligned ? pulse_takes && !(|realign_at[HISTORY-1:1]) : window_end;
   wire kill_usable = misaligned ? pulse_takes && !(|realign_at[HISTORY-1:2]) : window_end;

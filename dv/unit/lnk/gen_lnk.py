@@ -12,7 +12,9 @@ The status word shows what the unit has learned: a lane lost by a vote reads as 
 cycle after its pulse, and a lane whose header fails until the cycle after its check (strobe + 1).
 A lane that read a BC0 header a word early and fails the word 0 check before the pulse that
 realigns it counts that loss at the check, in place of the vote's, and reads as lost on the pulse
-cycle. The header it realigns on is then checked on the pulse cycle.
+cycle. The header it realigns on is then checked on the pulse cycle. A lane that loses alignment
+alone between its judged word and its pulse counts that loss when it happens, and the pulse adds
+none; a realignment that only the pulse keeps reads as lost until the cycle after the pulse.
 """
 
 import argparse
