@@ -128,10 +128,13 @@ Deviations and weaknesses
   32 IDs above it has one) and on event spacing for its seed and end state,
   which holds two events; an assertion fires if either is broken, and there is
   no fallback path.
-- A lane that loses alignment by itself (an empty read or a FIFO overflow)
-  between the judged word and the vote pulse counts that loss when it happens
-  and hunts from there. A BC0 header that arrived in between is dropped, so the
-  lane realigns one orbit later than the model. No test reaches this.
+- A lane that loses alignment by itself on an empty read holds a BC0 header
+  among its last four words for four cycles, in case a vote pulse for an
+  earlier word follows. When no pulse comes and a second BC0 header arrived in
+  the three cycles after the loss, a bunch-0 word 0 read in those four cycles
+  does not align the lane on the second header, and it aligns one orbit later
+  than the specification says. It takes two BC0 headers within four words of
+  one lane, and no test has it.
 - The cycle on which a ``LANE_STAT`` count or status changes after a loss is
   checked by ``test-lnk`` only, because the core cycle that samples a register
   read is not visible at the ports. The held realign, lanes two and three words

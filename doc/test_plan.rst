@@ -142,6 +142,14 @@ Lanes (lnk)
    * - loss declared by the row vote, with the lane put back on its judged word
      - ``test-lnk``
      - ``vote_realigned_seen``, ``vote_rewind_seen``
+   * - a lane that loses alignment by itself between the judged word and the
+       pulse: empty reads with a BC0 header arriving before them, the pulse
+       before, on and after the bunch-0 word 0 read, a failed word 0 of a slot
+       not at bunch 0, a held BC0 header that fails its check before the pulse,
+       and the same empty read and failing header without a pulse
+     - ``test-lnk``, ``test-top-gapless-vote_*``
+     - ``vote_late_seen``, ``tentative_kept_seen``, ``tentative_undo_seen``,
+       ``tentative_relost_seen``
    * - a lane lost in mid-event and on each of the last three words of its
        packet
      - ``test-top-directed-lost_mid``, ``-misaligned_last1`` to ``_last3``,
@@ -477,6 +485,16 @@ Top level
        (``TOP_GAPLESS`` in ``dv/tb/tb.mk``)
      - ``vote_hold_seen``, ``vote_redirect_seen``, ``vote_two_ahead_seen``,
        ``vote_relost_seen``, ``vote_double_loss_seen``
+   * - a lane voted out on word 49 of the last slot that reads its FIFO empty
+       before the vote is known, while the BC0 header of the next slot arrives
+       (before the empty read at each of the four cycles that leave room for
+       it, and after an empty read from a missing or a late word). The lane
+       must align on that header with one alignment loss. The plan run fails
+       unless the model shows the empty read and the header arrival between the
+       judged read and the vote.
+     - ``test-top-gapless-vote_bc0_then_missing_skew2`` to ``_skew5``,
+       ``-vote_missing_then_bc0``, ``-vote_late_then_bc0``
+     - ``vote_late_seen``, ``tentative_kept_seen``
 
 Register copies
 ~~~~~~~~~~~~~~~
@@ -930,6 +948,9 @@ These cases have no test, or their point was not hit in the runs above:
   fills a hunting lane's FIFO. It was hit at the top level only, by
   ``directed-late_bc0`` and by lanes that kept sending through the core reset of
   ``rdo_resets``.
+- No test overflows the FIFO of an aligned lane, and we found no stimulus that
+  can. An aligned lane pops a word on every cycle, a lane delivers at most one,
+  and a lane aligns only while its FIFO is not full.
 - ``vote_rewind_seen``, ``cover_spacing_error`` and ``cover_end_beside_group``
   were hit by their unit tests only. ``vote_realigned_seen`` and
   ``vote_hold_seen`` are hit at the top level by the ``test-top-gapless-*``
