@@ -79,8 +79,8 @@ Tests
    * - ``test-latency``
      - the smallest passing L by bisection on the two latency cases
    * - ``make formal``
-     - the derandomizer with the packetizer, nothing lost or duplicated, at a
-       reduced size
+     - the readout proofs at reduced sizes and the APB handshake proofs, as
+       listed in the interface specification (readout proofs, APB transfers)
    * - ``make soak-readout``
      - rdo alone in ``tb_rdo_soak`` with model frames and towers, 2,000
        throttled Poisson L1As per case at P = 6, 12 and 24 under heavy
@@ -102,8 +102,9 @@ to full), ``mode_change``, ``resets``, ``showers_p6``,
 ``rdo_ignore_throttle``, ``rdo_resync``, ``rdo_resets``, ``rdo_commit_inflight``,
 the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
 ``rdo_depth15`` and ``rdo_l1a_latency1000``, and ``trees_random``,
-``trees_saturate``, ``trees_commit``, ``towers_full_p24`` and ``towers_p6``. The
-directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
+``trees_saturate``, ``trees_commit``, ``towers_full_p24`` and ``towers_p6``, and
+the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
+``apb_pclk_div32`` (``clk``/32, the slowest supported). The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
 ``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``.
 
@@ -141,6 +142,14 @@ Lanes (lnk)
    * - loss declared by the row vote, with the lane put back on its judged word
      - ``test-lnk``
      - ``vote_realigned_seen``, ``vote_rewind_seen``
+   * - a lane that loses alignment by itself between the judged word and the
+       pulse: empty reads with a BC0 header arriving before them, the pulse
+       before, on and after the bunch-0 word 0 read, a failed word 0 of a slot
+       not at bunch 0, a held BC0 header that fails its check before the pulse,
+       and the same empty read and failing header without a pulse
+     - ``test-lnk``, ``test-top-gapless-vote_*``
+     - ``vote_late_seen``, ``tentative_kept_seen``, ``tentative_undo_seen``,
+       ``tentative_relost_seen``
    * - a lane lost in mid-event and on each of the last three words of its
        packet
      - ``test-top-directed-lost_mid``, ``-misaligned_last1`` to ``_last3``,
@@ -404,14 +413,24 @@ Readout, throttle and APB (rdo)
      - ``test-rdo-readout``, ``test-top-rdo_burst``
      - ``cover_record_waits``
    * - APB access during a core reset completes with PSLVERR
-     - ``test-rdo``, ``test-top-rdo_resets``
+     - ``test-rdo``, ``test-top-rdo_resets``, ``test-top-apb_pclk_equal``,
+       ``test-top-apb_pclk_div32``
      - ``cover_apb_in_core_reset``
    * - APB reset cutting an access (``CUT_SEEN``, ``CUT_APPLIED``)
-     - ``test-rdo``, ``test-top-resets``
+     - ``test-rdo``, ``test-top-resets``, ``test-top-apb_pclk_equal``,
+       ``test-top-apb_pclk_div32``
      - ``cover_apb_cut``
    * - access in the first cycle after each reset ends
-     - ``test-rdo``, ``test-top-resets``, ``test-top-rdo_resets``
+     - ``test-rdo``, ``test-top-resets``, ``test-top-rdo_resets``, and at both
+       ends of the ``pclk`` range ``test-top-apb_pclk_equal`` and
+       ``test-top-apb_pclk_div32``
      - ``cover_access_after_apb_reset``, ``cover_access_after_core_reset``
+   * - PREADY within five ``pclk`` periods plus ten ``clk`` periods of the
+       setup phase, for ``pclk`` from ``clk`` down to ``clk``/32
+     - ``handshake:prove``, ``handshake:div4`` and ``handshake:div32`` of
+       ``make formal``; ``ready_within_bound`` in every test with rdo, at
+       ``pclk`` equal to ``clk``, 100 MHz and ``clk``/32
+     - ``handshake:cover`` (a wait of 15 cycles at ``pclk`` equal to ``clk``)
 
 Top level
 ---------
@@ -466,6 +485,16 @@ Top level
        (``TOP_GAPLESS`` in ``dv/tb/tb.mk``)
      - ``vote_hold_seen``, ``vote_redirect_seen``, ``vote_two_ahead_seen``,
        ``vote_relost_seen``, ``vote_double_loss_seen``
+   * - a lane voted out on word 49 of the last slot that reads its FIFO empty
+       before the vote is known, while the BC0 header of the next slot arrives
+       (before the empty read at each of the four cycles that leave room for
+       it, and after an empty read from a missing or a late word). The lane
+       must align on that header with one alignment loss. The plan run fails
+       unless the model shows the empty read and the header arrival between the
+       judged read and the vote.
+     - ``test-top-gapless-vote_bc0_then_missing_skew2`` to ``_skew5``,
+       ``-vote_missing_then_bc0``, ``-vote_late_then_bc0``
+     - ``vote_late_seen``, ``tentative_kept_seen``
 
 Register copies
 ~~~~~~~~~~~~~~~
@@ -919,6 +948,9 @@ These cases have no test, or their point was not hit in the runs above:
   fills a hunting lane's FIFO. It was hit at the top level only, by
   ``directed-late_bc0`` and by lanes that kept sending through the core reset of
   ``rdo_resets``.
+- No test overflows the FIFO of an aligned lane, and we found no stimulus that
+  can. An aligned lane pops a word on every cycle, a lane delivers at most one,
+  and a lane aligns only while its FIFO is not full.
 - ``vote_rewind_seen``, ``cover_spacing_error`` and ``cover_end_beside_group``
   were hit by their unit tests only. ``vote_realigned_seen`` and
   ``vote_hold_seen`` are hit at the top level by the ``test-top-gapless-*``

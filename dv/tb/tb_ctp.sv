@@ -5,9 +5,10 @@ module tb_ctp
 ;
 
   localparam int CLK_HALF_PS = 1389;  // 360 MHz
-  localparam int PCLK_HALF_PS = 5000;  // 100 MHz, 3.6 core cycles per APB cycle
+  localparam int PCLK_PS = 10000;  // 100 MHz, 3.6 core cycles, unless the case sets pclk_ps
   localparam int PCLK_OFFSET_PS = 1733;
-  localparam int RESET_CYCLES = 32;  // covers the four APB cycles of the first APB reset
+  localparam int RESET_CYCLES = 32;  // at least, and longer than the first APB reset
+  localparam int APB_RESET_CYCLES = 8;  // shortest APB reset in core cycles
   localparam int WATCHDOG_CYCLES = 20000;  // past the end of the run
   localparam int APB_POLL_TRIES = 200;
   localparam int APB_LEAD = 12;  // cycles ahead of the model's write cycle
@@ -19,20 +20,24 @@ module tb_ctp
   logic rst;
   logic presetn;
   int cycle;  // index of the next rising edge of clk, 0 being the first with rst low
+  int pclk_half_ps = PCLK_PS / 2;
+  int reset_cycles = RESET_CYCLES;
 
   initial begin
     clk = 1'b0;
     forever #(CLK_HALF_PS) clk = ~clk;
   end
 
+  // The half period comes from the case and is never zero
   initial begin
     pclk = 1'b0;
     #(PCLK_OFFSET_PS);
-    forever #(PCLK_HALF_PS) pclk = ~pclk;
+    /* verilator lint_off ZERODLY */
+    forever #(pclk_half_ps) pclk = ~pclk;
+    /* verilator lint_on ZERODLY */
   end
 
   initial begin
-    cycle = -RESET_CYCLES;
     rst = 1'b1;
     presetn = 1'b0;
   end
@@ -278,6 +283,29 @@ module tb_ctp
     u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
   endtask
 
+  // Lane 4 is voted out on word 49 of slot 170 and reads its FIFO empty before the vote is known,
+  // while the BC0 header of slot 171 arrives. It hunts from the judged read, so it must align on
+  // that header with a single loss.
+  localparam int WINDOW_JUDGED = 49;
+
+  task automatic vote_window(input int skew, input string order);
+    u_lanes.use_event(GAPLESS_LAST, "full", 705);
+    u_lanes.set_skew(4, skew);
+    u_lanes.rows_outside(GAPLESS_LAST, 4, WINDOW_JUDGED - 3);
+    u_lanes.expect_lane(GAPLESS_LAST, 4, "vote", WINDOW_JUDGED);
+    u_lanes.expect_window(GAPLESS_LAST, 4, order);
+    u_lanes.expect_lane(GAPLESS_LAST + 1, 4, "usable", 0);
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, HEADER_ERRORS));
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
+  endtask
+
+  // The lane loses the last skew - 1 words of slot 170, so the BC0 header arrives 5 - skew cycles
+  // after the judged read and the next read finds only that header, too new to be read
+  task automatic bc0_then_missing(input int skew);
+    vote_window(skew, "header_first");
+    u_lanes.silence(GAPLESS_LAST, 4, DIRECTED_CRC_WORD + 2 - skew, skew - 1);
+  endtask
+
   // A gapless test is named lead<L>_skew<S>_vote<J>, with _badtag or _badlength for a bad header.
   // The fields are split by hand, because $sscanf takes an underscore as part of a number.
   task automatic gapless_test(input string name, output bit found);
@@ -358,6 +386,23 @@ module tb_ctp
       // gap puts the vote pulse well ahead of the BC0 read, so the lane is already hunting there.
       "misaligned_before_bc0": slipped_before_bc0(3);
       "misaligned_before_bc0_last4": slipped_before_bc0(4);
+
+      // Gapless vote windows, the header first at every cycle that leaves room for the empty read
+      "vote_bc0_then_missing_skew2": bc0_then_missing(2);
+      "vote_bc0_then_missing_skew3": bc0_then_missing(3);
+      "vote_bc0_then_missing_skew4": bc0_then_missing(4);
+      "vote_bc0_then_missing_skew5": bc0_then_missing(5);
+
+      // At skew 2 a word lost or one cycle late two words after the judged one empties the FIFO
+      // a cycle before the header arrives
+      "vote_missing_then_bc0": begin
+        vote_window(2, "loss_first");
+        u_lanes.silence(GAPLESS_LAST, 4, WINDOW_JUDGED + 2, 1);
+      end
+      "vote_late_then_bc0": begin
+        vote_window(2, "loss_first");
+        u_lanes.delay_words(GAPLESS_LAST, 4, WINDOW_JUDGED + 2, 1);
+      end
 
       default: begin
         bit found;
@@ -527,6 +572,13 @@ module tb_ctp
 
     u_reader.open_case(ok);
     if (!ok) $fatal(1, "case files missing");
+
+    // The first core reset lasts at least five APB cycles, so that it covers the first APB reset
+    // and the APB side sees it at any pclk. Both are set before the first clock edge.
+    if (u_reader.pclk_ps > 0) pclk_half_ps = u_reader.pclk_ps / 2;
+    reset_cycles = (10 * pclk_half_ps + 2 * CLK_HALF_PS - 1) / (2 * CLK_HALF_PS);
+    if (reset_cycles < RESET_CYCLES) reset_cycles = RESET_CYCLES;
+    cycle = -reset_cycles;
     u_reader.read_lane_settings(ok);
     if (!ok) $fatal(1, "lane settings unreadable");
     u_fc.configure(u_reader.case_dir, ok);
@@ -560,6 +612,7 @@ module tb_ctp
              u_scoreboard.expected.size());
 
     repeat (4) @(posedge pclk);
+    while (cycle < APB_RESET_CYCLES - reset_cycles) @(posedge pclk);
     presetn <= 1'b1;
     while (cycle < 0) @(negedge clk);
     rst = 1'b0;
