@@ -7,7 +7,8 @@
 # make pnr-report        one row per finished or failed run in $(BUILD)/pnr
 # make pnr-tree UNIT=<unit> [PART=<module>]
 #                        the same run up to CTS without hold repair, in $(BUILD)/pnr/<name>_tree,
-#                        and the insertion delay of its clock leaves
+#                        and the insertion delay of its clock leaves (PNR_RESUME=1 keeps a copy of a
+#                        placed run there)
 # Units past 40,000 cells are laid out at a reduced size of the same RTL, set through the unit's
 # parameters (the flow's VERILOG_TOP_PARAMS, a list of name and value). syn/README.rst gives each
 # size and why it was chosen.
@@ -107,7 +108,7 @@ pnr-tree: PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)_tree
 pnr-tree:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr-tree: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "FAIL pnr-tree: no unit $(UNIT)"; exit 1; }
-	@rm -rf $(PNR_WORK); mkdir -p $(PNR_WORK)
+	@$(if $(PNR_RESUME),,rm -rf $(PNR_WORK);) mkdir -p $(PNR_WORK)
 	@echo "TREE  $(PNR_TOP) ($(if $(PNR_PARAMS),$(PNR_PARAMS),full size)), log in $(PNR_WORK)/flow.log"
 	@TMPDIR=/tmp timeout $(PNR_TIMEOUT) $(PNR_FLOW) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=0 \
 	  $(if $(PNR_UTILIZATION),CORE_UTILIZATION=$(PNR_UTILIZATION)) SKIP_CTS_REPAIR_TIMING=1 cts \
