@@ -49,11 +49,12 @@ PNR_UTILIZATION_hst_smooth_window := 25
 PNR_HALO_rdo_readout := 6 6
 PNR_UTILIZATION_rdo_readout := 25
 # A unit whose own clock tree is deeper than the 200 ps of the constraints takes the source latency
-# of its inputs from its own tree, at most the smallest register leaf of make pnr-tree at the same
-# size and settings. A neighbouring unit on the chip's balanced tree launches from flops whose clock
-# arrives no earlier. out's register leaves measured 477.4 to 536.0 ps at WC, and the clock pins of
-# its RAM macros, on a tree of their own, 268.6 ps.
-PNR_IO_LATENCY_out := 470
+# of its inputs from its own tree, at most the smallest leaf insertion delay at WC that make pnr-tree
+# gives at the same size and settings, because a neighbouring unit on the chip's balanced tree
+# launches from a leaf no earlier. The smallest leaves are RAM macro clock pins: 413.7 ps in out
+# and 453.6 ps in the readout part, whose register leaves start at 489.2 and 503.3 ps.
+PNR_IO_LATENCY_out := 410
+PNR_IO_LATENCY_rdo_readout := 450
 PNR_TIMEOUT ?= 10800
 # PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
 # detailed route the kernel killed for memory. Its runtime adds the time of the run before.

@@ -1,4 +1,4 @@
-# Clock insertion delay after CTS at WC with placement parasitics. The smallest register leaf bounds
+# Clock insertion delay after CTS with placement parasitics. The smallest register leaf at WC bounds
 # the source latency of a unit's inputs (PNR_IO_LATENCY in syn/pnr.mk).
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 4_1_cts.odb 4_cts.sdc
@@ -27,4 +27,7 @@ if {$count == 0} {
 puts [format "register leaves %d, insertion %.1f to %.1f ps, smallest at %s" $count $low $high $low_pin]
 
 # EVERY LEAF, MACROS INCLUDED
-report_clock_latency -clocks clk -digits 1
+foreach scene {WC BC} {
+  puts "corner $scene"
+  report_clock_latency -clocks clk -scenes $scene -digits 1
+}
