@@ -8,30 +8,28 @@ Sign-off steps not complete
 ---------------------------
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
-  either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu and acc (at their layout
-  sizes), hst's slice modules, merge and smoothing window, and rdo's APB slave, register file,
-  pointer table, acceptance part, statistics, frame writer, tower writer and ring. The
-  requirements' layout check is not met, because these did not:
+  either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu, acc and out (at their layout
+  sizes), hst's slice modules, merge and smoothing window, and
+  rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part,
+  frame writer, tower writer and ring.
+  The requirements' layout check is not met, because these did not:
 
-  - out failed twice in hold repair at CTS, which reached its buffer limit with -226.5 ps left at
-    its registered inputs. Its clock tree is far deeper than the 200 ps that the constraints
-    assume for a neighbouring unit's tree.
-  - The readout part of rdo did not get past CTS in three runs. Its 16 RAM macros abut at their
-    halos and leave channels without rows, where the tie cells of their pins and then two leaf
-    clock buffers were put, so detailed placement failed. Allowing a larger displacement fixed
-    the ties, but the detailed placement inside CTS takes no such setting, and rows kept in the
-    channels broke the power grid. Its best figure is +618.4 ps of setup slack after placement.
-  - The detailed route of hst's row engine (``abd_hst_engine``) was still running when these
-    figures were taken, so it has no routed figure. It had no setup or hold failure after global
-    routing.
-  - rdo's part with the cycle counter and the multiplexers of the active L1A latency and
-    throttle depth (``abd_rdo_timing``) has not been laid out. rdo's register file (now with
-    copies of only the port fields each unit reads) and statistics part (now merging its answer
-    into the units' answer) have not been laid out again since those changes.
+  - The detailed route of hst's row engine (``abd_hst_engine``) has not finished, in two sets of
+    runs. In the third the kernel killed it at 6.2 GiB beside gate-level builds, and it was then
+    left out so that out and the readout part could route alone. After global routing it had
+    +583.1 ps of setup slack and +30.3 ps of hold slack.
+  - The detailed route of rdo's readout part has not finished. The kernel killed it twice
+    beside other jobs, and its third start had not finished when these figures were taken. After
+    global routing it had +179.6 ps of setup slack and +30.1 ps of hold slack, with its inputs
+    timed from 450 ps.
 
-  acc's detailed route took 19.9 GiB alone at four threads, after the kernel had killed it twice
-  beside other jobs, so it cannot run beside anything else here. The figures of every run are in
-  ``syn/README.rst`` (Layout).
+  lnk's layout is of commit a6468ab, and its lane logic has changed since (the hunt of a lane that
+  loses alignment by itself before its vote is known). It has not been laid out again. The
+  layouts of sed, unp, clu and bdt are of RTL whose unused configuration input ports have since
+  been removed. Their synthesized netlists at the layout sizes are the same (bdt's proved equal
+  by Yosys), and they were not laid out again. acc's detailed route took 19.9 GiB alone at four
+  threads and out's 15.1 GiB, so neither can run beside anything else here. The figures of every
+  run are in ``syn/README.rst`` (Layout).
 - The layout sizes are larger than planned and some break the rule of two of every slice. The
   smallest size of acc that keeps two of each has 45,625 cells, above the 40,000 at which a
   block may be reduced, because every lane carries the full moment and sum widths. hst at 13 phi
@@ -44,10 +42,7 @@ Sign-off steps not complete
   one middle compare level instead of two, bdt's score sum folds to one adder at two trees, and
   acc's sort, prefix and route networks are one level deep.
 - Every part is laid out with its ports held to the 800 ps budgets, so no wire between hst's
-  slices, between rdo's parts or from a store's read port is in any layout. The hst slices were
-  run while every slice registered its own controls. The controls now arrive
-  registered from ``abd_hst_engine`` and ``abd_hst_smooth_window``, and the slices were not laid
-  out again.
+  slices, between rdo's parts or from a store's read port is in any layout.
 - The reduced sizes were checked with Verilator lint and slang only. No unit testbench was run at
   a reduced size, because the testbenches and the model are written for the chip's widths. At
   full size, Yosys proved the parameterized unp, twr (its top with a stub slot, and the slot),
@@ -58,30 +53,20 @@ Sign-off steps not complete
   one before (``equiv_simple`` and ``equiv_induct``, registers matched by name) at 13 phi bins
   and 2 records per cycle only, with the RAM simulation model in place of the macros.
 - Core inputs are timed from a virtual clock whose 200 ps source latency stands for the clock
-  tree of a neighbouring unit. It is a single estimate: the tree of tfc measured 183 to 206 ps and
-  that of out about 450 ps, so a large block still needs hold buffers on its inputs. acc needed
-  9,920 after CTS, and out's hold repair reached its buffer limit.
-- The synthesized netlist of the full chip has not passed a whole-chip case. It does not fit a
-  flat build here: Icarus needs about 9.5 KB per cell and Verilator about 23 KB per cell
-  instance, for 5.7 million cells. A hierarchical Verilator build of all twelve netlists was not
-  tried: its first process holds the whole design, and it held 6.1 GB with hst's netlist alone.
-  ``make gate-smoke-split`` builds each unit netlist as a library of its own, so no process holds
-  more than one unit. It passed with the tfc and twr netlists of commit 3c4a339 together in the
-  otherwise RTL chip, and has not run with all twelve and the glue netlist, which we estimate at
-  about 3.3 hours of library builds (``dv/gate/README.rst``).
-  ``make gate-smoke GATE_SMOKE_UNITS=<unit>`` puts one unit's netlist into the otherwise RTL chip
-  instead, verilated as hierarchical blocks without the bound checkers and started from random
-  values in two-state Verilator, not from X. On the netlists of commit cc6d0f6 it passes for all
-  twelve units, one at a time, and tfc and twr (commit 3c4a339) passed together in
-  ``gate-smoke-split``. The failures of lnk, unp
-  and rdo on netlists of commit 1aceeee came from Verilator's evaluation of the library's flop
-  UDP, which let a flop take its neighbour's new value on the same edge. The build now uses a
-  nonblocking flop model (``dv/gate/verilator_cells.v``), and replays in Icarus showed those
-  three netlists equal to their RTL on the smoke stimulus. The passes on the netlists of commit
-  cc6d0f6 came before the build set the sequence number of Verilator's block wrappers to zero
-  (Verilator 5.052 leaves it without an initial value, and a wrapper keeps the newer of its
-  combinational and clocked results by it), so they may rest on memory that started at zero.
-  Only tfc and twr have passed ``gate-smoke`` again since.
+  tree of a neighbouring unit. It is a single estimate: the tree of tfc measured 183 to 206 ps,
+  and a large block still needs hold buffers on its inputs (acc needed 9,920 after CTS). out and
+  the readout part take 410 ps and 450 ps from the smallest leaves of their own trees
+  (``make pnr-tree``), which are RAM macro clock pins at WC. Their register leaves start 75 ps
+  and 50 ps later. The source latency is the same at BC, where the trees are faster (out's
+  smallest leaf is 268.5 ps there), so hold at BC is checked against a later launch than a
+  neighbouring unit would give.
+- The synthesized netlist of the whole chip passed one whole-chip case, the smoke case
+  (``make gate-smoke-split``, twelve unit libraries and the glue netlist of main's RTL). It runs in
+  two-state Verilator from random initial values, without the bound checkers and without cell
+  delays, and it is the only case run on the netlist. ``make gate-smoke GATE_SMOKE_UNITS=<unit>``
+  (one unit netlist in the otherwise RTL chip) and ``make gate-reset`` (Icarus, from X) were last
+  run on the netlists of commit cc6d0f6 and earlier, and the benches of ``gate-reset`` were
+  changed for the narrower configuration ports without being run on a netlist.
 
 Failing tests and missed coverage
 ---------------------------------
@@ -107,14 +92,14 @@ Deviations and weaknesses
 - hst's scatter and row accumulate stage (a 32-way select and a 22-bit
   saturating add) and its smoothing stage (the 13-term phi sum and the r/z
   kernel after the store's read port) are not split. Each sits in a slice module
-  (``abd_hst_scatter_bin``, ``abd_hst_smooth_bin``) that met 360 MHz alone at WC
-  before placement (+1,074.3 ps and +363.1 ps), measured before their controls
-  were registered and not run again.
+  (``abd_hst_scatter_bin``, ``abd_hst_smooth_bin``). Laid out whole on main's RTL,
+  with their controls arriving registered, they meet 360 MHz with +727.6 ps and
+  +42.3 ps of setup slack at WC, the smoothing slice with little margin.
 - Hierarchical synthesis maps a repeated slice once only because read_slang
   runs with ``--disable-instance-caching=false``, which its authors mark as
   experimental. Its known failure is an elaboration error, not a wrong netlist.
   The netlists of all twelve units, synthesized this way, passed ``make gate-smoke`` one at a
-  time on commit cc6d0f6.
+  time on commit cc6d0f6, and together in ``make gate-smoke-split`` on main's RTL.
 - Reset crosses kept modules with more than 64 loads in the joined chip before
   placement (444 loads in 309 instances on commit cc6d0f6), and it is untimed
   before placement. No other net of the joined chip does. Its buffer tree is
@@ -135,6 +120,20 @@ Deviations and weaknesses
   does not align the lane on the second header, and it aligns one orbit later
   than the specification says. It takes two BC0 headers within four words of
   one lane, and no test has it.
+- A vote pulse that lands on the cycle on which a deferred word 0 header error takes effect, and
+  does not realign the lane, leaves the lane hunting from the error rather than from the judged
+  word. No test reaches this cycle.
+- The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
+  word (49 of the last slot of an orbit). They check the frames and the loss and header error
+  counts, but not the cycle on which the loss is counted, the status bits or the word and packet
+  counts of ``LANE_STAT``.
+- An APB reset shorter than the eight ``clk`` cycles that the specification asks for can leave
+  the core finishing the cut access when the next request arrives. The request is then never
+  taken and PREADY never comes. The handshake proof assumes the minimum, and no test breaks it.
+- At ``pclk`` of ``clk``/32 the core samples a statistics register read about 100 cycles before
+  the testbench logs the read, outside the 64-cycle window of the readout check, so
+  ``test-top-apb_pclk_div32`` reads the readout statistics only while they are steady. The
+  whole-chip cases run one phase of ``pclk`` against ``clk``; the proofs cover every phase.
 - The cycle on which a ``LANE_STAT`` count or status changes after a loss is
   checked by ``test-lnk`` only, because the core cycle that samples a register
   read is not visible at the ports. The held realign, lanes two and three words

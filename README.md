@@ -58,25 +58,19 @@ is not built, missed or weak is listed in `doc/known_issues.rst`.
 ## Status
 
 Every feature of the requirements is built and runs at the top level, and `make test`, `lint`,
-`elab`, `coverage`, `formal` and `mutants` run in CI. Release 1.0 is not declared yet, because
-its sign-off steps outside CI are not complete:
+`elab`, `coverage`, `formal` and `mutants` run in CI. The synthesized netlist of the whole chip
+passed the smoke case word for word in `make gate-smoke-split` (twelve unit libraries and the
+glue netlist, on main's RTL). The joined chip meets 360 MHz at the slow corner before placement
+without `repair_design`, whose run did not end within its 90-minute limit on the 5.7 million
+cells.
 
-- `make pnr` has routed tfc whole, twr, sed, lnk, unp, bdt, prp, clu and acc at their layout
-  sizes, hst's slice modules, merge and smoothing window, and rdo's APB slave, register file,
-  pointer table, acceptance part, statistics, frame writer, tower writer and ring, each with no
-  DRC violation and no negative slack at either corner. out fails hold repair at CTS at its
-  registered inputs, the readout part of rdo fails detailed placement between its abutted RAM
-  macros, the detailed route of hst's row engine had not finished, and rdo's own top is in no
-  part.
-- The synthesized netlist of the full chip has not passed a whole-chip case, because it does not
-  fit a flat simulator build here. `make gate-smoke-split` builds each unit netlist as a library
-  of its own, so that the whole chip fits, and has passed with the tfc and twr netlists together
-  in the otherwise RTL chip but has not run with all twelve. Put one at a time into the RTL chip,
-  each of the twelve unit netlists of commit cc6d0f6 passed the smoke case word for word, and
-  each leaves reset with every control output known in Icarus.
-- The joined chip meets 360 MHz at the slow corner before placement only without
-  `repair_design`, which did not end within its 90-minute limit on the 5.7 million cells.
-
+Release 1.0 is not declared yet, because the layout sign-off is not complete. `make pnr` has
+routed every unit at its layout size and every part of hst and rdo, each with no DRC violation
+and no negative slack at either corner,
+except hst's row engine and rdo's readout part, whose detailed routes have not finished
+on this machine beside the other jobs. Both reached global routing with positive setup and
+hold slack.
+lnk's layout is of RTL older than its last change to the lane logic.
 `doc/known_issues.rst` gives each of these with its best figure.
 
 ## Measured results
@@ -86,22 +80,22 @@ produced it, and the last column gives the requirement or goal it is held agains
 
 | figure | make target | result | target |
 |---|---|---|---|
-| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 with the same figures | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
+| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 (main's RTL) with the same figures | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
 | smallest L with every word matching | `make test-latency` | L_MIN = 115 at P = 6 and 12 (114 fails at both), on commits 96ceec5 and a418ca6 | at most 126 |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB | 1 LSB |
 | widths against double precision | `make test-prp` | worst error 1 LSB | 2 LSB |
 | worst clu FIFO occupancy | `make test-clu` | 51 of 96 words | no cell lost |
 | readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 23 readout cases, with no lost, duplicated, refused or overflow record where the sender obeys throttle | every word and the throttle of every crossing |
-| throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5, and `make soak-readout` passed again on a418ca6 with 1,548, 584 and 245 L1As held back by throttle; `make throttle-duty` was not run again); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
+| throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5, and `make soak-readout` passed again on a418ca6 and on d85a5f4, main's RTL, with 1,548, 584 and 245 L1As held back by throttle; `make throttle-duty` was not run again); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
 | readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
 | APB wait for PREADY | `make formal` (handshake:prove, div4, div32), `make test` (test-top-apb_pclk_equal, _div32) | proved by PDR: at most 15 wait cycles for any `pclk` from `clk` down to `clk`/32, drifting, and every handshake step within its edge count; at most 7 at `clk`/4 and 5 at `clk`/32; the cover reaches 15 at `pclk` equal to `clk`; both whole-chip cases pass with the bound asserted | PREADY within 5 `pclk` plus 10 `clk` periods of the setup phase |
 | deliberate test bugs | `make mutants` | 40 rows; 36 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
 | line, branch and cover point coverage | `make coverage` | lines 99.79% (3,847 of 3,855; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,029 of 2,032, each RTL branch counted once; lcov's count per instance 97.05%), 68 of 68 cover points, on commits a418ca6, f212b48 and 244804b | 90%, every cover point |
 | full-chip synthesis and timing | `make synth`, `make synth-timing SYN_REPAIR=0` | 5,692,540 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit); only reset crosses kept modules with more than 64 loads; commit cc6d0f6, see `syn/README.rst` | 360 MHz at the slow corner |
-| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on the RTL of commit 96ceec5 (lnk on 894eed1, tfc on cc6d0f6), which for every unit is main's RTL; see `syn/README.rst` | 360 MHz at WC |
-| layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +978.7 ps at WC, hold +14.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu and acc at their layout sizes (22,048 to 56,291 cells, worst setup +440.4 ps at WC, worst hold +1.0 ps at BC); hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, frame writer and tower writer whole and its ring at the frame ring's width. Not met: out (hold repair at CTS reached its buffer limit with -226.5 ps left), rdo's readout part (detailed placement failed in CTS between its abutted macros); not finished: hst's row engine (detailed route still running); see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
+| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on the RTL of commit 96ceec5 (lnk on 894eed1, tfc on cc6d0f6). Since then nine units lost configuration input ports that drove nothing, rdo's register copies were narrowed and lnk's lane logic changed, and of these only lnk was timed again (+433.3 ps at WC); see `syn/README.rst` | 360 MHz at WC |
+| layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 56,291 cells, worst setup +344.1 ps at WC in out, worst hold +1.0 ps at BC in prp), out with its inputs timed from 410 ps, the smallest leaf of its own tree; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. Not finished: hst's row engine and rdo's readout part (detailed route; both positive after global routing). lnk's layout is of commit a6468ab, before its lane logic changed; see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of commit cc6d0f6 (hst: 14.1 GB in Icarus, alone on the machine); see `dv/gate/README.rst` | every control output known |
-| synthesized netlist in a whole-chip case | `make gate-smoke GATE_SMOKE_UNITS=<unit>`, `make gate-smoke-split` | the full chip does not fit a flat build (about 9.5 KB per cell in Icarus and 23 KB per cell instance in Verilator, for 5.7 million cells), and a hierarchical build of all twelve was not tried (its first Verilator process held 6.1 GB with hst's netlist alone, and the twelve netlists hold about 300 MB); one unit netlist of commit cc6d0f6 at a time in the RTL chip: all twelve pass word for word; `make gate-smoke-split`, which builds each unit netlist as a library of its own, passed with the tfc and twr netlists of commit 3c4a339 together in the RTL chip and has not run on all twelve; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
+| synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the twelve unit netlists and the glue netlist of main's RTL, each unit built as a library of its own (11,446 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case word for word: 476 words in 28 frames and six readout packets of 446 words; two-state Verilator from random initial values, no bound checkers and no cell delays; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
 | CI wall time | `.ci/run` | 1,994 s from a clean checkout of commit 244804b with an empty HOME, every target passing, held to four cores and four jobs beside three layout routes; 794 s with eight jobs on commit f212b48 beside one Icarus gate-level check | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
@@ -136,7 +130,8 @@ the readout soak runs (`make soak-readout` alone runs the latter),
 `make test-latency` measures L_MIN, `make throttle-duty` prints the throttle
 table, `make synth [UNIT=<unit>]` synthesizes and times the chip or one unit,
 `make pnr UNIT=<unit> [PART=<module>]` lays out a unit at its layout size (or
-one of its modules whole) and `make pnr-report` prints one row per layout run,
+one of its modules whole), `make pnr-report` prints one row per layout run and
+`make pnr-tree UNIT=<unit>` prints the clock insertion delays after CTS,
 `make gate-reset GATE_UNIT=<unit>` checks a unit netlist from X through reset
 in Icarus, `make gate-smoke [GATE_SMOKE_UNITS=<units>]` plays the smoke
 case on the synthesized netlists in Verilator, and `make gate-smoke-split
