@@ -72,10 +72,10 @@ Failing tests and missed coverage
 ---------------------------------
 
 No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. The
-``.ci/run`` from a clean checkout of commit 244804b, as that of f212b48 before it, passed the 84 tests of
+``.ci/run`` from a clean checkout of commit a1af997 passed the 92 tests of
 ``make test`` with 0 failures, 40 mutant rows with none surviving unproved, and
-``make coverage`` gave lines 99.79% (3,847 of 3,855), branches 99.85% (2,029 of
-2,032, each RTL branch counted once) and 68 of 68 cover points. The eight unhit
+``make coverage`` gave lines 99.79% (3,889 of 3,897), branches 99.85% (2,060 of
+2,063, each RTL branch counted once) and 72 of 72 cover points. The eight unhit
 lines are ``level_count`` in ``rtl/out/abd_out_energy_sum.v``, a constant
 function that only elaboration calls, like those excluded in
 ``dv/tests/coverage_exclusions.vlt``; it is not excluded. The rule for counting

@@ -90,13 +90,13 @@ produced it, and the last column gives the requirement or goal it is held agains
 | readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
 | APB wait for PREADY | `make formal` (handshake:prove, div4, div32), `make test` (test-top-apb_pclk_equal, _div32) | proved by PDR: at most 15 wait cycles for any `pclk` from `clk` down to `clk`/32, drifting, and every handshake step within its edge count; at most 7 at `clk`/4 and 5 at `clk`/32; the cover reaches 15 at `pclk` equal to `clk`; both whole-chip cases pass with the bound asserted | PREADY within 5 `pclk` plus 10 `clk` periods of the setup phase |
 | deliberate test bugs | `make mutants` | 40 rows; 36 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
-| line, branch and cover point coverage | `make coverage` | lines 99.79% (3,847 of 3,855; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,029 of 2,032, each RTL branch counted once; lcov's count per instance 97.05%), 68 of 68 cover points, on commits a418ca6, f212b48 and 244804b | 90%, every cover point |
+| line, branch and cover point coverage | `make coverage` | lines 99.79% (3,889 of 3,897; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,060 of 2,063, each RTL branch counted once; lcov's count per instance 97.13%), 72 of 72 cover points, on commit a1af997 | 90%, every cover point |
 | full-chip synthesis and timing | `make synth`, `make synth-timing SYN_REPAIR=0` | 5,692,540 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit); only reset crosses kept modules with more than 64 loads; commit cc6d0f6, see `syn/README.rst` | 360 MHz at the slow corner |
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on the RTL of commit 96ceec5 (lnk on 894eed1, tfc on cc6d0f6). Since then nine units lost configuration input ports that drove nothing, rdo's register copies were narrowed and lnk's lane logic changed, and of these only lnk was timed again (+433.3 ps at WC); see `syn/README.rst` | 360 MHz at WC |
 | layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 56,291 cells, worst setup +344.1 ps at WC in out, worst hold +1.0 ps at BC in prp), out with its inputs timed from 410 ps, the smallest leaf of its own tree; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. Not finished: hst's row engine and rdo's readout part (detailed route; both positive after global routing). lnk's layout is of commit a6468ab, before its lane logic changed; see `syn/README.rst` | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of commit cc6d0f6 (hst: 14.1 GB in Icarus, alone on the machine); see `dv/gate/README.rst` | every control output known |
 | synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the twelve unit netlists and the glue netlist of main's RTL, each unit built as a library of its own (11,446 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case word for word: 476 words in 28 frames and six readout packets of 446 words; two-state Verilator from random initial values, no bound checkers and no cell delays; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
-| CI wall time | `.ci/run` | 1,994 s from a clean checkout of commit 244804b with an empty HOME, every target passing, held to four cores and four jobs beside three layout routes; 794 s with eight jobs on commit f212b48 beside one Icarus gate-level check | 30 minutes |
+| CI wall time | `.ci/run` | 1,829 s from a clean checkout of commit a1af997 with an empty HOME, every target passing (92 tests), held to four cores beside two layout routes and gate-level library builds; 794 s with eight jobs on commit f212b48 beside one Icarus gate-level check | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
 once, with up to eight jobs each, and runs `make coverage` on the data of
