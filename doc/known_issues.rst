@@ -12,16 +12,10 @@ Sign-off steps not complete
   sizes), hst's slice modules, merge and smoothing window, and
   rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part,
   frame writer, tower writer and ring.
-  The requirements' layout check is not met, because these did not:
-
-  - The detailed route of hst's row engine (``abd_hst_engine``) has not finished, in two sets of
-    runs. In the third the kernel killed it at 6.2 GiB beside gate-level builds, and it was then
-    left out so that out and the readout part could route alone. After global routing it had
-    +583.1 ps of setup slack and +30.3 ps of hold slack.
-  - The detailed route of rdo's readout part has not finished. The kernel killed it twice
-    beside other jobs, and its third start had not finished when these figures were taken. After
-    global routing it had +179.6 ps of setup slack and +30.1 ps of hold slack, with its inputs
-    timed from 450 ps.
+  hst's row engine (``abd_hst_engine``) and rdo's readout part have now routed with no DRC
+  violation, no unrouted net and no negative slack at WC and BC (``make pnr``; figures in
+  ``syn/README.rst``). The engine's run directory from its resumed route was not kept on this
+  machine; its figures were read from ``make pnr-report`` before that.
 
   lnk's layout is of commit a6468ab, and its lane logic has changed since (the hunt of a lane that
   loses alignment by itself before its vote is known). It has not been laid out again. The
