@@ -9,13 +9,11 @@ Sign-off steps not complete
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
   either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu, acc and out (at their layout
-  sizes), hst's slice modules, merge and smoothing window, and
+  sizes), hst's slice modules, merge, smoothing window and row engine, and
   rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part,
-  frame writer, tower writer and ring.
-  hst's row engine (``abd_hst_engine``) and rdo's readout part have now routed with no DRC
-  violation, no unrouted net and no negative slack at WC and BC (``make pnr``; figures in
-  ``syn/README.rst``). The engine's run directory from its resumed route was not kept on this
-  machine; its figures were read from ``make pnr-report`` before that.
+  frame writer, tower writer, ring and readout part (figures in ``syn/README.rst``). The row
+  engine's run folder was not kept on this machine; its figures were read from
+  ``make pnr-report`` before it was lost.
 
   lnk's layout is of commit a6468ab, and its lane logic has changed since (the hunt of a lane that
   loses alignment by itself before its vote is known). It has not been laid out again. The

@@ -67,8 +67,7 @@ cells.
 Release 1.0 is not declared yet, because the layout sign-off is not complete. `make pnr` has
 routed every unit at its layout size and every part of hst and rdo, each with no DRC violation
 and no negative slack at either corner,
-hst's row engine and rdo's readout part included (both routed on main's RTL). lnk's layout is of
-commit a6468ab, before its lane logic changed, and has not been laid out again on main's RTL.
+hst's row engine and rdo's readout part included (both laid out on main's RTL).
 lnk's layout is of RTL older than its last change to the lane logic.
 `doc/known_issues.rst` gives each of these with its best figure.
 
