@@ -15,9 +15,7 @@ Sign-off steps not complete
   engine's run folder was not kept on this machine; its figures were read from
   ``make pnr-report`` before it was lost.
 
-  lnk's layout is of commit a6468ab, and its lane logic has changed since (the hunt of a lane that
-  loses alignment by itself before its vote is known). It has not been laid out again. The
-  layouts of sed, unp, clu and bdt are of RTL whose unused configuration input ports have since
+  The layouts of sed, unp, clu and bdt are of RTL whose unused configuration input ports have since
   been removed. Their synthesized netlists at the layout sizes are the same (bdt's proved equal
   by Yosys), and they were not laid out again. acc's detailed route took 19.9 GiB alone at four
   threads and out's 15.1 GiB, so neither can run beside anything else here. The figures of every
