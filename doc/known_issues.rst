@@ -54,9 +54,9 @@ Sign-off steps not complete
   (``make gate-smoke-split``, twelve unit libraries and the glue netlist of main's RTL). It runs in
   two-state Verilator from random initial values, without the bound checkers and without cell
   delays, and it is the only case run on the netlist. ``make gate-smoke GATE_SMOKE_UNITS=<unit>``
-  (one unit netlist in the otherwise RTL chip) and ``make gate-reset`` (Icarus, from X) were last
-  run on the netlists of commit cc6d0f6 and earlier, and the benches of ``gate-reset`` were
-  changed for the narrower configuration ports without being run on a netlist.
+  (one unit netlist in the otherwise RTL chip) was last run on the netlists of commit cc6d0f6 and
+  earlier. ``make gate-reset`` (Icarus, from X) passed on all twelve unit netlists of main's RTL,
+  and it checks only that the control outputs are known after reset, not their values.
 
 Failing tests and missed coverage
 ---------------------------------
