@@ -4,8 +4,8 @@ Known issues
 Each line is a feature not yet built, a missed target, a failing test kept in
 the suite, or a weakness found by a probe or by reasoning, with its reason.
 
-Sign-off steps not complete
----------------------------
+Limits of the sign-off
+----------------------
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
   either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu, acc and out (at their layout
@@ -91,7 +91,7 @@ Deviations and weaknesses
   The netlists of all twelve units, synthesized this way, passed ``make gate-smoke`` one at a
   time on commit cc6d0f6, and together in ``make gate-smoke-split`` on main's RTL.
 - Reset crosses kept modules with more than 64 loads in the joined chip before
-  placement (444 loads in 309 instances on commit cc6d0f6), and it is untimed
+  placement (380 loads in 309 instances on main's RTL), and it is untimed
   before placement. No other net of the joined chip does. Its buffer tree is
   left to the layout flow, which times reset like every other input.
 - With S = 14 we count one spare cycle when three rows are open at the TC end
@@ -212,7 +212,9 @@ Missed targets
   cc6d0f6 its timing with the repair ran alone at 16 to 17 GB and was stopped
   by the target's limit of 5,400 s after about 84 minutes in ``repair_design``.
   The same netlist timed without the repair (``make synth-timing
-  SYN_REPAIR=0``) meets 360 MHz at WC before placement with +307.3 ps and no
-  failing endpoint, and every unit alone meets it after the repair
+  SYN_REPAIR=0``) met 360 MHz at WC before placement with +307.3 ps and no
+  failing endpoint, and so does the joined chip of main's RTL (``make synth
+  SYN_REPAIR=0`` on commit 9bf5669, +307.3 ps), whose run with the repair was
+  not made again. Every unit alone meets 360 MHz after the repair
   (``syn/README.rst``, Full chip). No target is missed by a measured figure.
   The full chip has no figure after placement.

@@ -55,20 +55,37 @@ The specification is `doc/interface.rst`; design notes are in
 Software sees the registers through `include/abd_ctp_regs.h`. Everything that
 is not built, missed or weak is listed in `doc/known_issues.rst`.
 
-## Status
+## Status: release 1.0
 
-Every feature of the requirements is built and runs at the top level, and `make test`, `lint`,
-`elab`, `coverage`, `formal` and `mutants` run in CI. The synthesized netlist of the whole chip
-passed the smoke case word for word in `make gate-smoke-split` (twelve unit libraries and the
-glue netlist, on main's RTL). The joined chip meets 360 MHz at the slow corner before placement
-without `repair_design`, whose run did not end within its 90-minute limit on the 5.7 million
-cells.
+This is release 1.0. Every feature of the requirements is built and runs at the top level, and
+`make lint`, `test`, `elab`, `coverage`, `formal` and `mutants` run in CI (`.ci/run`). The checks
+of a release outside CI passed on main's RTL:
 
-Release 1.0 is not declared yet, because the layout sign-off is not complete. `make pnr` has
-routed every unit at its layout size and every part of hst and rdo, each with no DRC violation
-and no negative slack at either corner,
-hst's row engine and rdo's readout part included (both laid out on main's RTL).
-`doc/known_issues.rst` gives each of these with its best figure.
+- `make pnr` routed every unit at its layout size and every part of hst and rdo, with every net
+  routed, no DRC violation and no negative setup or hold slack at WC and BC. Blocks above 40,000
+  cells are laid out at reduced sizes or as their parts, as `syn/README.rst` gives. Each layout
+  row there names its commit. Where that is not main's, the unit's RTL is unchanged since, or
+  differs only by input ports that drove nothing, with the same netlist at the layout size (bdt's
+  proved equal by Yosys).
+- `make synth UNIT=<unit>`: each of the twelve units meets 360 MHz at WC alone at full size.
+- `make gate-reset GATE_UNIT=<unit>`: every unit netlist leaves reset from X in Icarus with every
+  control output known.
+- `make gate-smoke-split`: the synthesized netlist of the whole chip passes the smoke case word
+  for word against the model.
+
+The joined chip of main's RTL meets 360 MHz at the slow corner before placement without
+`repair_design` (`make synth SYN_REPAIR=0`). The run with the repair did not end within its
+90-minute limit on the 5.7 million cells, so the chip has no repaired figure, and it has no figure
+after placement.
+
+`doc/known_issues.rst` names what remains. It lists no data corruption and no missing feature. Its
+one hang needs an APB reset shorter than the eight `clk` cycles that the specification requires.
+Two deviations from the specification remain in lnk, each at a coincidence of cycles around a
+lane's loss of alignment (a second BC0 header within four words after a loss on an empty read, or
+a vote on the cycle on which a header error takes effect): the lane then realigns an orbit late or
+hunts from another word. No test reaches either. The rest are sign-off limits (reduced layout
+sizes, one whole-chip case on the netlist, a single estimate for the input clock latency) and
+weaknesses found by reasoning, each with its reason.
 
 ## Measured results
 
@@ -88,7 +105,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | APB wait for PREADY | `make formal` (handshake:prove, div4, div32), `make test` (test-top-apb_pclk_equal, _div32) | proved by PDR: at most 15 wait cycles for any `pclk` from `clk` down to `clk`/32, drifting, and every handshake step within its edge count; at most 7 at `clk`/4 and 5 at `clk`/32; the cover reaches 15 at `pclk` equal to `clk`; both whole-chip cases pass with the bound asserted | PREADY within 5 `pclk` plus 10 `clk` periods of the setup phase |
 | deliberate test bugs | `make mutants` | 40 rows; 36 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
 | line, branch and cover point coverage | `make coverage` | lines 99.79% (3,889 of 3,897; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,060 of 2,063, each RTL branch counted once; lcov's count per instance 97.13%), 72 of 72 cover points, on commit a1af997 | 90%, every cover point |
-| full-chip synthesis and timing | `make synth`, `make synth-timing SYN_REPAIR=0` | 5,692,540 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit); only reset crosses kept modules with more than 64 loads; commit cc6d0f6, see `syn/README.rst` | 360 MHz at the slow corner |
+| full-chip synthesis and timing | `make synth SYN_REPAIR=0` | 5,708,941 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit on commit cc6d0f6 and not made again); only reset crosses kept modules with more than 64 loads; main's RTL (commit 9bf5669), see `syn/README.rst` | 360 MHz at the slow corner |
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on main's RTL (commit 9bf5669); see `syn/README.rst` | 360 MHz at WC |
 | layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 56,291 cells, worst setup +344.1 ps at WC in out, worst hold +1.0 ps at BC in prp), out with its inputs timed from 410 ps, the smallest leaf of its own tree; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. hst's row engine (`PHI_BINS 13 RECORDS_PER_CYCLE 2`, setup +592.5 ps at WC) and rdo's readout part (`DERAND_WORDS 2048`, setup +200.3 ps at WC, inputs timed from 450 ps) routed too. lnk laid out again on main's RTL (setup +435.2 ps at WC, hold +27.6 ps at BC); `syn/README.rst` gives the commit of every row | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of main's RTL (commit 9bf5669; hst: 14.4 GiB in Icarus, alone on the machine); see `dv/gate/README.rst` | every control output known |
