@@ -62,7 +62,7 @@ Failing tests and missed coverage
 ---------------------------------
 
 No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. The
-``.ci/run`` from a clean checkout of commit a1af997 passed the 92 tests of
+``.ci/run`` from a clean clone of commit 4d892bc passed the 92 tests of
 ``make test`` with 0 failures, 40 mutant rows with none surviving unproved, and
 ``make coverage`` gave lines 99.79% (3,889 of 3,897), branches 99.85% (2,060 of
 2,063, each RTL branch counted once) and 72 of 72 cover points. The eight unhit
