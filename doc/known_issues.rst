@@ -50,13 +50,14 @@ Limits of the sign-off
   and 50 ps later. The source latency is the same at BC, where the trees are faster (out's
   smallest leaf is 268.5 ps there), so hold at BC is checked against a later launch than a
   neighbouring unit would give.
-- The synthesized netlist of the whole chip passed one whole-chip case, the smoke case
-  (``make gate-smoke-split``, twelve unit libraries and the glue netlist of main's RTL). It runs in
+- The synthesized netlist of the whole chip passed one whole-chip case, the smoke case (``make
+  gate-smoke-split``, twelve unit libraries and the glue netlist of main's RTL). It runs in
   two-state Verilator from random initial values, without the bound checkers and without cell
   delays, and it is the only case run on the netlist. ``make gate-smoke GATE_SMOKE_UNITS=<unit>``
-  (one unit netlist in the otherwise RTL chip) was last run on the netlists of commit cc6d0f6 and
-  earlier. ``make gate-reset`` (Icarus, from X) passed on all twelve unit netlists of main's RTL,
-  and it checks only that the control outputs are known after reset, not their values.
+  (one unit netlist in the otherwise RTL chip) was last run on the netlists of commit cc6d0f6,
+  and for tfc and twr again on those of commit 3c4a339. ``make gate-reset`` (Icarus, from X)
+  passed on all twelve unit netlists of main's RTL, and it checks only that the control outputs
+  are known after reset, not their values.
 
 Failing tests and missed coverage
 ---------------------------------
@@ -78,7 +79,8 @@ Deviations and weaknesses
   at P = 12 with the constant still at 106, and at P = 6 every value down to the
   constant passed. With the constant in the chip, a LATENCY below it is refused,
   so the bisection can no longer find a smaller passing value. It runs on the two
-  design review 11 cases only.
+  cases of the latency budget finding of the design review (``top_latency_p6``
+  and ``top_latency_p12``) only.
 - hst's scatter and row accumulate stage (a 32-way select and a 22-bit
   saturating add) and its smoothing stage (the 13-term phi sum and the r/z
   kernel after the store's read port) are not split. Each sits in a slice module
@@ -117,9 +119,10 @@ Deviations and weaknesses
   word (49 of the last slot of an orbit). They check the frames and the loss and header error
   counts, but not the cycle on which the loss is counted, the status bits or the word and packet
   counts of ``LANE_STAT``.
-- An APB reset shorter than the eight ``clk`` cycles that the specification asks for can leave
-  the core finishing the cut access when the next request arrives. The request is then never
-  taken and PREADY never comes. The handshake proof assumes the minimum, and no test breaks it.
+- Outside the specification, an APB reset shorter than the eight ``clk`` cycles that the
+  specification requires can leave the core finishing the cut access when the next request
+  arrives. The request is then never taken and PREADY never comes. The handshake proof assumes
+  the minimum, and no test breaks it.
 - At ``pclk`` of ``clk``/32 the core samples a statistics register read about 100 cycles before
   the testbench logs the read, outside the 64-cycle window of the readout check, so
   ``test-top-apb_pclk_div32`` reads the readout statistics only while they are steady. The
@@ -205,8 +208,8 @@ Deviations and weaknesses
   a single bit is a register of its own, and no check of the netlist counts the
   copy flops after synthesis.
 
-Missed targets
---------------
+Missing figures
+---------------
 
 - The joined chip has no timing figure after ``repair_design``. On commit
   cc6d0f6 its timing with the repair ran alone at 16 to 17 GB and was stopped
@@ -216,5 +219,5 @@ Missed targets
   failing endpoint, and so does the joined chip of main's RTL (``make synth
   SYN_REPAIR=0`` on commit 9bf5669, +307.3 ps), whose run with the repair was
   not made again. Every unit alone meets 360 MHz after the repair
-  (``syn/README.rst``, Full chip). No target is missed by a measured figure.
+  (``syn/README.rst``, Units and Full chip). No target is missed by a measured figure.
   The full chip has no figure after placement.

@@ -78,14 +78,16 @@ The joined chip of main's RTL meets 360 MHz at the slow corner before placement 
 90-minute limit on the 5.7 million cells, so the chip has no repaired figure, and it has no figure
 after placement.
 
-`doc/known_issues.rst` names what remains. It lists no data corruption and no missing feature. Its
-one hang needs an APB reset shorter than the eight `clk` cycles that the specification requires.
-Two deviations from the specification remain in lnk, each at a coincidence of cycles around a
-lane's loss of alignment (a second BC0 header within four words after a loss on an empty read, or
-a vote on the cycle on which a header error takes effect): the lane then realigns an orbit late or
-hunts from another word. No test reaches either. The rest are sign-off limits (reduced layout
-sizes, one whole-chip case on the netlist, a single estimate for the input clock latency) and
-weaknesses found by reasoning, each with its reason.
+`doc/known_issues.rst` names what remains. It lists no data corruption, no missing feature and no
+hang while the APB reset lasts the eight `clk` cycles that the specification requires; a shorter
+APB reset can leave PREADY low for good. Two deviations from the specification remain in lnk, each
+at a coincidence of cycles around a lane's loss of alignment (a second BC0 header within four
+words after a loss on an empty read, or a vote on the cycle on which a header error takes effect):
+the lane then realigns an orbit late or hunts from another word. No test reaches either. The rest
+are sign-off limits (reduced layout sizes, one whole-chip case on the netlist, a single estimate
+for the input clock latency), gaps in what some tests check, a mutant table with 27 of its 40 rows
+in control logic rather than half and two mutants waived without a proof, and weaknesses found by
+reasoning, each with its reason.
 
 ## Measured results
 
@@ -95,7 +97,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | figure | make target | result | target |
 |---|---|---|---|
 | frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 (main's RTL) with the same figures | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
-| smallest L with every word matching | `make test-latency` | L_MIN = 115 at P = 6 and 12 (114 fails at both), on commits 96ceec5 and a418ca6 | at most 126 |
+| smallest L with every word matching | `make test-latency` | L_MIN = 115 (`ABD_LATENCY_MIN`): at P = 12, 114 failed while the chip's floor was still 106, and at P = 6 every value down to 106 passed; with the floor at 115 a smaller L is refused, so the runs on commits 96ceec5 and a418ca6 give 115 at both P | at most 126 |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB | 1 LSB |
 | widths against double precision | `make test-prp` | worst error 1 LSB | 2 LSB |
 | worst clu FIFO occupancy | `make test-clu` | 51 of 96 words | no cell lost |
@@ -110,7 +112,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 56,291 cells, worst setup +344.1 ps at WC in out, worst hold +1.0 ps at BC in prp), out with its inputs timed from 410 ps, the smallest leaf of its own tree; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. hst's row engine (`PHI_BINS 13 RECORDS_PER_CYCLE 2`, setup +592.5 ps at WC) and rdo's readout part (`DERAND_WORDS 2048`, setup +200.3 ps at WC, inputs timed from 450 ps) routed too. lnk laid out again on main's RTL (setup +435.2 ps at WC, hold +27.6 ps at BC); `syn/README.rst` gives the commit of every row | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of main's RTL (commit 9bf5669; hst: 14.4 GiB in Icarus, alone on the machine); see `dv/gate/README.rst` | every control output known |
 | synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the twelve unit netlists and the glue netlist of main's RTL, each unit built as a library of its own (11,446 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case word for word: 476 words in 28 frames and six readout packets of 446 words; two-state Verilator from random initial values, no bound checkers and no cell delays; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
-| CI wall time | `.ci/run` | 818 s from a clean clone of commit 4d892bc with an empty HOME, alone on the machine, lcov installed by the run, every target passing (92 tests); 1,829 s on commit a1af997, held to four cores beside two layout routes and gate-level library builds | 30 minutes |
+| CI wall time | `.ci/run` (`make lint test elab formal mutants`, then `make coverage`) | 818 s from a clean clone of commit 4d892bc with an empty HOME, alone on the machine, lcov installed by the run, every target passing (92 tests); 1,829 s on commit a1af997, held to four cores beside two layout routes and gate-level library builds | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
 once, with up to eight jobs each, and runs `make coverage` on the data of
