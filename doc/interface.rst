@@ -475,6 +475,95 @@ or slot is dropped and counted. A tower takes at most four partials per event;
 a fifth is dropped and sets the event's tower flag. TC and tower records share
 the packet, whose capacity is ``2 * (9P - 2)`` record slots per lane.
 
+Time mode
+---------
+
+With ``TIME_MODE`` set, the records of an event also carry their time of
+arrival (ToA), a 10-bit value measured across the 25 ns crossing by the front
+end, where 0 means that no time was measured (M. Vojinović's thesis, chapter 2,
+on the ADC, ToT and ToA measurements). The record has no free bit, so the ToA
+travels on lanes of its own. ``TIME_MODE`` is a banked scalar like every other
+setting, so an event is in time mode when the bank of its epoch has it set. A
+commit that sets or clears it changes nothing in the events in flight. With
+``TIME_MODE`` clear every lane is a record lane, exactly as described above.
+
+Lane groups. In a time-mode event lanes 0 to 11 are record lanes and lanes 12
+to 15 are time lanes. Group ``g`` (0 to 3) is record lanes ``3g``, ``3g + 1``
+and ``3g + 2`` with time lane ``12 + g``.
+
+Time word. Word ``j`` of a time lane's TC section (packet word ``j``, so the
+first is word 1) carries the ToA of the records of packet word ``j`` of its
+group's three record lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 63
+     - fold: parity of the odd-numbered bits of the three record words
+   * - 62
+     - fold: parity of the even-numbered bits of the three record words
+   * - 61:60
+     - ``j mod 4``
+   * - ``10f + 9 : 10f``
+     - ToA of field ``f`` (0 to 5), the record in slot ``s`` of record lane
+       ``l`` being field ``f = 2 * (l - 3g) + s``
+
+The three record words of the fold are the 64-bit words read on the group's
+record lanes on the same cycle, whatever they carry (TC, tower, idle or CRC
+words), so bit 62 is the XOR of bits 0, 2, ... 62 of all three and bit 63 the
+XOR of bits 1, 3, ... 63.
+
+A time lane is not a record lane. Its TC words are never unpacked: they take no
+part in the row vote, carry no cell, enter no histogram and are never counted as
+dropped records, and a time lane is never declared misaligned by the vote. Its
+header, CRC and alignment are checked and counted as on any lane, its tower
+section carries tower partials as on any lane, and its TC count takes part in
+``T_max``, so a cycle on which only a time lane is inside its TC section is a
+TC cycle with no voting lane. The row schedule applies to the record lanes,
+and in a time-mode event the voting lanes are the usable record lanes.
+
+Pairing check. On every word ``j`` of a time-mode event on which time lane
+``12 + g`` is usable and inside its TC section, the chip checks that bits 61:60
+equal ``j mod 4``, and, when the three record lanes of the group are all usable
+on that word, that bits 63:62 equal the fold of their three words. A record
+lane that is masked, not usable at word 0 or lost during the event stops the
+fold check without failing it, so the group stays timed by the index check
+alone. The first failed check of an event fails the group: every record of the
+group is untimed from that word, inclusive, to the end of the event, the time
+lane's ``LANE_STAT[12 + g][7]`` counts one (at most one per event), and the
+time lane is set in the event's lanes with an error (frame header lane 3 bits
+15:0). No frame header flag is set for it. An inactive time lane is not
+checked and counts nothing.
+
+Timed records. A cell in slot ``s`` of record lane ``l`` of group ``g`` on word
+``j`` of a time-mode event is timed when all of these hold, and untimed
+otherwise:
+
+* its ToA (field ``2 * (l - 3g) + s`` of the time lane's word read on the same
+  cycle) is not 0;
+* time lane ``12 + g`` is usable on that word (active, aligned and passing its
+  header at word 0, and not lost since) and ``j`` is at most the time lane's
+  own TC count;
+* the group has not failed its pairing check on an earlier word or on this word
+  of the event.
+
+An untimed cell is clustered as usual and adds nothing to the time sums. With
+``TIME_MODE`` clear no cell is timed. A lost or repeated word on a time lane or a
+record lane need not cost alignment, and it fails the index or fold check
+within four words. A time lane that loses alignment or whose TC section ends
+before its record lanes' leaves the later records of its group untimed. A CRC
+error on a time lane flags the event as on any lane, and the times already
+used stand, as records do.
+
+Capacity. In a time-mode event the 12 record lanes carry at most
+``2 * (9P - 2)`` records each, 216 per crossing, and the chip accepts all of
+them at 24 per cycle with none lost. This is a limit of the mode: a record and
+its ToA need 42 bits, so 288 timed records per crossing need 12,096 bits of the
+9,216 that 16 lanes carry. With ``TIME_MODE`` clear the capacity is 288 records
+per crossing.
+
 Per-cell arithmetic
 -------------------
 
@@ -586,6 +675,10 @@ Each cluster sums over its cells, with ``x`` the row, ``y`` the phi bin and
      - 13
    * - first layer, last layer
      - 6 each (smallest and largest layer; 0 and 0 for a cluster without cells)
+   * - ``Et``, the energy ``E`` of the timed cells
+     - 29
+   * - ``E*t``, ``E`` times ToA over the timed cells
+     - 39
 
 A cluster closes when a word whose floor ``f`` exceeds its seed row plus 3 is
 released, or when the release of its event ends. A cluster whose seed bin has no
@@ -642,6 +735,15 @@ position.
 * ``q`` is the integer square root of ``V`` (the largest ``q`` with
   ``q^2 <= V``), plus 1 when ``V - q^2 > q``, which rounds the root to nearest.
 * result ``= floor((q * R1 + 2^19) / 2^20)``
+
+Cluster time. ``T`` is the mean ToA of the timed cells, ``E*t / Et`` in u10.6.
+The reciprocal steps above are applied to ``Et`` in place of ``E``, giving its
+own ``n_t``, ``M_t`` and ``R1_t``. Then ``A_t = floor(E*t * 2^14 / 2^n_t)`` and
+``T = floor((A_t * R1_t + 2^27) / 2^28)``, limited to ``0xFFFF``. A cluster
+with ``Et = 0`` has ``T = 0``. Since ``Et <= E`` and every ToA is at most 1023,
+``A_t`` stays below ``2^25`` and nothing is limited. ``T`` is within 1 LSB of
+the exact mean rounded to u10.6 over the edge clusters (one timed cell, ToA 1
+and 1023, the largest energies, no timed cell) and 20,000 random clusters.
 
 Every result is limited to ``0xFFFF``, and a cluster with ``E = 0`` has every
 property 0. For the sums of a real cluster (coordinates within the histogram
@@ -718,8 +820,11 @@ Header:
      - 54:50
      - P
    * - 0
-     - 49:48
+     - 49
      - reserved, zero
+   * - 0
+     - 48
+     - time mode of the event
    * - 0
      - 47:36
      - bunch tag (the slot's first bunch)
@@ -821,7 +926,10 @@ Cluster record (256 bits):
      - 62:56
      - cluster ID
    * - 0
-     - 55:48
+     - 55
+     - time valid, ``Et > 0``
+   * - 0
+     - 54:48
      - reserved, zero
    * - 0
      - 47:32
@@ -870,7 +978,10 @@ Cluster record (256 bits):
      - layer width, u8.8
    * - 3
      - 15:0
-     - reserved, zero
+     - cluster time ``T``, u10.6 (0 when time valid is clear)
+
+Time valid and ``T`` are zero in every record of an event with ``TIME_MODE``
+clear.
 
 Towers
 ------
@@ -1417,6 +1528,10 @@ write of 1 to ``STAT_CLEAR``.
      - ``TREE_COUNT``
      - RW, banked
      - 5:0 trees in use, 0 to 32 (reset 0)
+   * - ``0x012C``
+     - ``TIME_MODE``
+     - RW, banked
+     - 0 lanes 12 to 15 carry the ToA of lanes 0 to 11 (reset 0)
    * - ``0x0400 + 4l``
      - ``LAYER[l]``, l = 0..46
      - RW, banked
@@ -1434,7 +1549,8 @@ write of 1 to ``STAT_CLEAR``.
      - ``LANE_STAT[k][i]``, k = 0..15
      - RO
      - i = 0 words, 1 packets, 2 header errors, 3 CRC errors, 4 alignment
-       losses, 5 dropped records, 6 status (bit 0 aligned, bit 1 usable)
+       losses, 5 dropped records, 6 status (bit 0 aligned, bit 1 usable),
+       7 time check errors (lanes 12 to 15, zero on the others)
    * - ``0x0A00 + 4i``
      - ``CHIP_STAT[i]``
      - RO
@@ -1525,13 +1641,15 @@ top level.
 * ``unp_*`` (unp to hst, clu, acc, twr): 32 cell slots (valid, row, phi, layer,
   ``E``, ``H``, region), the open row before and after the cycle, the pair, the
   TC-end strobe, the event's weighted input total and its flags; and 32 tower
-  slots.
+  slots. Cell slot ``2l + s`` holds the record of slot ``s`` of lane ``l``.
+  ``unp_cell_toa`` holds each cell slot's ToA when the cell is timed and 0
+  otherwise, so a cell is timed exactly when its ToA on the bus is not 0.
 * ``sed_*`` (sed to clu and acc): up to 32 kept seeds per cycle in raster
   order with the first ID, their rows and phis; the rows finished; the seed
   count and cap flags at the end of the event.
-* ``clu_*`` (clu to acc): the released word's 32 cells with cluster ID and a
-  clustered bit, the word's floor, the release end of an event, and the energy of
-  cells not stored.
+* ``clu_*`` (clu to acc): the released word's 32 cells with cluster ID, a
+  clustered bit and the ToA of ``unp_cell_toa``, the word's floor, the release
+  end of an event, and the energy of cells not stored.
 * ``acc_*`` (acc to prp): four consecutive closed clusters per cycle with all
   their sums, and the event end with the cluster count, totals and flags.
 * ``prp_*`` (prp to bdt): four clusters per cycle with their record fields.

@@ -19,6 +19,7 @@
 #define ABD_SEED_THRESHOLD          0x0120u
 #define ABD_OUT_THRESHOLD           0x0124u
 #define ABD_TREE_COUNT              0x0128u
+#define ABD_TIME_MODE               0x012Cu
 #define ABD_LAYER(l)                (0x0400u + 4u * (l))
 #define ABD_TYPE_WEIGHT(t)          (0x0500u + 4u * (t))
 #define ABD_ROW(r)                  (0x0600u + 4u * (r))
@@ -76,6 +77,7 @@
 #define ABD_OUT_THRESHOLD_MASK      0x1FFFFFFFu
 #define ABD_TREE_COUNT_SHIFT        0
 #define ABD_TREE_COUNT_MASK         0x0000003Fu
+#define ABD_TIME_MODE_ENABLE        (1u << 0)
 
 /* Banked table fields */
 #define ABD_LAYER_GAIN_SHIFT        0
@@ -121,6 +123,7 @@
 #define ABD_LANE_STAT_ALIGN_LOSSES  4u
 #define ABD_LANE_STAT_DROPPED       5u
 #define ABD_LANE_STAT_STATUS        6u
+#define ABD_LANE_STAT_TIME_CHECK    7u  /* time lanes 12 to 15 only */
 #define ABD_LANE_STATUS_ALIGNED     (1u << 0)
 #define ABD_LANE_STATUS_USABLE      (1u << 1)
 

@@ -68,6 +68,17 @@
 `define ABD_TOWER_ROW_WIDTH 5
 `define ABD_TOWER_NONZERO_WIDTH 12
 
+// TIME MODE: lanes 12 to 15 carry the ToA of lane groups 0 to 3
+`define ABD_TIME_GROUPS 4
+`define ABD_TIME_GROUP_LANES 3              // record lanes 3g to 3g+2 of group g
+`define ABD_TIME_LANE_BASE 12               // time lane of group g is 12+g
+`define ABD_RECORD_LANES_TIMED 12           // record lanes with time mode set
+`define ABD_TOA_WIDTH 10                    // time of arrival, 0 means no time
+`define ABD_TOA_FIELDS 6                    // ToA fields per time word, field 2(l-3g)+s
+`define ABD_TW_INDEX_CHECK_RANGE 61:60      // time word: packet word index mod 4
+`define ABD_TW_FOLD_EVEN_BIT 62             // parity of the even bits of the group's record words
+`define ABD_TW_FOLD_ODD_BIT 63              // parity of their odd bits
+
 // CALIBRATION AND HISTOGRAM ARITHMETIC
 `define ABD_GAIN_WIDTH 12                   // unsigned, 256 is unity
 `define ABD_TYPE_WEIGHT_WIDTH 8             // unsigned, 64 is unity
@@ -94,6 +105,9 @@
 `define ABD_SUM_EY2_WIDTH 45
 `define ABD_SUM_EL_WIDTH 35
 `define ABD_SUM_EL2_WIDTH 41
+`define ABD_SUM_ET_WIDTH 29                 // energy of the timed cells
+`define ABD_SUM_ETT_WIDTH 39                // energy times ToA of the timed cells
+`define ABD_TIME_K 14                       // T = E*t / Et in u10.6
 `define ABD_EVENT_E_WIDTH 32                // event energy totals in the frame header
 
 // OUTPUT
@@ -176,7 +190,8 @@
 `define ABD_CS_SEED_THRESHOLD 98:77
 `define ABD_CS_OUT_THRESHOLD 127:99
 `define ABD_CS_TREE_COUNT 133:128
-`define ABD_CS_WIDTH 134
+`define ABD_CS_TIME_MODE 134
+`define ABD_CS_WIDTH 135
 
 // CELL RECORD on the unpacker and clustering buses
 `define ABD_CELL_ROW 5:0
@@ -206,7 +221,9 @@
 `define ABD_CSUM_COUNT 362:350
 `define ABD_CSUM_FIRST 368:363
 `define ABD_CSUM_LAST 374:369
-`define ABD_CSUM_WIDTH 375
+`define ABD_CSUM_ET 403:375
+`define ABD_CSUM_ETT 442:404
+`define ABD_CSUM_WIDTH 443
 
 // OUTPUT CLUSTER RECORD, bit positions within the 256-bit record (lane k at 64k)
 `define ABD_REC_VALID 63
@@ -225,6 +242,11 @@
 `define ABD_REC_WIDTH_ROW 255:240
 `define ABD_REC_WIDTH_PHI 239:224
 `define ABD_REC_WIDTH_LAYER 223:208
+`define ABD_REC_TIME_VALID 55               // Et > 0
+`define ABD_REC_TIME 207:192                // cluster time T, u10.6
+
+// Frame header bits in lane 0
+`define ABD_FH_TIME_MODE 48                 // the event's TIME_MODE
 
 // CONFIGURATION ADDRESS MAP, word addresses (byte address >> 2)
 `define ABD_ADDR_ID 14'h0000
@@ -242,6 +264,8 @@
 `define ABD_ADDR_TREE_BASE 14'h0800        // 0x2000, 32 words per tree
 `define ABD_ID_VALUE 32'hABDC0001
 
+`define ABD_ADDR_TIME_MODE 14'h004B        // 0x012C
+
 // Layer register fields
 `define ABD_LAYER_GAIN 11:0
 `define ABD_LAYER_REGION 13:12
@@ -249,6 +273,9 @@
 // Row register fields
 `define ABD_ROWREG_PRESCALE 7:0
 `define ABD_ROWREG_HALF_WIDTH 10:8
+
+// LANE_STAT index of the time check errors, counted on time lanes
+`define ABD_LSTAT_TIME_CHECK 7
 
 // Chip statistics index
 `define ABD_CSTAT_BC0 0
