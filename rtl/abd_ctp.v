@@ -129,6 +129,7 @@ module abd_ctp (
   wire [`ABD_ROW_WIDTH-1:0]          unp_pair;
   wire [`ABD_RECORDS_PER_CYCLE-1:0]  unp_cell_valid;
   wire [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] unp_cell;
+  wire [`ABD_RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0] unp_cell_toa;
   wire [`ABD_RECORDS_PER_CYCLE-1:0]  unp_tower_valid;
   wire [`ABD_RECORDS_PER_CYCLE*`ABD_TOWER_INDEX_WIDTH-1:0] unp_tower_index;
   wire [`ABD_RECORDS_PER_CYCLE*16-1:0] unp_tower_energy;
@@ -181,6 +182,7 @@ module abd_ctp (
   wire [`ABD_SEQ_WIDTH-1:0]          clu_seq;
   wire [`ABD_RECORDS_PER_CYCLE-1:0]  clu_cell_valid;
   wire [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] clu_cell;
+  wire [`ABD_RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0] clu_cell_toa;
   wire [`ABD_RECORDS_PER_CYCLE-1:0]  clu_cell_clustered;
   wire [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] clu_cell_id;
   wire [6:0]                         clu_floor;
@@ -358,6 +360,7 @@ module abd_ctp (
       .m_unp_pair(unp_pair),
       .m_unp_cell_valid(unp_cell_valid),
       .m_unp_cell(unp_cell),
+      .m_unp_cell_toa(unp_cell_toa),
       .m_unp_tower_valid(unp_tower_valid),
       .m_unp_tower_index(unp_tower_index),
       .m_unp_tower_energy(unp_tower_energy),
@@ -482,6 +485,7 @@ module abd_ctp (
       .s_unp_pair(unp_pair),
       .s_unp_cell_valid(unp_cell_valid),
       .s_unp_cell(unp_cell),
+      .s_unp_cell_toa(unp_cell_toa),
       .s_sed_valid(sed_valid),
       .s_sed_seq(sed_seq),
       .s_sed_seed_valid(sed_seed_valid),
@@ -501,10 +505,13 @@ module abd_ctp (
       .stat_clear(stat_clear[`ABD_CFG_CLEAR_CLU]),
       .cfg_rdata(clu_cfg_rdata),
       .cfg_hit(clu_cfg_hit),
+      .cfg_scalars0(cfg_scalars0),
+      .cfg_scalars1(cfg_scalars1),
       .m_clu_valid(clu_valid),
       .m_clu_seq(clu_seq),
       .m_clu_cell_valid(clu_cell_valid),
       .m_clu_cell(clu_cell),
+      .m_clu_cell_toa(clu_cell_toa),
       .m_clu_cell_clustered(clu_cell_clustered),
       .m_clu_cell_id(clu_cell_id),
       .m_clu_floor(clu_floor),
@@ -522,6 +529,7 @@ module abd_ctp (
       .s_clu_seq(clu_seq),
       .s_clu_cell_valid(clu_cell_valid),
       .s_clu_cell(clu_cell),
+      .s_clu_cell_toa(clu_cell_toa),
       .s_clu_cell_clustered(clu_cell_clustered),
       .s_clu_cell_id(clu_cell_id),
       .s_clu_floor(clu_floor),
