@@ -109,6 +109,17 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def changed_lines(path, base):
+    """Line numbers of path that differ from revision base (added or changed)."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", path], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    for start, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        count = 1 if length == "" else int(length)
+        lines.update(range(int(start), int(start) + count))
+    return lines
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
@@ -119,8 +130,11 @@ def draw(args):
             if not name.endswith(".v"):
                 continue
             path = os.path.join(folder, name)
+            changed = changed_lines(path, args.since) if args.since else None
             for number, text in logic_lines(os.path.join(ROOT, path)):
                 if (path, str(number)) in taken or mutate(text) is None:
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 kind = "control" if is_control(text) else "data"
                 candidates[kind].append(f"{unit}\t{path}\t{number}")
@@ -272,6 +286,7 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--control", type=int, help="rows in control logic, half by default")
     draw_parser.add_argument("--seed", default="abingdon")
+    draw_parser.add_argument("--since", help="draw only on lines added or changed since this revision")
     draw_parser.add_argument("units", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
