@@ -70,8 +70,8 @@ module abd_acc_checker (
     assert property (@(posedge clk) disable iff (rst)
         sorted_valid[entry+1] &&
         sorted_key[entry*5+:5] == sorted_key[(entry+1)*5+:5] |->
-        sorted_cell[entry*`ABD_ACC_CELL_WIDTH+38+:2] ==
-        sorted_cell[(entry+1)*`ABD_ACC_CELL_WIDTH+38+:2]);
+        sorted_cell[entry*`ABD_ACC_CELL_WIDTH+`ABD_ACC_CELL_SLOT_LOW+:2] ==
+        sorted_cell[(entry+1)*`ABD_ACC_CELL_WIDTH+`ABD_ACC_CELL_SLOT_LOW+:2]);
   end
 
   // Every merged cluster reaches its own bank
@@ -79,6 +79,30 @@ module abd_acc_checker (
   assert property (@(posedge clk) disable iff (rst) $countones(update_valid) == $past(
       $countones(merged_valid)
   ));
+
+  // TIME SUMS
+  // A timed cell adds its E to Et and at most 1023 times that to E*t
+  for (genvar lane = 0; lane < 4; lane++) begin : g_time_sums
+    typedef logic [`ABD_CSUM_E] energy_field_t;
+    typedef logic [`ABD_CSUM_ET] timed_energy_field_t;
+    typedef logic [`ABD_CSUM_ETT] energy_time_field_t;
+    localparam int BASE = lane * `ABD_CSUM_WIDTH;
+
+    wire [`ABD_SUM_E_WIDTH-1:0] energy = m_acc_csum[BASE+$right(energy_field_t)+:`ABD_SUM_E_WIDTH];
+    wire [`ABD_SUM_ET_WIDTH-1:0] timed_energy =
+        m_acc_csum[BASE+$right(timed_energy_field_t)+:`ABD_SUM_ET_WIDTH];
+    wire [`ABD_SUM_ETT_WIDTH-1:0] energy_time =
+        m_acc_csum[BASE+$right(energy_time_field_t)+:`ABD_SUM_ETT_WIDTH];
+
+    timed_energy_within_energy :
+    assert property (@(posedge clk) disable iff (rst)
+        m_acc_valid && m_acc_lane_valid[lane] |-> timed_energy <= energy);
+
+    energy_time_within_largest_toa :
+    assert property (@(posedge clk) disable iff (rst)
+        m_acc_valid && m_acc_lane_valid[lane] |->
+        energy_time <= `ABD_SUM_ETT_WIDTH'(timed_energy) * `ABD_SUM_ETT_WIDTH'(1023));
+  end
 
   // FORWARDING AND STORE SCOREBOARD
   // Energy and cell count of every cluster, accumulated from the bank updates and compared with

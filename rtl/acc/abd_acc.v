@@ -15,6 +15,7 @@ module abd_acc #(
     input  wire [                `ABD_SEQ_WIDTH-1:0] s_clu_seq,
     input  wire [                         CELLS-1:0] s_clu_cell_valid,
     input  wire [         CELLS*`ABD_CELL_WIDTH-1:0] s_clu_cell,
+    input  wire [          CELLS*`ABD_TOA_WIDTH-1:0] s_clu_cell_toa,
     input  wire [                         CELLS-1:0] s_clu_cell_clustered,
     input  wire [      CELLS*`ABD_SEED_ID_WIDTH-1:0] s_clu_cell_id,
     input  wire [                               6:0] s_clu_floor,
@@ -103,6 +104,7 @@ module abd_acc #(
     for (position = 0; position < CELLS; position = position + 1) begin : g_sort_input
       wire [`ABD_CELL_WIDTH-1:0] record = s_clu_cell[position*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
       wire [ID_WIDTH-1:0] id = s_clu_cell_id[position*ID_WIDTH+:ID_WIDTH];
+      wire [`ABD_TOA_WIDTH-1:0] toa = s_clu_cell_toa[position*`ABD_TOA_WIDTH+:`ABD_TOA_WIDTH];
       wire [CELL_WIDTH-1:0] packed_cell;
 
       assign packed_cell[`ABD_ACC_CELL_ROW] = record[`ABD_CELL_ROW];
@@ -110,6 +112,7 @@ module abd_acc #(
       assign packed_cell[`ABD_ACC_CELL_ENERGY] = record[`ABD_CELL_ENERGY];
       assign packed_cell[`ABD_ACC_CELL_LAYER] = record[`ABD_CELL_LAYER];
       assign packed_cell[`ABD_ACC_CELL_REGION] = record[`ABD_CELL_REGION];
+      assign packed_cell[`ABD_ACC_CELL_TOA] = toa;
       assign packed_cell[CELL_WIDTH-1:`ABD_ACC_CELL_SLOT_LOW] = id[ID_WIDTH-1:KEY_WIDTH];
       assign sort_key[position*KEY_WIDTH+:KEY_WIDTH] = id[KEY_WIDTH-1:0];
       assign sort_cell[position*CELL_WIDTH+:CELL_WIDTH] = packed_cell;

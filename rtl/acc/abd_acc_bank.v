@@ -157,6 +157,26 @@ module abd_acc_bank #(
       .updated(updated[`ABD_ACC_RAW_COUNT])
   );
 
+  abd_acc_field #(
+      .WIDTH(`ABD_SUM_ET_WIDTH),
+      .INCREMENT_WIDTH(`ABD_ENERGY_WIDTH + 5)
+  ) u_et (
+      .install(install),
+      .held(held_raw_reg[`ABD_ACC_RAW_ET]),
+      .increment(s_increment[`ABD_ACC_INC_ET]),
+      .updated(updated[`ABD_ACC_RAW_ET])
+  );
+
+  abd_acc_field #(
+      .WIDTH(`ABD_SUM_ETT_WIDTH),
+      .INCREMENT_WIDTH(`ABD_ENERGY_WIDTH + `ABD_TOA_WIDTH + 5)
+  ) u_ett (
+      .install(install),
+      .held(held_raw_reg[`ABD_ACC_RAW_ETT]),
+      .increment(s_increment[`ABD_ACC_INC_ETT]),
+      .updated(updated[`ABD_ACC_RAW_ETT])
+  );
+
   // FIRST AND LAST LAYER
   wire [LAYER_WIDTH-1:0] held_first = held_raw_reg[`ABD_ACC_RAW_FIRST];
   wire [LAYER_WIDTH-1:0] held_last = held_raw_reg[`ABD_ACC_RAW_LAST];

@@ -89,6 +89,7 @@ module abd_acc_merge #(
           .energy(record[`ABD_ACC_CELL_ENERGY]),
           .layer(record[`ABD_ACC_CELL_LAYER]),
           .region(record[`ABD_ACC_CELL_REGION]),
+          .toa(record[`ABD_ACC_CELL_TOA]),
           .moment(moment[entry*CSA_WIDTH+:CSA_WIDTH]),
           .moment_layer(moment_layer[entry*LAYER_WIDTH+:LAYER_WIDTH])
       );

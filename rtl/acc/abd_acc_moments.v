@@ -9,6 +9,7 @@ module abd_acc_moments (
     input  wire [ `ABD_ENERGY_WIDTH-1:0] energy,
     input  wire [  `ABD_LAYER_WIDTH-1:0] layer,
     input  wire [                   1:0] region,
+    input  wire [    `ABD_TOA_WIDTH-1:0] toa,          // zero for an untimed cell
     output wire [`ABD_ACC_CSA_WIDTH-1:0] moment,       // two cycles after the cell
     output wire [  `ABD_LAYER_WIDTH-1:0] moment_layer
 );
@@ -23,6 +24,8 @@ module abd_acc_moments (
   localparam EY2_WIDTH = ENERGY_WIDTH + 2 * PHI_WIDTH;
   localparam EL_WIDTH = ENERGY_WIDTH + LAYER_WIDTH;
   localparam EL2_WIDTH = ENERGY_WIDTH + 2 * LAYER_WIDTH;
+  localparam TOA_WIDTH = `ABD_TOA_WIDTH;
+  localparam ETT_WIDTH = ENERGY_WIDTH + TOA_WIDTH;
 
   // STAGE A: SQUARES
   reg [ROW_WIDTH-1:0] row_a_reg;
@@ -30,6 +33,7 @@ module abd_acc_moments (
   reg [ENERGY_WIDTH-1:0] energy_a_reg;
   reg [LAYER_WIDTH-1:0] layer_a_reg;
   reg [1:0] region_a_reg;
+  reg [TOA_WIDTH-1:0] toa_a_reg;
   reg [2*ROW_WIDTH-1:0] row_square_a_reg;
   reg [2*PHI_WIDTH-1:0] phi_square_a_reg;
   reg [2*LAYER_WIDTH-1:0] layer_square_a_reg;
@@ -40,6 +44,7 @@ module abd_acc_moments (
     energy_a_reg <= energy;
     layer_a_reg <= layer;
     region_a_reg <= region;
+    toa_a_reg <= toa;
     row_square_a_reg <= row * row;
     phi_square_a_reg <= phi * phi;
     layer_square_a_reg <= layer * layer;
@@ -54,6 +59,8 @@ module abd_acc_moments (
   reg [EL_WIDTH-1:0] el_b_reg;
   reg [EL2_WIDTH-1:0] el2_b_reg;
   reg [3*ENERGY_WIDTH-1:0] region_energy_b_reg;
+  reg [ENERGY_WIDTH-1:0] et_b_reg;
+  reg [ETT_WIDTH-1:0] ett_b_reg;
   reg [LAYER_WIDTH-1:0] layer_b_reg;
 
   always @(posedge clk) begin
@@ -70,6 +77,8 @@ module abd_acc_moments (
         region_a_reg == 2'd1 ? energy_a_reg : {ENERGY_WIDTH{1'b0}};
     region_energy_b_reg[2*ENERGY_WIDTH+:ENERGY_WIDTH] <=
         region_a_reg == 2'd2 ? energy_a_reg : {ENERGY_WIDTH{1'b0}};
+    et_b_reg <= toa_a_reg != {TOA_WIDTH{1'b0}} ? energy_a_reg : {ENERGY_WIDTH{1'b0}};
+    ett_b_reg <= energy_a_reg * toa_a_reg;
     layer_b_reg <= layer_a_reg;
   end
 
@@ -85,6 +94,8 @@ module abd_acc_moments (
   assign moment[`ABD_ACC_CSA_ER1] = {5'd0, region_energy_b_reg[1*ENERGY_WIDTH+:ENERGY_WIDTH]};
   assign moment[`ABD_ACC_CSA_ER2] = {5'd0, region_energy_b_reg[2*ENERGY_WIDTH+:ENERGY_WIDTH]};
   assign moment[`ABD_ACC_CSA_COUNT] = 6'd1;
+  assign moment[`ABD_ACC_CSA_ET] = {5'd0, et_b_reg};
+  assign moment[`ABD_ACC_CSA_ETT] = {5'd0, ett_b_reg};
   assign moment_layer = layer_b_reg;
 
 endmodule

@@ -13,6 +13,7 @@ module abd_acc_resolve (
   wire [`ABD_SUM_EY2_WIDTH:0] ey2 = raw[`ABD_ACC_RAW_EY2];
   wire [ `ABD_SUM_EL_WIDTH:0] el = raw[`ABD_ACC_RAW_EL];
   wire [`ABD_SUM_EL2_WIDTH:0] el2 = raw[`ABD_ACC_RAW_EL2];
+  wire [`ABD_SUM_ETT_WIDTH:0] ett = raw[`ABD_ACC_RAW_ETT];
 
   // HELD CARRIES
   assign csum[`ABD_CSUM_EX] = {
@@ -39,6 +40,10 @@ module abd_acc_resolve (
     el2[`ABD_SUM_EL2_WIDTH-1:32] + {{(`ABD_SUM_EL2_WIDTH - 33) {1'b0}}, el2[`ABD_SUM_EL2_WIDTH]},
     el2[31:0]
   };
+  assign csum[`ABD_CSUM_ETT] = {
+    ett[`ABD_SUM_ETT_WIDTH-1:32] + {{(`ABD_SUM_ETT_WIDTH - 33) {1'b0}}, ett[`ABD_SUM_ETT_WIDTH]},
+    ett[31:0]
+  };
 
   // DIRECT FIELDS
   assign csum[`ABD_CSUM_E] = raw[`ABD_ACC_RAW_E];
@@ -48,5 +53,6 @@ module abd_acc_resolve (
   assign csum[`ABD_CSUM_COUNT] = raw[`ABD_ACC_RAW_COUNT];
   assign csum[`ABD_CSUM_FIRST] = raw[`ABD_ACC_RAW_FIRST];
   assign csum[`ABD_CSUM_LAST] = raw[`ABD_ACC_RAW_LAST];
+  assign csum[`ABD_CSUM_ET] = raw[`ABD_ACC_RAW_ET];
 
 endmodule

@@ -30,6 +30,8 @@ module abd_acc_segment_node (
       field_shift[`ABD_ACC_CSA_ER1] = value[`ABD_ACC_CSA_ER1] << 1;
       field_shift[`ABD_ACC_CSA_ER2] = value[`ABD_ACC_CSA_ER2] << 1;
       field_shift[`ABD_ACC_CSA_COUNT] = value[`ABD_ACC_CSA_COUNT] << 1;
+      field_shift[`ABD_ACC_CSA_ET] = value[`ABD_ACC_CSA_ET] << 1;
+      field_shift[`ABD_ACC_CSA_ETT] = value[`ABD_ACC_CSA_ETT] << 1;
     end
   endfunction
 

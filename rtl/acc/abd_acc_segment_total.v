@@ -40,6 +40,8 @@ module abd_acc_segment_total (
   assign increment[`ABD_ACC_INC_ER2] = sum_reg[`ABD_ACC_CSA_ER2] + carry_reg[`ABD_ACC_CSA_ER2];
   assign increment[`ABD_ACC_INC_COUNT] =
       sum_reg[`ABD_ACC_CSA_COUNT] + carry_reg[`ABD_ACC_CSA_COUNT];
+  assign increment[`ABD_ACC_INC_ET] = sum_reg[`ABD_ACC_CSA_ET] + carry_reg[`ABD_ACC_CSA_ET];
+  assign increment[`ABD_ACC_INC_ETT] = sum_reg[`ABD_ACC_CSA_ETT] + carry_reg[`ABD_ACC_CSA_ETT];
 
   // FIELDS ABOVE 32 BITS
   // These keep the carry out of bit 31 on top, so no add is wider than 32 bits

@@ -36,7 +36,7 @@ def put(value, field, layout):
 class Event:
     def __init__(self, seeds, words, dropped=0, q_cap=False, seed_cap=False, window_cap=False):
         self.seeds = sorted(seeds)
-        self.words = words            # (floor, cells), cells as (row, phi, layer, E, region, id)
+        self.words = words            # (floor, cells), cells as (row, phi, layer, E, region, id[, ToA])
         self.dropped = dropped
         self.q_cap = q_cap
         self.seed_cap = seed_cap
@@ -159,12 +159,79 @@ def maximum(rng):
     return event
 
 
+def maximum_timed(rng):
+    # 8191 cells, the largest cell count, all at the largest energy and ToA
+    seeds = [(63, 188)]
+    words = [(62, make_cells(rng, seeds, 62, 32 if word < 255 else 31, energy=65535, layer=46, phi=191,
+                             rows=63, target=0))
+             for word in range(256)]
+    event = Event(seeds, words)
+    event.dropped = 0
+    return with_times(rng, event, timed=1.0, largest=True)
+
+
 def random_event(rng):
     seeds = random_seeds(rng, rng.choice([rng.randint(1, 40), rng.randint(60, 128)]))
     first = rng.randint(0, 4)
     words = sweep(rng, seeds, first, ROWS - 1, per_pair=rng.randint(1, 2),
                   fill=rng.choice([8, 32]), clustered=rng.random())
     return flags(rng, Event(seeds, words))
+
+
+# TIMES
+# A cell is timed exactly when its ToA is not 0
+def with_times(rng, event, timed=None, largest=False):
+    if timed is None:
+        timed = rng.choice([0.0, 0.2, 0.5, 0.9, 1.0, rng.random()])
+    words = []
+    for floor, cells in event.words:
+        stamped = []
+        for cell in cells:
+            toa = 0
+            if rng.random() < timed:
+                toa = 1023 if largest else rng.choice([rng.randint(1, 1023), 1, 1023])
+            stamped.append(tuple(cell[:6]) + (toa,))
+        words.append((floor, stamped))
+    event.words = words
+    return event
+
+
+def time_sums(cells, ids, count):
+    """Et and E*t of every cluster, from the cell ToAs alone."""
+    timed_energy = [0] * count
+    energy_time = [0] * count
+    for (energy, toa), index in zip(cells, ids):
+        if index < 0:
+            continue
+        if toa != 0:
+            timed_energy[index] += energy
+        energy_time[index] += energy * toa
+    return timed_energy, energy_time
+
+
+def timed_events(rng):
+    events = [with_times(rng, one_cluster(rng)), with_times(rng, distinct_clusters(rng)),
+              with_times(rng, review_three(rng, 4), timed=1.0), with_times(rng, full_store(rng)),
+              maximum_timed(rng), with_times(rng, random_event(rng), timed=0.0),
+              with_times(rng, sparse(rng)), with_times(rng, empty(rng)),
+              with_times(rng, unclustered_only(rng), timed=1.0), with_times(rng, one_cluster(rng), timed=1.0)]
+    events += [with_times(rng, random_event(rng)) for _ in range(16)]
+    return events
+
+
+def timed_tight_events(rng):
+    events = []
+    for _ in range(12):
+        builder = rng.choice(["review", "full", "random", "one"])
+        if builder == "review":
+            events.append(review_three(rng, rng.randint(0, 36)))
+        elif builder == "full":
+            events.append(full_store(rng))
+        elif builder == "random":
+            events.append(random_event(rng))
+        else:
+            events.append(one_cluster(rng))
+    return [with_times(rng, event) for event in events]
 
 
 # SCHEDULE
@@ -234,18 +301,19 @@ def write(out, name, events, rng, store_margin=STORE_MARGIN):
             end = item.get("end")
             cell_valid = 0
             clustered = 0
-            cells = ["0 0"] * 32
+            cells = ["0 0 0"] * 32
             if word:
                 slots = rng.sample(range(32), len(word[2]))
                 for slot, cell in zip(slots, word[2]):
-                    row, phi, layer, energy, region, index = cell
+                    row, phi, layer, energy, region, index = cell[:6]
+                    toa = cell[6] if len(cell) > 6 else 0
                     cell_valid |= 1 << slot
                     if index >= 0:
                         clustered |= 1 << slot
                     record = (put(row, "ROW", CELL) | put(phi, "PHI", CELL) | put(layer, "LAYER", CELL) |
                               put(energy, "ENERGY", CELL) | put(rng.randint(0, 65535), "HIST", CELL) |
                               put(region, "REGION", CELL))
-                    cells[slot] = "%x %x" % (record, index if index >= 0 else rng.randint(0, 127))
+                    cells[slot] = "%x %x %x" % (record, index if index >= 0 else rng.randint(0, 127), toa)
             seeds = sed.get(cycle)
             positions = ["0"] * 32
             seed_valid = 0
@@ -267,12 +335,16 @@ def write(out, name, events, rng, store_margin=STORE_MARGIN):
         for number, event in enumerate(events):
             cells = []
             ids = []
+            times = []
             for _, word_cells in event.words:
-                for row, phi, layer, energy, region, index in word_cells:
+                for cell in word_cells:
+                    row, phi, layer, energy, region, index = cell[:6]
                     cells.append(Cell(slot=0, row=row, phi=phi, layer=layer, type=0, e=1, E=energy,
                                       region=region))
                     ids.append(index)
+                    times.append((energy, cell[6] if len(cell) > 6 else 0))
             sums = accumulate(cells, ids, len(event.seeds))
+            timed_energy, energy_time = time_sums(times, ids, len(event.seeds))
             for group in range((len(sums) + 3) // 4):
                 lanes = []
                 valid = 0
@@ -287,7 +359,8 @@ def write(out, name, events, rng, store_margin=STORE_MARGIN):
                                  put(total.El, "EL", CSUM) | put(total.El2, "EL2", CSUM) |
                                  put(total.Er[0], "ER0", CSUM) | put(total.Er[1], "ER1", CSUM) |
                                  put(total.Er[2], "ER2", CSUM) | put(total.count, "COUNT", CSUM) |
-                                 put(total.first, "FIRST", CSUM) | put(total.last, "LAST", CSUM))
+                                 put(total.first, "FIRST", CSUM) | put(total.last, "LAST", CSUM) |
+                                 put(timed_energy[index], "ET", CSUM) | put(energy_time[index], "ETT", CSUM))
                     lanes.append(value)
                 close = close_cycle(event, closes[number][0], closes[number][1], group)
                 expected.write("0 %x %x %x %x %s\n" % (number, 4 * group, valid, close,
@@ -330,6 +403,11 @@ def main():
     write(args.out, "tight", tight, rng, store_margin=args.tight_margin)
 
     write(args.out, "random", [random_event(rng) for _ in range(60)], rng)
+
+    # Timed cases draw from their own generator, so the cases above keep their stimulus
+    time_rng = random.Random(args.seed * 7919 + 17)
+    write(args.out, "timed", timed_events(time_rng), time_rng)
+    write(args.out, "timed_tight", timed_tight_events(time_rng), time_rng, store_margin=args.tight_margin)
 
 
 if __name__ == "__main__":

@@ -18,6 +18,7 @@ module tb_acc;
   logic [`ABD_SEQ_WIDTH-1:0]                    s_clu_seq;
   logic [CELLS-1:0]                             s_clu_cell_valid;
   logic [CELLS*`ABD_CELL_WIDTH-1:0]             s_clu_cell;
+  logic [CELLS*`ABD_TOA_WIDTH-1:0]              s_clu_cell_toa;
   logic [CELLS-1:0]                             s_clu_cell_clustered;
   logic [CELLS*`ABD_SEED_ID_WIDTH-1:0]          s_clu_cell_id;
   logic [6:0]                                   s_clu_floor;
@@ -119,6 +120,7 @@ module tb_acc;
     logic [63:0] field[17];
     logic [`ABD_CELL_WIDTH-1:0] record;
     logic [`ABD_SEED_POS_WIDTH-1:0] value;
+    logic [`ABD_TOA_WIDTH-1:0] toa;
     int lines;
     file = $fopen(name, "r");
     if (file == 0) $fatal(1, "cannot open %s", name);
@@ -146,9 +148,10 @@ module tb_acc;
       s_sed_window_cap = field[16][0];
       s_sed_rows_done = 7'($urandom_range(0, 64));
       for (int position = 0; position < CELLS; position++) begin
-        status = $fscanf(file, "%h %h", record, value);
+        status = $fscanf(file, "%h %h %h", record, value, toa);
         s_clu_cell[position*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH] = record;
         s_clu_cell_id[position*7+:7] = value[6:0];
+        s_clu_cell_toa[position*`ABD_TOA_WIDTH+:`ABD_TOA_WIDTH] = toa;
         if (s_clu_valid && s_clu_cell_valid[position]) begin
           if (!input_energy.exists(int'(s_clu_seq))) input_energy[int'(s_clu_seq)] = 0;
           input_energy[int'(s_clu_seq)] += longint'(record[`ABD_CELL_ENERGY]);
@@ -307,6 +310,7 @@ module tb_acc;
     s_clu_dropped_energy = '0;
     s_clu_q_cap = 1'b0;
     s_clu_cell = '0;
+    s_clu_cell_toa = '0;
     s_clu_cell_clustered = '0;
     s_clu_cell_id = '0;
     s_sed_seq = '0;
@@ -331,6 +335,10 @@ module tb_acc;
     if (only == "" || only == "reset") drive_file({folder, "/directed_stimulus.hex"}, 380);
     reset_unit(3);
     if (only == "" || only == "tight" || only == "reset") run_case("tight");
+    reset_unit(2);
+    if (only == "" || only == "timed") run_case("timed");
+    reset_unit(2);
+    if (only == "" || only == "timed") run_case("timed_tight");
 
     $display("LATENCY closing word at the clu port to m_acc_valid: %0d to %0d cycles", close_latency_min,
              close_latency_max);
