@@ -170,6 +170,16 @@ def maximum_timed(rng):
     return with_times(rng, event, timed=1.0, largest=True)
 
 
+def time_carry(rng):
+    # A word of 32 cells at the largest energy and ToA adds just under 2^31 to E*t, so the last
+    # word of clusters 0 and 2 carries out of bit 31 and that of cluster 1 does not
+    seeds = [(10, 6 * index) for index in range(3)]
+    words = []
+    for index, count in enumerate([3, 2, 5]):
+        words += [(10, make_cells(rng, seeds, 10, 32, energy=65535, target=index)) for _ in range(count)]
+    return with_times(rng, Event(seeds, words), timed=1.0, largest=True)
+
+
 def random_event(rng):
     seeds = random_seeds(rng, rng.choice([rng.randint(1, 40), rng.randint(60, 128)]))
     first = rng.randint(0, 4)
@@ -214,7 +224,8 @@ def timed_events(rng):
               with_times(rng, review_three(rng, 4), timed=1.0), with_times(rng, full_store(rng)),
               maximum_timed(rng), with_times(rng, random_event(rng), timed=0.0),
               with_times(rng, sparse(rng)), with_times(rng, empty(rng)),
-              with_times(rng, unclustered_only(rng), timed=1.0), with_times(rng, one_cluster(rng), timed=1.0)]
+              with_times(rng, unclustered_only(rng), timed=1.0), with_times(rng, one_cluster(rng), timed=1.0),
+              time_carry(rng)]
     events += [with_times(rng, random_event(rng)) for _ in range(16)]
     return events
 
