@@ -102,6 +102,10 @@ module abd_acc_checker (
     assert property (@(posedge clk) disable iff (rst)
         m_acc_valid && m_acc_lane_valid[lane] |->
         energy_time <= `ABD_SUM_ETT_WIDTH'(timed_energy) * `ABD_SUM_ETT_WIDTH'(1023));
+
+    cover_partly_timed_cluster :
+    cover property (@(posedge clk) disable iff (rst)
+        m_acc_valid && m_acc_lane_valid[lane] && timed_energy != '0 && timed_energy < energy);
   end
 
   // FORWARDING AND STORE SCOREBOARD
