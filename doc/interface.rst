@@ -530,11 +530,13 @@ equal ``j mod 4``, and, when the three record lanes of the group are all usable
 on that word, that bits 63:62 equal the fold of their three words. A record
 lane that is masked, not usable at word 0 or lost during the event stops the
 fold check without failing it, so the group stays timed by the index check
-alone. The first failed check of an event fails the group: every record of the
+alone. A record lane declared misaligned by the vote stops it from the word
+after the judged word. The first failed check of an event fails the group: every record of the
 group is untimed from that word, inclusive, to the end of the event, the time
 lane's ``LANE_STAT[12 + g][7]`` counts one (at most one per event), and the
 time lane is set in the event's lanes with an error (frame header lane 3 bits
-15:0). No frame header flag is set for it. An inactive time lane is not
+15:0). No frame header flag is set for it. The count is read back correctly
+from the cycle after the event's last input word. An inactive time lane is not
 checked and counts nothing.
 
 Timed records. A cell in slot ``s`` of record lane ``l`` of group ``g`` on word
@@ -550,9 +552,11 @@ otherwise:
   of the event.
 
 An untimed cell is clustered as usual and adds nothing to the time sums. With
-``TIME_MODE`` clear no cell is timed. A lost or repeated word on a time lane or a
-record lane need not cost alignment, and it fails the index or fold check
-within four words. A time lane that loses alignment or whose TC section ends
+``TIME_MODE`` clear no cell is timed. A lost or repeated word need not cost
+alignment. On a time lane it fails the index check on the next word. On a
+record lane it fails the fold check on each later word with probability 3/4
+for random data, so usually within a few words, and the records between the
+loss and the failure keep the ToA of the words they were read with. A time lane that loses alignment or whose TC section ends
 before its record lanes' leaves the later records of its group untimed. A CRC
 error on a time lane flags the event as on any lane, and the times already
 used stand, as records do.
