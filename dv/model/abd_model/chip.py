@@ -169,6 +169,7 @@ class Stats:
     crc_errors: list = field(default_factory=lambda: [0] * LANES)
     alignment_losses: list = field(default_factory=lambda: [0] * LANES)
     dropped: list = field(default_factory=lambda: [0] * LANES)
+    time_checks: list = field(default_factory=lambda: [0] * LANES)
 
 
 class Chip:
@@ -335,7 +336,7 @@ class Chip:
             flags=flags, orbit=event.orbit, clusters=len(clusters.seeds),
             eligible=selection.eligible, sent=len(selection.sent), total=clusters.total,
             unclustered=clusters.unclustered, not_sent=selection.not_sent,
-            usable=result.usable0, error_lanes=result.error_lanes)
+            usable=result.usable0, error_lanes=result.error_lanes, time_mode=cfg.time_mode)
         words = output.frame_words(header, selection, clusters.sums, cfg)
 
         event.result = result
@@ -357,6 +358,7 @@ class Chip:
             stats.header_errors[number] += lane.header_error
             stats.crc_errors[number] += lane.crc_error
             stats.dropped[number] += lane.dropped
+            stats.time_checks[number] += lane.time_check
 
     # STATISTICS
     # Only the counters that the event model keeps can be read; words, packets, lane status and
@@ -366,7 +368,7 @@ class Chip:
         if ADDR_LANE_STAT <= addr < ADDR_LANE_STAT + 0x20 * LANES:
             lane, index = (addr - ADDR_LANE_STAT) >> 5, ((addr - ADDR_LANE_STAT) & 0x1F) >> 2
             table = {2: stats.header_errors, 3: stats.crc_errors, 4: stats.alignment_losses,
-                     5: stats.dropped}
+                     5: stats.dropped, 7: stats.time_checks}
             if index in table:
                 return table[index][lane]
         elif ADDR_CHIP_STAT <= addr < ADDR_CHIP_STAT + 4 * 9:

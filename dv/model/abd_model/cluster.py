@@ -22,6 +22,8 @@ class Cell:
     E: int = 0          # calibrated, weighted energy
     H: int = 0          # histogram energy
     region: int = 0
+    toa: int = 0        # time of arrival from the group's time word, 0 when none
+    timed: bool = False
 
 
 @dataclass
@@ -57,6 +59,8 @@ class ClusterSums:
     count: int = 0
     first: int = 0
     last: int = 0
+    Et: int = 0         # energy of the timed cells
+    Ett: int = 0        # E times ToA over the timed cells
 
 
 # HISTOGRAM AND SMOOTHING
@@ -199,6 +203,9 @@ def accumulate(cells, ids, n_seeds):
         total.El2 += energy * cell.layer * cell.layer
         if cell.region < 3:
             total.Er[cell.region] += energy
+        if cell.timed:
+            total.Et += energy
+            total.Ett += energy * cell.toa
         if total.count == 0:
             total.first = total.last = cell.layer
         else:

@@ -18,6 +18,7 @@ ADDR_GEOMETRY = 0x011C
 ADDR_SEED_THRESHOLD = 0x0120
 ADDR_OUT_THRESHOLD = 0x0124
 ADDR_TREE_COUNT = 0x0128
+ADDR_TIME_MODE = 0x012C
 ADDR_LAYER = 0x0400
 ADDR_TYPE_WEIGHT = 0x0500
 ADDR_ROW = 0x0600
@@ -80,6 +81,7 @@ class Config:
         self.seed_threshold = 64
         self.out_threshold = 0
         self.tree_count = 0
+        self.time_mode = 0
         self.gain = [256] * LAYERS
         self.region = [default_region(layer) for layer in range(LAYERS)]
         self.r2 = [8] * LAYERS
@@ -100,7 +102,7 @@ class Config:
     # REGISTER DECODE
     def _locate(self, addr):
         addr &= 0xFFFC
-        if ADDR_TM_PERIOD <= addr <= ADDR_TREE_COUNT:
+        if ADDR_TM_PERIOD <= addr <= ADDR_TIME_MODE:
             return ("scalar", addr)
         if ADDR_LAYER <= addr < ADDR_LAYER + 4 * LAYERS:
             return ("layer", (addr - ADDR_LAYER) >> 2)
@@ -138,6 +140,7 @@ class Config:
                 ADDR_SEED_THRESHOLD: self.seed_threshold,
                 ADDR_OUT_THRESHOLD: self.out_threshold,
                 ADDR_TREE_COUNT: self.tree_count,
+                ADDR_TIME_MODE: self.time_mode,
             }[index]
         if kind == "layer":
             return self.gain[index] | (self.region[index] << 12) | (self.r2[index] << 16)
@@ -244,6 +247,8 @@ class Config:
             if value > TREES:
                 return False
             self.tree_count = value
+        elif addr == ADDR_TIME_MODE:
+            self.time_mode = data & 1
         else:
             return False
         return True
@@ -251,7 +256,7 @@ class Config:
     # REGISTER IMAGE
     def addresses(self):
         """Every banked register address in map order."""
-        result = list(range(ADDR_TM_PERIOD, ADDR_TREE_COUNT + 4, 4))
+        result = list(range(ADDR_TM_PERIOD, ADDR_TIME_MODE + 4, 4))
         result += [ADDR_LAYER + 4 * layer for layer in range(LAYERS)]
         result += [ADDR_TYPE_WEIGHT + 4 * kind for kind in range(4)]
         result += [ADDR_ROW + 4 * row for row in range(ROWS)]

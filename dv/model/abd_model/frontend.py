@@ -21,6 +21,13 @@ FLAG_TOWER = 1 << 8
 FLAG_LATE = 1 << 9
 FLAGS_LANE_FAULTS = FLAG_CRC | FLAG_HEADER | FLAG_ALIGN | FLAG_DROP
 
+TIME_GROUPS = 4
+TIME_LANE_BASE = 12
+TOA_WIDTH = 10
+TOA_MASK = (1 << TOA_WIDTH) - 1
+EVEN_BITS = 0x5555555555555555
+ODD_BITS = 0xAAAAAAAAAAAAAAAA
+
 
 # PER-CELL ARITHMETIC
 def calibrate(cell, cfg):
@@ -44,6 +51,31 @@ def is_cell(record, cfg):
     """An accepted record is a cell when it passes these checks; a failing nonzero one drops."""
     return ((record >> 26) & 0x3F) < LAYERS and record_row(record) < cfg.rows \
         and ((record >> 12) & 0xFF) < cfg.phi_bins
+
+
+# TIME WORDS
+def parity(value):
+    return bin(value).count("1") & 1
+
+
+def time_fold(words):
+    """Bits 63:62 of a time word: parity of the odd and of the even bits of the three words."""
+    value = 0
+    for item in words:
+        value ^= item
+    return (parity(value & ODD_BITS) << 1) | parity(value & EVEN_BITS)
+
+
+def time_group(lane):
+    return lane // 3
+
+
+def toa_field(lane, slot):
+    return 2 * (lane % 3) + slot
+
+
+def record_lanes(group):
+    return range(3 * group, 3 * group + 3)
 
 
 # ROW VOTE
@@ -89,6 +121,7 @@ class LaneState:
     lost_at: int = None     # word index at which the lane stopped being usable mid-event
     dropped: int = 0
     disagreements: int = 0
+    time_check: int = 0     # a pairing check of this time lane failed in the event
     words: list = field(default_factory=list)
 
 
@@ -123,6 +156,11 @@ class EventFrontend:
         self.tower_overflow = False
         self.flags = 0
         self.usable0 = 0
+        self.time_mode = bool(cfg.time_mode)
+        self.failed = [None] * TIME_GROUPS      # word of each group's first failed check
+
+    def record_lane(self, lane):
+        return not self.time_mode or lane < TIME_LANE_BASE
 
     def active(self, lane):
         return bool(self.lane_mask >> lane & 1)
@@ -178,10 +216,14 @@ class EventFrontend:
             state.words.append(value)
             present[lane] = value
 
+        if self.time_mode:
+            self._pairing_check(j, present)
+
         # TC section
         if j <= self.t_max:
             records = {lane: (value & 0xFFFFFFFF, value >> 32)
-                       for lane, value in present.items() if j <= self.lanes[lane].tc_count}
+                       for lane, value in present.items()
+                       if j <= self.lanes[lane].tc_count and self.record_lane(lane)}
             step = vote(self.open_row, records)
             cells = []
             for lane, pair in records.items():
@@ -191,7 +233,10 @@ class EventFrontend:
                         self._drop(lane)
                     elif record & 0x3FF:
                         if is_cell(record, self.cfg):
-                            cells.append(calibrate(make_cell(record, 2 * lane + slot), self.cfg))
+                            cell = calibrate(make_cell(record, 2 * lane + slot), self.cfg)
+                            if self.time_mode:
+                                self._time_cell(cell, lane, slot, j, present)
+                            cells.append(cell)
                         else:
                             self._drop(lane)
                 if lane in step.disagree:
@@ -238,6 +283,30 @@ class EventFrontend:
                     self.flags |= FLAG_CRC
         return lost
 
+    def _pairing_check(self, j, present):
+        for group in range(TIME_GROUPS):
+            lane = TIME_LANE_BASE + group
+            value = present.get(lane)
+            if value is None or j > self.lanes[lane].tc_count or self.failed[group] is not None:
+                continue
+            good = (value >> 60) & 3 == j % 4
+            # A record lane that is not usable on this word stops the fold check, not the group
+            if all(other in present for other in record_lanes(group)):
+                good = good and value >> 62 == time_fold(
+                    [present[other] for other in record_lanes(group)])
+            if not good:
+                self.failed[group] = j
+                self.lanes[lane].time_check = 1
+
+    def _time_cell(self, cell, lane, slot, j, present):
+        group = time_group(lane)
+        time_lane = TIME_LANE_BASE + group
+        value = present.get(time_lane)
+        if value is None or j > self.lanes[time_lane].tc_count:
+            return
+        cell.toa = (value >> (TOA_WIDTH * toa_field(lane, slot))) & TOA_MASK
+        cell.timed = cell.toa != 0 and self.failed[group] is None
+
     def _drop(self, lane):
         self.lanes[lane].dropped += 1
         self.flags |= FLAG_DROP
@@ -246,7 +315,8 @@ class EventFrontend:
         cells = [cell for cycle in self.tc_cycles for cell in cycle.cells]
         error_lanes = 0
         for lane, state in enumerate(self.lanes):
-            if state.header_error or state.crc_error or state.dropped or state.lost_at is not None:
+            if state.header_error or state.crc_error or state.dropped or state.lost_at is not None \
+                    or state.time_check:
                 error_lanes |= 1 << lane
         return FrontendResult(
             tc_cycles=self.tc_cycles,

@@ -73,13 +73,15 @@ def word_to_lanes(value):
 def cluster_record(cluster_id, sums, cfg):
     fields = props.properties(sums)
     score = tree_score(features(fields, sums), cfg) & 0xFFFF
-    lane0 = (1 << 63) | (cluster_id << 56) | (sums.count << 32) | sums.E
+    time_valid = int(bool(cfg.time_mode) and sums.Et > 0)
+    time = props.cluster_time(sums.Et, sums.Ett) if time_valid else 0
+    lane0 = (1 << 63) | (cluster_id << 56) | (time_valid << 55) | (sums.count << 32) | sums.E
     lane1 = (fields["mean_row"] << 48) | (fields["mean_phi"] << 32) \
         | (fields["mean_layer"] << 16) | score
     lane2 = (fields["frac0"] << 48) | (fields["frac1"] << 32) | (fields["frac2"] << 16) \
         | (sums.first << 6) | sums.last
     lane3 = (fields["width_row"] << 48) | (fields["width_phi"] << 32) \
-        | (fields["width_layer"] << 16)
+        | (fields["width_layer"] << 16) | time
     return lanes_to_word([lane0, lane1, lane2, lane3])
 
 
@@ -100,11 +102,12 @@ class FrameHeader:
     not_sent: int
     usable: int
     error_lanes: int
+    time_mode: int = 0
 
 
 def header_word(h):
     lane0 = (OUT_MARKER << 56) | (h.epoch << 55) | (h.p << 50) | ((h.bunch & 0xFFF) << 36) \
-        | ((h.seq & 0xFFFF) << 20) | (h.n << 12) | h.flags
+        | (h.time_mode << 48) | ((h.seq & 0xFFFF) << 20) | (h.n << 12) | h.flags
     lane1 = ((h.orbit & MASK32) << 32) | (h.clusters << 24) | (h.eligible << 16) | (h.sent << 8)
     lane2 = ((h.total & MASK32) << 32) | (h.unclustered & MASK32)
     lane3 = ((h.not_sent & MASK32) << 32) | (h.usable << 16) | h.error_lanes
@@ -118,19 +121,21 @@ def parse_header(value):
         seq=(lane0 >> 20) & 0xFFFF, n=(lane0 >> 12) & 0xFF, flags=lane0 & 0x3FF,
         orbit=lane1 >> 32, clusters=(lane1 >> 24) & 0xFF, eligible=(lane1 >> 16) & 0xFF,
         sent=(lane1 >> 8) & 0xFF, total=lane2 >> 32, unclustered=lane2 & MASK32,
-        not_sent=lane3 >> 32, usable=(lane3 >> 16) & 0xFFFF, error_lanes=lane3 & 0xFFFF)
+        not_sent=lane3 >> 32, usable=(lane3 >> 16) & 0xFFFF, error_lanes=lane3 & 0xFFFF,
+        time_mode=(lane0 >> 48) & 1)
 
 
 def parse_record(value):
     lane0, lane1, lane2, lane3 = word_to_lanes(value)
     return {
-        "valid": lane0 >> 63, "id": (lane0 >> 56) & 0x7F, "count": (lane0 >> 32) & 0xFFFF,
+        "valid": lane0 >> 63, "id": (lane0 >> 56) & 0x7F, "time_valid": (lane0 >> 55) & 1,
+        "count": (lane0 >> 32) & 0xFFFF,
         "E": lane0 & MASK32, "mean_row": lane1 >> 48, "mean_phi": (lane1 >> 32) & 0xFFFF,
         "mean_layer": (lane1 >> 16) & 0xFFFF, "score": lane1 & 0xFFFF,
         "frac0": lane2 >> 48, "frac1": (lane2 >> 32) & 0xFFFF, "frac2": (lane2 >> 16) & 0xFFFF,
         "first": (lane2 >> 6) & 0x3F, "last": lane2 & 0x3F,
         "width_row": lane3 >> 48, "width_phi": (lane3 >> 32) & 0xFFFF,
-        "width_layer": (lane3 >> 16) & 0xFFFF,
+        "width_layer": (lane3 >> 16) & 0xFFFF, "time": lane3 & 0xFFFF,
     }
 
 

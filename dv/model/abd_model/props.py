@@ -6,6 +6,8 @@ PROP_MAX = (1 << 16) - 1
 MEAN_SCALE = 1 << 8         # u8.8
 FRACTION_SCALE = 1 << 15    # u1.15
 WIDTH_SCALE = 1 << 8        # u8.8
+TIME_SCALE = 1 << 6         # u10.6
+TIME_K = 14
 
 FIELDS = ("mean_row", "mean_phi", "mean_layer", "frac0", "frac1", "frac2",
           "width_row", "width_phi", "width_layer")
@@ -95,3 +97,26 @@ def properties(sums):
         scaled = _scaled(sums.Er[region], 23 - n)
         result["frac%d" % region] = min(PROP_MAX, (scaled * r1 + (1 << 27)) >> 28)
     return result
+
+
+# CLUSTER TIME
+def cluster_time(et, ett):
+    """T = E*t / Et in u10.6 by the reciprocal of Et; Et = 0 gives 0."""
+    if et == 0:
+        return 0
+    n, r1 = reciprocal(et)
+    scaled = _scaled(ett, TIME_K - n)
+    return min(PROP_MAX, (scaled * r1 + (1 << 27)) >> 28)
+
+
+def time_reference(et, ett):
+    """Double-precision E*t / Et rounded half up to u10.6."""
+    if et == 0:
+        return 0
+    return _round(np.float64(ett) / np.float64(et) * TIME_SCALE)
+
+
+def time_exact(et, ett):
+    if et == 0:
+        return 0
+    return min(PROP_MAX, (2 * ett * TIME_SCALE + et) // (2 * et))
