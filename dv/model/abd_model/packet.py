@@ -97,14 +97,18 @@ class SentEvent:
     tc_counts: list
     tower_counts: list
     cycles: list = field(default_factory=list)   # per TC cycle, {lane: (record0, record1)}
+    time_words: dict = field(default_factory=dict)  # time lane -> its TC words
 
 
 def _sorted_cells(cells):
     return sorted(cells, key=lambda cell: cell.row)
 
 
-def plan_tc(cells, voting_at, t_max, p):
-    """Place the cells cycle by cycle; voting_at(k) gives the lanes voting on TC cycle k."""
+def plan_tc(cells, voting_at, t_max, p, placement=None):
+    """Place the cells cycle by cycle; voting_at(k) gives the lanes voting on TC cycle k.
+
+    placement, when given, receives per TC cycle {lane: (cell or None, cell or None)}.
+    """
     remaining = _sorted_cells(cells)
     open_row = 0
     cycles = []
@@ -140,6 +144,12 @@ def plan_tc(cells, voting_at, t_max, p):
             flat += [padding_record(pad_row)] * (2 * len(voting) - len(flat))
             for index, lane in enumerate(voting):
                 records[lane] = (flat[2 * index], flat[2 * index + 1])
+            if placement is not None:
+                padded = list(chosen) + [None] * (2 * len(voting) - len(chosen))
+                placement.append({lane: (padded[2 * index], padded[2 * index + 1])
+                                  for index, lane in enumerate(voting)})
+        elif placement is not None:
+            placement.append({})
 
         step = frontend.vote(open_row, records)
         if step.disagree or any(not all(flags) for flags in step.accepted.values()):
@@ -156,25 +166,34 @@ def plan_tc(cells, voting_at, t_max, p):
 def send_event(cells, p, bunch, lane_mask=0xFFFF, towers=(), tc_counts=None, cfg=None):
     """Build the 16 lanes' packets of one event.
 
-    cells: objects with row, phi, layer, type and e (nonzero). towers: (tower, partial energy)
-    pairs in the order they are sent. tc_counts: per-lane T, or None to use the fewest TC
-    cycles on every active lane.
+    cells: objects with row, phi, layer, type and e (nonzero), and toa in time mode. towers:
+    (tower, partial energy) pairs in the order they are sent. tc_counts: per-lane T, or None to
+    use the fewest TC cycles on every active record lane and, in time mode, the largest T of
+    its group on every active time lane.
     """
+    time_mode = bool(cfg is not None and cfg.time_mode)
     active = [lane for lane in range(LANES) if lane_mask >> lane & 1]
+    voters = [lane for lane in active if not time_mode or lane < frontend.TIME_LANE_BASE]
     for cell in cells:
         if cell.e == 0:
             raise SenderError("a cell must have nonzero raw energy")
-    if cells and not active:
+    if cells and not voters:
         raise SenderError("no active lane")
 
+    placement = []
     if tc_counts is None:
-        cycles = plan_tc(cells, lambda k: active, None, p)
-        counts = [len(cycles) if lane in active else 0 for lane in range(LANES)]
+        cycles = plan_tc(cells, lambda k: voters, None, p, placement)
+        counts = [len(cycles) if lane in voters else 0 for lane in range(LANES)]
+        if time_mode:
+            for group in range(frontend.TIME_GROUPS):
+                lane = frontend.TIME_LANE_BASE + group
+                if lane in active:
+                    counts[lane] = max(counts[other] for other in frontend.record_lanes(group))
     else:
         counts = list(tc_counts)
-        t_max = max([counts[lane] for lane in active] + [0])
-        cycles = plan_tc(cells, lambda k: [lane for lane in active if k <= counts[lane]],
-                         t_max, p)
+        t_max = max([counts[lane] for lane in voters] + [0])
+        cycles = plan_tc(cells, lambda k: [lane for lane in voters if k <= counts[lane]],
+                         t_max, p, placement)
 
     slots = [[[], []] for _ in range(LANES)]
     for tower, energy in towers:
@@ -183,28 +202,79 @@ def send_event(cells, p, bunch, lane_mask=0xFFFF, towers=(), tc_counts=None, cfg
             raise SenderError("tower %d travels on inactive lane %d" % (tower, lane))
         slots[lane][(tower // 16) % 2].append(tower_record(tower, energy))
 
+    time_lanes = range(frontend.TIME_LANE_BASE, LANES) if time_mode else ()
     lanes = []
     tower_counts = []
+    time_words = {}
     for lane in range(LANES):
-        tc_words = []
-        for k in range(counts[lane]):
-            record0, record1 = cycles[k].get(lane, (padding_record(0), padding_record(0)))
-            tc_words.append(word(record0, record1))
         slot0, slot1 = slots[lane]
         length = max(len(slot0), len(slot1))
         tower_words = [word(slot0[i] if i < len(slot0) else 0, slot1[i] if i < len(slot1) else 0)
                        for i in range(length)]
+        tower_counts.append(length)
+        if lane in time_lanes:
+            lanes.append(tower_words)
+            continue
+        tc_words = []
+        for k in range(counts[lane]):
+            record0, record1 = cycles[k].get(lane, (padding_record(0), padding_record(0)))
+            tc_words.append(word(record0, record1))
         if 2 + len(tc_words) + len(tower_words) > 9 * p:
             raise SenderError("lane %d packet overflows" % lane)
         lanes.append(packet(p, bunch, tc_words, tower_words))
-        tower_counts.append(length)
+
+    # Time words follow the record lanes' finished words, which their fold covers
+    for lane in time_lanes:
+        group = lane - frontend.TIME_LANE_BASE
+        words = [time_word(group, k, placement, lanes) for k in range(1, counts[lane] + 1)]
+        if 2 + len(words) + len(lanes[lane]) > 9 * p:
+            raise SenderError("lane %d packet overflows" % lane)
+        time_words[lane] = words
+        lanes[lane] = packet(p, bunch, words, lanes[lane])
 
     result = frontend.process_event(lanes, p, bunch, lane_mask, aligned=lane_mask, cfg=cfg)
     if result.flags & frontend.FLAGS_LANE_FAULTS:
         raise SenderError("the chip would flag the sent event: 0x%x" % result.flags)
     if sorted(_key(cell) for cell in result.cells) != sorted(_key(cell) for cell in cells):
         raise SenderError("the vote did not accept every sent cell")
-    return SentEvent(lanes, counts, tower_counts, cycles)
+    if time_mode:
+        if any(state.time_check for state in result.lanes):
+            raise SenderError("a pairing check fails on the sent event")
+        got = sorted(_key(cell) + (cell.toa, cell.timed) for cell in result.cells)
+        expected = _sent_times(placement, counts, active)
+        want = sorted(_key(cell) + expected[id(cell)] for cell in cells)
+        if got != want:
+            raise SenderError("a sent cell is not timed as placed")
+    return SentEvent(lanes, counts, tower_counts, cycles, time_words)
+
+
+def time_word(group, k, placement, lanes):
+    """Word k of the TC section of time lane 12 + g: ToA fields, k mod 4 and the fold."""
+    value = (k % 4) << 60
+    placed = placement[k - 1] if k <= len(placement) else {}
+    for lane in frontend.record_lanes(group):
+        for slot, cell in enumerate(placed.get(lane, (None, None))):
+            if cell is not None:
+                value |= (getattr(cell, "toa", 0) & frontend.TOA_MASK) \
+                    << (frontend.TOA_WIDTH * frontend.toa_field(lane, slot))
+    fold = frontend.time_fold([lanes[lane][k] for lane in frontend.record_lanes(group)])
+    return value | (fold << 62)
+
+
+def _sent_times(placement, counts, active):
+    """ToA and timed bit that the chip must give each placed cell of a clean time-mode event."""
+    result = {}
+    for k, placed in enumerate(placement, 1):
+        for lane, pair in placed.items():
+            time_lane = frontend.TIME_LANE_BASE + frontend.time_group(lane)
+            for cell in pair:
+                if cell is None:
+                    continue
+                toa = getattr(cell, "toa", 0)
+                if time_lane not in active or k > counts[time_lane]:
+                    toa = 0
+                result[id(cell)] = (toa, toa != 0)
+    return result
 
 
 def _key(cell):

@@ -14,14 +14,17 @@ ARRIVE_MAX = 28
 class Content:
     cells: list = field(default_factory=list)
     towers: list = field(default_factory=list)      # (tower, partial energy) in send order
+    toa_given: bool = False                         # the cells carry their own ToA
 
 
-def make_cell(row, phi, layer, e, kind=0):
-    return Cell(0, row, phi, layer, kind, e)
+def make_cell(row, phi, layer, e, kind=0, toa=0):
+    return Cell(0, row, phi, layer, kind, e, toa=toa)
 
 
-def _active_lanes(lane_mask):
-    return bin(lane_mask & 0xFFFF).count("1")
+def _active_lanes(cfg):
+    """Active lanes that carry records: lanes 0 to 11 only in time mode."""
+    mask = cfg.lane_mask & (0x0FFF if cfg.time_mode else 0xFFFF)
+    return bin(mask).count("1")
 
 
 # EVENT GENERATORS
@@ -58,7 +61,7 @@ def showers(rng, cfg, count=3, size=2, peak=1000, layers=4, **_):
 
 def full(rng, cfg, tower_words=0, **_):
     """Every slot of every active lane carries a cell on every TC cycle."""
-    lanes = _active_lanes(cfg.lane_mask)
+    lanes = _active_lanes(cfg)
     cycles = 9 * cfg.p - 2 - tower_words
     total = cycles * 2 * lanes
     rows = min(cfg.rows, cycles)
@@ -76,7 +79,7 @@ def dense_last_rows(rng, cfg, first_row=None, rows=8, **_):
     The band is the last rows of the geometry by default, which needs P of 12 or more to
     reach the cap; a band starting at row 0 reaches it at P = 6.
     """
-    lanes = _active_lanes(cfg.lane_mask)
+    lanes = _active_lanes(cfg)
     first_row = cfg.rows - rows if first_row is None else first_row
     cycles = 9 * cfg.p - 2 - (first_row + 1) // 2 - 1
     cells = []
@@ -141,8 +144,9 @@ def tower_section(rng, cfg, count=100, fifth=True, per_row=1, partials=4, **_):
 
 
 def listed(rng, cfg, cells=(), **_):
-    """Cells given as [row, phi, layer, raw energy, type]."""
-    return Content([make_cell(row, phi, layer, e, kind) for row, phi, layer, e, kind in cells])
+    """Cells given as [row, phi, layer, raw energy, type], with an optional sixth item, the ToA."""
+    return Content([make_cell(*cell[:4], kind=cell[4], toa=cell[5] if len(cell) > 5 else 0)
+                    for cell in cells], toa_given=any(len(cell) > 5 for cell in cells))
 
 
 def mixed(rng, cfg, **_):
@@ -170,8 +174,20 @@ GENERATORS = {
 def make_event(spec, cfg):
     spec = dict(spec)
     kind = spec.pop("kind")
-    rng = random.Random(spec.pop("seed", 1))
-    return GENERATORS[kind](rng, cfg, **spec)
+    seed = spec.pop("seed", 1)
+    toa = spec.pop("toa", None)
+    content = GENERATORS[kind](random.Random(seed), cfg, **spec)
+    if cfg.time_mode and not content.toa_given:
+        draw_toa(content.cells, seed, toa)
+    return content
+
+
+def draw_toa(cells, seed, toa=None):
+    """ToA of every cell in order: the given value, or drawn uniformly over 0 to 1023 from its
+    own generator, so the cells and placement are those of the event with time mode clear."""
+    rng = random.Random("toa %d" % seed)
+    for cell in cells:
+        cell.toa = rng.randrange(1024) if toa is None else toa
 
 
 # TRANSACTIONS
@@ -201,6 +217,9 @@ class FastControl:
 def transaction(index, event, sent, towers):
     tc = []
     for lane in range(LANES):
+        if lane in sent.time_words:
+            tc.append([(value & 0xFFFFFFFF, value >> 32) for value in sent.time_words[lane]])
+            continue
         pairs = []
         for k in range(sent.tc_counts[lane]):
             pairs.append(sent.cycles[k].get(lane, (packet.padding_record(0),
@@ -343,7 +362,9 @@ def build(case, plan=None):
     model_skew = list(skew)
     for lane, value in plan.get("skew", {}).items():
         model_skew[lane] = value
-    faults = list(case.get("faults", []))
+    # Time word faults change the packets themselves, so the testbench sees them in packets.txt
+    faults = [fault for fault in case.get("faults", []) if fault["kind"] not in TIME_FAULTS]
+    time_faults = [fault for fault in case.get("faults", []) if fault["kind"] in TIME_FAULTS]
     model_faults = faults + list(plan.get("faults", []))
 
     # Packets of every slot; slots past the listed events carry empty events
@@ -371,6 +392,7 @@ def build(case, plan=None):
         content, sent = placed[key]
         contents.append(content)
         txn = transaction(index, event, sent, content.towers)
+        _apply_time_faults(time_faults, txn)
         transactions.append(txn)
         for lane in range(LANES):
             words = form_lane(txn, lane)
@@ -390,6 +412,24 @@ def build(case, plan=None):
                 stimulus.lanes[lane][arrival] = streams[lane].get(read, 0)
     return Scenario(stimulus, lock_cycle, contents, skew, transactions, faults, first_read,
                     fast_control, rdo_ready_settings(case))
+
+
+TIME_FAULTS = ("toa_word", "time_short")
+
+
+def _apply_time_faults(faults, txn):
+    """toa_word flips the bits (default 1 << 60, the word index) of TC word j (1 to T) of a
+    lane; time_short cuts the lane's TC section to word j, so its towers move up."""
+    for fault in faults:
+        if fault["event"] != txn.index:
+            continue
+        pairs = txn.tc[fault["lane"]]
+        if fault["kind"] == "toa_word":
+            slot0, slot1 = pairs[fault["word"] - 1]
+            value = packet.word(slot0, slot1) ^ fault.get("bits", 1 << 60)
+            pairs[fault["word"] - 1] = (value & 0xFFFFFFFF, value >> 32)
+        else:
+            del pairs[fault["word"]:]
 
 
 def _apply_word_faults(faults, index, lane, words):
