@@ -8,8 +8,8 @@ import zlib
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 
-from abd_model import (chip, cluster, frontend, output, packet, props, readout,  # noqa: E402
-                       readout_check, run, stimulus)
+from abd_model import (chip, cluster, config, frontend, output, packet, props,  # noqa: E402
+                       readout, readout_check, run, stimulus)
 from abd_model.config import Config, ADDR_LAYER, ADDR_ROW, ADDR_TM_PERIOD  # noqa: E402
 
 CHECKS = []
@@ -646,6 +646,277 @@ def readout_reset_edges():
     fails = []
     readout_check.compare_packets([result], [(900, words[0], 0), (901, words[1], 0)], 2000, fails)
     assert len(fails) == 1 and "at cycle 901 while in reset" in fails[0]
+
+
+# TIME MODE
+TIME_CFG = Config.from_dict({"time_mode": 1, "p": 6, "out_count": 128})
+
+
+def time_cfg(**values):
+    cfg = TIME_CFG.copy()
+    for name, value in values.items():
+        setattr(cfg, name, value)
+    cfg.check()
+    return cfg
+
+
+def time_event(cells, cfg, edit=None, bunch=6, tc_counts=None):
+    """Sent packets of a time-mode event, edited by edit(lanes) with every CRC word redone."""
+    sent = packet.send_event(cells, cfg.p, bunch, cfg.lane_mask, (), tc_counts, cfg)
+    lanes = [list(words) for words in sent.lanes]
+    if edit is not None:
+        edit(lanes)
+        for words in lanes:
+            words[-1] = packet.crc32(words[:-1])
+    return sent, frontend.process_event(lanes, cfg.p, bunch, cfg.lane_mask, cfg=cfg)
+
+
+def full_time_cells(cfg, seed=3, toa=None):
+    return stimulus.make_event({"kind": "full", "seed": seed, "toa": toa} if toa is not None
+                               else {"kind": "full", "seed": seed}, cfg).cells
+
+
+def timed_by_word(result, group):
+    """{word: (cells, timed cells)} of the record lanes of one group."""
+    table = {}
+    for cycle in result.tc_cycles:
+        cells = [c for c in cycle.cells if frontend.time_group(c.slot // 2) == group]
+        table[cycle.k] = (len(cells), sum(c.timed for c in cells))
+    return table
+
+
+@check
+def time_mode_register():
+    cfg = Config()
+    assert cfg.time_mode == 0 and cfg.read(config.ADDR_TIME_MODE) == 0
+    assert cfg.write(config.ADDR_TIME_MODE, 0xFFFFFFFF) and cfg.read(config.ADDR_TIME_MODE) == 1
+    assert cfg.write(config.ADDR_TIME_MODE, 2) and cfg.time_mode == 0
+    assert config.ADDR_TIME_MODE in cfg.addresses()
+    assert Config.from_dict({"time_mode": 1}).writes_from() == [(config.ADDR_TIME_MODE, 1)]
+
+    # Committed at an orbit boundary and carried by each event's epoch
+    case = {"config": {"orbit_length": 1024}, "crossings": 1100,
+            "changes": [{"crossing": 500, "config": {"time_mode": 1}}],
+            "events": [{"kind": "sparse", "seed": 2}], "repeat": True}
+    model = chip.run(stimulus.build(case).stimulus)
+    frames_on_schedule(model)
+    modes = {(e.orbit, e.header.time_mode, e.cfg.time_mode) for e in model.events
+             if e.header is not None}
+    assert modes == {(0, 0, 0), (1, 1, 1)}, modes
+    for event in model.events:
+        if event.header is None:
+            continue
+        assert output.parse_header(event.words[0]).time_mode == event.cfg.time_mode
+        records = [output.parse_record(w) for w in event.words[1:] if w]
+        timed = [r for r in records if r["time_valid"]]
+        if event.cfg.time_mode:
+            assert timed and all(r["time"] for r in timed)
+        else:
+            assert not timed and all(r["time"] == 0 for r in records)
+
+
+@check
+def time_fold_and_fields():
+    rng = random.Random(11)
+    for _ in range(200):
+        words = [rng.getrandbits(64) for _ in range(3)]
+        even = odd = 0
+        for value in words:
+            for bit in range(64):
+                if bit % 2:
+                    odd ^= value >> bit & 1
+                else:
+                    even ^= value >> bit & 1
+        assert frontend.time_fold(words) == (odd << 1) | even
+    assert [frontend.toa_field(lane, slot) for lane in (3, 4, 5) for slot in (0, 1)] == \
+        list(range(6))
+    assert [frontend.time_group(lane) for lane in (0, 2, 3, 11)] == [0, 0, 1, 3]
+
+
+@check
+def time_lanes_carry_no_records():
+    cfg = time_cfg()
+    cells = full_time_cells(cfg)
+    assert len(cells) == 12 * 2 * (9 * cfg.p - 2)
+    sent, result = time_event(cells, cfg)
+    assert sent.tc_counts[12:] == [max(sent.tc_counts[3 * g:3 * g + 3]) for g in range(4)]
+    assert result.flags & frontend.FLAGS_LANE_FAULTS == 0 and result.error_lanes == 0
+    assert len(result.cells) == len(cells)
+    assert all(cell.slot < 24 for cell in result.cells)
+    for lane in range(12, 16):
+        state = result.lanes[lane]
+        assert state.dropped == 0 and state.disagreements == 0 and state.time_check == 0
+        for k in range(1, sent.tc_counts[lane] + 1):
+            assert state.words[k] >> 60 & 3 == k % 4
+    # Every cell with a nonzero ToA is timed, with its own ToA
+    assert sorted((c.row, c.phi, c.layer, c.e, c.toa, c.timed) for c in result.cells) == \
+        sorted((c.row, c.phi, c.layer, c.e, c.toa, c.toa != 0) for c in cells)
+
+
+@check
+def timed_rule():
+    cfg = time_cfg()
+    cells = [stimulus.make_cell(5, 10, 3, 400, 0, toa=0), stimulus.make_cell(5, 11, 3, 400, 0,
+                                                                          toa=1),
+             stimulus.make_cell(6, 12, 4, 300, 1, toa=1023)]
+    _, result = time_event(cells, cfg)
+    assert sorted((c.toa, c.timed) for c in result.cells) == [(0, False), (1, True),
+                                                              (1023, True)]
+
+    # A masked time lane leaves its group untimed and checks nothing
+    many = full_time_cells(cfg, toa=7)
+    _, result = time_event(many, time_cfg(lane_mask=0xFFFF & ~(1 << 13)))
+    for cell in result.cells:
+        assert cell.timed == (frontend.time_group(cell.slot // 2) != 1)
+    assert result.lanes[13].time_check == 0 and result.error_lanes == 0
+
+    # Words past the time lane's own TC count are untimed
+    counts = [52] * 12 + [52, 30, 52, 52]
+    _, result = time_event(many, cfg, tc_counts=counts)
+    assert result.error_lanes == 0
+    for k, (total, timed) in timed_by_word(result, 1).items():
+        assert timed == (total if k <= 30 else 0), (k, total, timed)
+
+    # With time mode clear nothing is timed, whatever the cells carry
+    plain = Config.from_dict({"p": 6})
+    _, result, clusters = through_model(list(many), plain)
+    assert not any(cell.timed for cell in result.cells)
+    assert all(s.Et == 0 and s.Ett == 0 for s in clusters.sums)
+
+
+@check
+def pairing_check_index():
+    cfg = time_cfg()
+    cells = full_time_cells(cfg, toa=100)
+
+    def corrupt(lanes):
+        lanes[14][9] ^= 1 << 60
+
+    _, result = time_event(cells, cfg, corrupt)
+    assert result.lanes[14].time_check == 1 and result.error_lanes == 1 << 14
+    assert result.flags & frontend.FLAGS_LANE_FAULTS == 0
+    for k, (total, timed) in timed_by_word(result, 2).items():
+        assert timed == (total if k < 9 else 0), (k, total, timed)
+    for group in (0, 1, 3):
+        assert all(t == n for n, t in timed_by_word(result, group).values())
+
+    # A second failure in the same event counts nothing more
+    def twice(lanes):
+        lanes[14][9] ^= 1 << 60
+        lanes[14][20] ^= 1 << 61
+
+    _, again = time_event(cells, cfg, twice)
+    assert again.lanes[14].time_check == 1
+
+    # An index error on a masked time lane is not checked
+    _, masked = time_event(cells, time_cfg(lane_mask=0xBFFF), corrupt)
+    assert masked.lanes[14].time_check == 0 and masked.error_lanes == 0
+
+
+@check
+def pairing_check_fold():
+    cfg = time_cfg()
+    cells = full_time_cells(cfg, toa=100)
+
+    def fold(lanes):
+        lanes[12][12] ^= 1 << 62
+
+    _, result = time_event(cells, cfg, fold)
+    assert result.lanes[12].time_check == 1 and result.error_lanes == 1 << 12
+    for k, (total, timed) in timed_by_word(result, 0).items():
+        assert timed == (total if k < 12 else 0)
+
+    # One record lane masked: the fold is not checked, the index still is, the group stays timed
+    masked = time_cfg(lane_mask=0xFFFD)
+    masked_cells = full_time_cells(masked, toa=100)
+    _, result = time_event(masked_cells, masked, fold)
+    assert result.lanes[12].time_check == 0 and result.error_lanes == 0
+    assert all(t == n for n, t in timed_by_word(result, 0).values())
+
+    def index(lanes):
+        lanes[12][12] ^= 1 << 61
+
+    _, result = time_event(masked_cells, masked, index)
+    assert result.lanes[12].time_check == 1
+
+    # The fold covers tower and idle words of a record lane past its TC section
+    counts = [52, 20, 52] + [52] * 9 + [52] * 4
+    _, result = time_event(cells[:1100], cfg, tc_counts=counts)
+    assert result.error_lanes == 0 and result.lanes[12].time_check == 0
+
+
+@check
+def lost_word_untimes_group():
+    case = {"config": {"time_mode": 1, "p": 6, "out_count": 128}, "crossings": 40,
+            "events": [{"kind": "full", "seed": s, "toa": 9} for s in (1, 2, 3, 4, 5)],
+            "faults": [{"event": 1, "lane": 12, "kind": "skip", "word": 20},
+                       {"event": 2, "lane": 4, "kind": "skip", "word": 20},
+                       {"event": 3, "lane": 15, "kind": "time_short", "word": 30},
+                       {"event": 4, "lane": 13, "kind": "toa_word", "word": 9,
+                        "bits": 1 << 63}]}
+    scenario = stimulus.build(case)
+    assert [f["kind"] for f in scenario.faults] == ["skip", "skip"]
+    model = chip.run(scenario.stimulus)
+    events = model.events
+    assert events[0].header.error_lanes == 0 and events[0].header.time_mode == 1
+    assert all(c.timed for c in events[0].result.cells)
+
+    # A word lost on time lane 12: index check fails at word 20, then its CRC
+    assert events[1].header.error_lanes == 1 << 12
+    assert timed_by_word(events[1].result, 0)[19][1] > 0
+    assert timed_by_word(events[1].result, 0)[20][1] == 0
+    # A word lost on record lane 4 fails the fold of group 1 at word 20
+    assert events[2].header.error_lanes & (1 << 13)
+    # The two-bit fold of a slipped word matches by chance, so the failure comes within 4 words
+    assert events[2].result.lanes[13].time_check == 1
+    failed = events[2].front.failed[1]
+    assert 20 <= failed < 24, failed
+    assert all(t == 0 for k, (n, t) in timed_by_word(events[2].result, 1).items() if k >= failed)
+    assert timed_by_word(events[2].result, 1)[failed - 1][1] > 0
+    # A short time lane: no check fails, later words untimed
+    assert events[3].header.error_lanes == 0
+    assert all(t == (n if k <= 30 else 0) for k, (n, t) in timed_by_word(events[3].result, 3).items())
+    # A corrupted fold on time lane 13
+    assert events[4].header.error_lanes == 1 << 13
+    assert model.stats.time_checks == [0] * 12 + [1, 2, 0, 0]
+    assert model.read_stat(config.ADDR_LANE_STAT + 0x20 * 13 + 4 * 7) == 2
+    assert model.read_stat(config.ADDR_LANE_STAT + 4 * 7) == 0
+
+
+@check
+def time_sums_and_arithmetic():
+    cells = [stimulus.make_cell(5, 5, 1, 100, toa=10), stimulus.make_cell(5, 6, 1, 50, toa=0),
+             stimulus.make_cell(6, 5, 1, 30, toa=1023)]
+    for cell in cells:
+        frontend.calibrate(cell, Config())
+        cell.timed = cell.toa != 0
+    sums = cluster.accumulate(cells, [0, 0, 0], 1)[0]
+    assert (sums.E, sums.Et, sums.Ett) == (180, 130, 100 * 10 + 30 * 1023)
+    assert props.cluster_time(0, 0) == 0 and props.time_reference(0, 0) == 0
+    for energy in (1, 2, 3, 255, 256, 65535, (1 << 29) - 1):
+        for toa in (1, 2, 511, 1022, 1023):
+            assert props.cluster_time(energy, energy * toa) == toa << 6, (energy, toa)
+    # The largest sums stay below the limit, so nothing is limited
+    assert props.cluster_time((1 << 29) - 1, ((1 << 29) - 1) * 1023) == 1023 << 6
+    rng = random.Random(17)
+    for _ in range(5000):
+        et = rng.randint(1, (1 << rng.randint(1, 29)) - 1)
+        ett = rng.randint(et, et * 1023)
+        got = props.cluster_time(et, ett)
+        assert abs(got - props.time_exact(et, ett)) <= 1, (et, ett)
+        assert abs(got - props.time_reference(et, ett)) <= 1, (et, ett)
+        assert ett * (1 << props.TIME_K) >> (et.bit_length() - 1) < 1 << 25
+
+    # Record fields: lane 0 bit 55 and lane 3 bits 15:0, both zero with time mode clear
+    sums.count, sums.first, sums.last = 3, 1, 1
+    on = output.parse_record(output.cluster_record(4, sums, TIME_CFG))
+    off = output.parse_record(output.cluster_record(4, sums, Config()))
+    assert on["time_valid"] == 1 and on["time"] == props.cluster_time(130, 31690)
+    assert off["time_valid"] == 0 and off["time"] == 0
+    assert output.cluster_record(4, sums, TIME_CFG) >> 55 & 1 == 1
+    assert output.cluster_record(4, sums, TIME_CFG) >> 192 & 0xFFFF == on["time"]
+    untimed = cluster.ClusterSums(E=10, Ex=10, Ex2=10, count=1)
+    assert output.parse_record(output.cluster_record(0, untimed, TIME_CFG))["time_valid"] == 0
 
 
 def main():
