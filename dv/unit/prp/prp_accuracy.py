@@ -23,13 +23,35 @@ def sums_of(cells):
     )
 
 
+def time_sums(cells, toa):
+    """Et and E*t of a cluster whose cells have the ToA given (0 for an untimed cell)."""
+    e = cells[:, 3].astype(object)
+    t = np.asarray(toa).astype(object)
+    return dict(et=int(e[t > 0].sum()), ett=int((e * t).sum()))
+
+
 def properties(sums):
-    """The bit-exact algorithm of the reference model, with the region fractions as a list."""
+    """The bit-exact algorithm of the reference model, with the region fractions as a list.
+
+    Sums that carry et and ett also give the cluster time and its valid bit.
+    """
     result = props.properties(types.SimpleNamespace(
         E=sums["e"], Ex=sums["ex"], Ex2=sums["ex2"], Ey=sums["ey"], Ey2=sums["ey2"],
         El=sums["el"], El2=sums["el2"], Er=sums["er"]))
     result["frac"] = [result["frac%d" % region] for region in range(3)]
+    if "et" in sums:
+        result["time_valid"] = int(sums["et"] > 0)
+        result["time"] = props.cluster_time(sums["et"], sums["ett"])
     return result
+
+
+def time_reference(cells, toa):
+    e = cells[:, 3].astype(np.float64)
+    t = np.asarray(toa, dtype=np.float64)
+    timed = t > 0
+    if not timed.any():
+        return 0
+    return np.floor(64.0 * (e[timed] * t[timed]).sum() / e[timed].sum() + 0.5)
 
 
 def reference(cells):
@@ -99,6 +121,58 @@ def random_clusters(rng, total):
         yield cluster(rng, count, energy, spread)
 
 
+# CLUSTER TIME
+def toa_draw(rng, count):
+    kind = rng.random()
+    if kind < 0.1:
+        return np.zeros(count, dtype=np.int64)
+    if kind < 0.25:
+        return np.full(count, int(rng.choice([1, 2, 511, 512, 1022, 1023])))
+    toa = rng.integers(0, 1024, count)
+    if kind < 0.4:
+        toa[rng.random(count) < 0.5] = 0
+    return toa
+
+
+def time_edge_clusters(rng):
+    for e in (1, 2, 255, 256, 32767, 32768, CELL_E_MAX):
+        for toa in (0, 1, 2, 511, 512, 1022, 1023):
+            yield np.array([[5, 7, 3, e, 1]]), np.array([toa])
+    for count in (2, 3, 100, CELLS_MAX):
+        for toa in (0, 1, 1023):
+            yield np.tile(np.array([[5, 7, 3, CELL_E_MAX, 1]]), (count, 1)), np.full(count, toa)
+        # One timed cell among many untimed ones, at both ends of the range
+        for energy in ("max", "random"):
+            cells = cluster(rng, count, energy, "window")
+            for toa in (1, 1023):
+                times = np.zeros(count, dtype=np.int64)
+                times[0] = toa
+                yield cells, times
+            yield cells, np.where(np.arange(count) % 2, 1, 1023)
+
+
+def time_random_clusters(rng, total):
+    for cells in random_clusters(rng, total):
+        yield cells, toa_draw(rng, cells.shape[0])
+
+
+def time_accuracy(total):
+    """Worst error of T against double precision, and the number of clusters checked."""
+    rng = np.random.default_rng(20261222)
+    worst = (0, 0)
+    checked = 0
+    for cells, toa in list(time_edge_clusters(rng)) + list(time_random_clusters(rng, total)):
+        sums = time_sums(cells, toa)
+        got = props.cluster_time(sums["et"], sums["ett"])
+        error = int(got) - int(time_reference(cells, toa))
+        if sums["et"] == 0:
+            assert got == 0, toa
+        if abs(error) > abs(worst[0]):
+            worst = (error, cells.shape[0])
+        checked += 1
+    return worst, checked
+
+
 def main():
     total = int(sys.argv[1]) if len(sys.argv) > 1 else 20000
     rng = np.random.default_rng(20261220)
@@ -129,6 +203,11 @@ def main():
         failed |= status == "FAIL"
         print("%-12s worst error %+d LSB (limit %d, cluster of %d cells) %s" % (name, error, limit, count, status))
     print("%d clusters checked" % checked)
+    (error, count), timed = time_accuracy(total)
+    status = "ok" if abs(error) <= 1 else "FAIL"
+    failed |= status == "FAIL"
+    print("%-12s worst error %+d LSB (limit 1, cluster of %d cells) %s" % ("time", error, count, status))
+    print("%d clusters checked for the time" % timed)
     if failed:
         print("FAIL accuracy")
         sys.exit(1)
