@@ -183,11 +183,13 @@ def make_event(spec, cfg):
 
 
 def draw_toa(cells, seed, toa=None):
-    """ToA of every cell in order: the given value, or drawn uniformly over 0 to 1023 from its
-    own generator, so the cells and placement are those of the event with time mode clear."""
+    """ToA of every cell in order: a fixed value, or drawn uniformly over [low, high] (0 to 1023
+    by default) from its own generator, so the cells and their placement are those of the same
+    event with time mode clear."""
     rng = random.Random("toa %d" % seed)
+    low, high = (0, 1023) if toa is None else (toa, toa) if isinstance(toa, int) else toa
     for cell in cells:
-        cell.toa = rng.randrange(1024) if toa is None else toa
+        cell.toa = rng.randint(low, high)
 
 
 # TRANSACTIONS
