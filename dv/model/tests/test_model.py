@@ -919,6 +919,24 @@ def time_sums_and_arithmetic():
     assert output.parse_record(output.cluster_record(0, untimed, TIME_CFG))["time_valid"] == 0
 
 
+@check
+def time_lane_lost_mid_event():
+    case = {"config": {"time_mode": 1, "p": 6, "out_count": 128}, "crossings": 30,
+            "events": [{"kind": "full", "seed": 6, "toa": [1, 1023]}] * 3,
+            "faults": [{"event": 1, "lane": 14, "kind": "down", "word": 25, "cycles": 3}]}
+    model = chip.run(stimulus.build(case).stimulus)
+    event = model.events[1]
+    assert event.result.lanes[14].lost_at == 25 and event.result.lanes[14].time_check == 0
+    assert event.header.error_lanes == 1 << 14 and event.header.flags & frontend.FLAG_ALIGN
+    assert all(t == (n if k < 25 else 0) for k, (n, t) in timed_by_word(event.result, 2).items())
+    assert all(t == n for n, t in timed_by_word(event.result, 1).values())
+    # Clusters keep Et <= E, and T lies within the ToA range of their timed cells
+    for sums in event.clusters.sums:
+        assert sums.Et <= sums.E
+        if sums.Et:
+            assert 64 <= props.cluster_time(sums.Et, sums.Ett) <= 1023 * 64
+
+
 def main():
     passed = failed = 0
     for function in CHECKS:
