@@ -937,6 +937,30 @@ def time_lane_lost_mid_event():
             assert 64 <= props.cluster_time(sums.Et, sums.Ett) <= 1023 * 64
 
 
+@check
+def fold_stops_after_vote_loss():
+    cfg = time_cfg()
+    cells = full_time_cells(cfg, toa=50)
+    garbage = packet.word(packet.tc_record(1, 63, 5, 0, 100), packet.tc_record(1, 63, 6, 0, 100))
+
+    def edit(lanes):
+        # Four disagreeing words with a matching fold, then words that would fail it
+        for k in range(10, 14):
+            lanes[7][k] = garbage
+        for k in range(10, 30):
+            if k >= 14:
+                lanes[7][k] ^= 1
+            fold = frontend.time_fold([lanes[lane][k] for lane in (6, 7, 8)])
+            lanes[14][k] = (lanes[14][k] & ((1 << 62) - 1)) | (fold << 62) if k < 14 \
+                else lanes[14][k]
+
+    _, result = time_event(cells, cfg, edit)
+    assert result.lanes[7].disagreements == frontend.DISAGREE_LIMIT
+    assert result.lanes[7].lost_at == 14
+    assert result.lanes[14].time_check == 0 and result.error_lanes == 1 << 7
+    assert all(t == n for n, t in timed_by_word(result, 2).values())
+
+
 def main():
     passed = failed = 0
     for function in CHECKS:
