@@ -875,7 +875,8 @@ def lost_word_untimes_group():
     assert timed_by_word(events[2].result, 1)[failed - 1][1] > 0
     # A short time lane: no check fails, later words untimed
     assert events[3].header.error_lanes == 0
-    assert all(t == (n if k <= 30 else 0) for k, (n, t) in timed_by_word(events[3].result, 3).items())
+    short = timed_by_word(events[3].result, 3)
+    assert all(t == (n if k <= 30 else 0) for k, (n, t) in short.items())
     # A corrupted fold on time lane 13
     assert events[4].header.error_lanes == 1 << 13
     assert model.stats.time_checks == [0] * 12 + [1, 2, 0, 0]

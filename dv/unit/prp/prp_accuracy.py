@@ -206,7 +206,8 @@ def main():
     (error, count), timed = time_accuracy(total)
     status = "ok" if abs(error) <= 1 else "FAIL"
     failed |= status == "FAIL"
-    print("%-12s worst error %+d LSB (limit 1, cluster of %d cells) %s" % ("time", error, count, status))
+    print("%-12s worst error %+d LSB (limit 1, cluster of %d cells) %s"
+          % ("time", error, count, status))
     print("%d clusters checked for the time" % timed)
     if failed:
         print("FAIL accuracy")
