@@ -536,7 +536,7 @@ group is untimed from that word, inclusive, to the end of the event, the time
 lane's ``LANE_STAT[12 + g][7]`` counts one (at most one per event), and the
 time lane is set in the event's lanes with an error (frame header lane 3 bits
 15:0). No frame header flag is set for it. The count can be read back from
-from the cycle after the event's last input word. An inactive time lane is not
+the cycle of the event's frame header on. An inactive time lane is not
 checked and counts nothing.
 
 Timed records. A cell in slot ``s`` of record lane ``l`` of group ``g`` on word
