@@ -3,6 +3,7 @@ module abd_clu_checker (
     input logic                                               rst,
     input logic                                               s_unp_valid,
     input logic [15:0]                                        s_unp_seq,
+    input logic                                               s_unp_epoch,
     input logic                                               s_unp_tc,
     input logic                                               s_unp_tc_end,
     input logic [6:0]                                         s_unp_open_row,
@@ -10,6 +11,7 @@ module abd_clu_checker (
     input logic [5:0]                                         s_unp_pair,
     input logic [`ABD_RECORDS_PER_CYCLE-1:0]                  s_unp_cell_valid,
     input logic [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0]  s_unp_cell,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0]   s_unp_cell_toa,
     input logic                                               s_sed_valid,
     input logic [15:0]                                        s_sed_seq,
     input logic [`ABD_SEED_WINDOW-1:0]                        s_sed_seed_valid,
@@ -19,6 +21,7 @@ module abd_clu_checker (
     input logic [7:0]                                         s_sed_seed_count,
     input logic                                               cfg_valid,
     input logic                                               cfg_hit,
+    input logic [1:0]                                         bank_time_mode,
     input logic                                               store_valid,
     input logic [6:0]                                         store_address,
     input logic                                               write_valid_reg,
@@ -36,6 +39,8 @@ module abd_clu_checker (
     input logic [`ABD_SEED_WINDOW-1:0]                        window_seed_valid,
     input logic                                               m_clu_valid,
     input logic [15:0]                                        m_clu_seq,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]                  m_clu_cell_valid,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0]   m_clu_cell_toa,
     input logic                                               m_clu_event_end,
     input logic [15:0]                                        m_clu_event_seq,
     input logic                                               m_clu_q_cap
@@ -45,6 +50,8 @@ module abd_clu_checker (
   localparam int S = `ABD_SEED_DELAY;
   localparam int CELLS = `ABD_RECORDS_PER_CYCLE;
   localparam int LEVEL_DONE = 127;
+  localparam int TOA_W = `ABD_TOA_WIDTH;
+  localparam int TIMED_CELLS = CELLS - CELLS / 4;
 
   // HANDSHAKES
   no_x_after_reset :
@@ -91,6 +98,44 @@ module abd_clu_checker (
   open_row_never_falls :
   assert property (@(posedge clk) disable iff (rst)
     s_unp_valid && s_unp_tc |-> s_unp_open_next >= s_unp_open_row);
+
+  // TIME MODE
+  // An event's time mode is that of its epoch's bank while its words arrive, which the bank keeps
+  // until the event has left clu.
+  logic event_time[65536];
+  logic arrival_time;
+
+  assign arrival_time = bank_time_mode[s_unp_epoch];
+
+  always_ff @(posedge clk) begin
+    if (s_unp_valid) event_time[s_unp_seq] <= arrival_time;
+  end
+
+  function automatic logic [CELLS*TOA_W-1:0] toa_mask(logic [CELLS-1:0] cell_valid);
+    logic [CELLS*TOA_W-1:0] mask;
+    for (int c = 0; c < CELLS; c++) mask[c*TOA_W+:TOA_W] = {TOA_W{cell_valid[c]}};
+    return mask;
+  endfunction
+
+  unp_toa_zero_without_time_mode :
+  assert property (@(posedge clk) disable iff (rst)
+    s_unp_valid && !arrival_time |-> s_unp_cell_toa == '0);
+
+  unp_toa_only_with_cell :
+  assert property (@(posedge clk) disable iff (rst)
+    s_unp_valid |-> (s_unp_cell_toa & ~toa_mask(s_unp_cell_valid)) == '0);
+
+  unp_time_lanes_hold_no_cell :
+  assert property (@(posedge clk) disable iff (rst)
+    s_unp_valid && s_unp_tc && arrival_time |-> s_unp_cell_valid[CELLS-1:TIMED_CELLS] == '0);
+
+  released_toa_zero_without_time_mode :
+  assert property (@(posedge clk) disable iff (rst)
+    m_clu_valid && !event_time[m_clu_seq] |-> m_clu_cell_toa == '0);
+
+  invalid_cell_carries_no_toa :
+  assert property (@(posedge clk) disable iff (rst)
+    (m_clu_cell_toa & ~toa_mask(m_clu_cell_valid)) == '0);
 
   // SCOREBOARD STATE
   int fifo_seq[$];
@@ -296,6 +341,19 @@ module abd_clu_checker (
   cover property (@(posedge clk) disable iff (rst)
       (write_address - read_address + DEPTH) % DEPTH >= `ABD_Q_CAP);
 
+  cover_full_time_word :
+  cover property (@(posedge clk) disable iff (rst)
+      m_clu_valid && event_time[m_clu_seq] && m_clu_cell_valid[TIMED_CELLS-1:0] == '1);
+
+  cover_time_q_cap :
+  cover property (@(posedge clk) disable iff (rst)
+      m_clu_event_end && m_clu_q_cap && event_time[m_clu_event_seq]);
+
+  // A word of each layout in the pipeline at once
+  cover_layouts_mixed :
+  cover property (@(posedge clk) disable iff (rst)
+      send_valid && m_clu_valid && event_time[send_seq] != event_time[m_clu_seq]);
+
   cover_two_events_stored :
   cover property (@(posedge clk) disable iff (rst)
       send_valid && store_valid && send_seq != s_unp_seq);
@@ -307,6 +365,7 @@ bind abd_clu abd_clu_checker u_checker (
     .rst(rst),
     .s_unp_valid(s_unp_valid),
     .s_unp_seq(s_unp_seq),
+    .s_unp_epoch(s_unp_epoch),
     .s_unp_tc(s_unp_tc),
     .s_unp_tc_end(s_unp_tc_end),
     .s_unp_open_row(s_unp_open_row),
@@ -314,6 +373,7 @@ bind abd_clu abd_clu_checker u_checker (
     .s_unp_pair(s_unp_pair),
     .s_unp_cell_valid(s_unp_cell_valid),
     .s_unp_cell(s_unp_cell),
+    .s_unp_cell_toa(s_unp_cell_toa),
     .s_sed_valid(s_sed_valid),
     .s_sed_seq(s_sed_seq),
     .s_sed_seed_valid(s_sed_seed_valid),
@@ -323,6 +383,7 @@ bind abd_clu abd_clu_checker u_checker (
     .s_sed_seed_count(s_sed_seed_count),
     .cfg_valid(cfg_valid),
     .cfg_hit(cfg_hit),
+    .bank_time_mode({cfg_scalars1[`ABD_CS_TIME_MODE], cfg_scalars0[`ABD_CS_TIME_MODE]}),
     .store_valid(store_valid),
     .store_address(store_address),
     .write_valid_reg(write_valid_reg),
@@ -340,6 +401,8 @@ bind abd_clu abd_clu_checker u_checker (
     .window_seed_valid(window_seed_valid),
     .m_clu_valid(m_clu_valid),
     .m_clu_seq(m_clu_seq),
+    .m_clu_cell_valid(m_clu_cell_valid),
+    .m_clu_cell_toa(m_clu_cell_toa),
     .m_clu_event_end(m_clu_event_end),
     .m_clu_event_seq(m_clu_event_seq),
     .m_clu_q_cap(m_clu_q_cap)

@@ -19,6 +19,7 @@ module abd_clu #(
     input  wire [                      `ABD_ROW_WIDTH-1:0] s_unp_pair,
     input  wire [                   RECORDS_PER_CYCLE-1:0] s_unp_cell_valid,
     input  wire [   RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] s_unp_cell,
+    input  wire [    RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0] s_unp_cell_toa,
     input  wire                                            s_sed_valid,
     input  wire [                      `ABD_SEQ_WIDTH-1:0] s_sed_seq,
     input  wire [                         SEED_WINDOW-1:0] s_sed_seed_valid,
@@ -38,10 +39,13 @@ module abd_clu #(
     input  wire                                            stat_clear,
     output reg  [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
     output reg                                             cfg_hit,
+    input  wire [                       `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    input  wire [                       `ABD_CS_WIDTH-1:0] cfg_scalars1,
     output reg                                             m_clu_valid,
     output reg  [                      `ABD_SEQ_WIDTH-1:0] m_clu_seq,
     output reg  [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_valid,
     output reg  [   RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] m_clu_cell,
+    output reg  [    RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0] m_clu_cell_toa,
     output reg  [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_clustered,
     output reg  [RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_id,
     output reg  [                                     6:0] m_clu_floor,
@@ -60,6 +64,10 @@ module abd_clu #(
   localparam FLOOR_WIDTH = 7;
   localparam WORD_WIDTH = CELLS * POSITION_WIDTH + CELLS + `ABD_ROW_WIDTH + FLOOR_WIDTH;
   localparam PAYLOAD_WORD_WIDTH = CELLS * PAYLOAD_WIDTH;
+  localparam TOA_WIDTH = `ABD_TOA_WIDTH;
+  localparam TIMED_CELLS = CELLS - CELLS / 4;  // cells of the record lanes in time mode
+  localparam SPARE_WIDTH = (CELLS - TIMED_CELLS) * PAYLOAD_WIDTH;
+  localparam TOA_WORD_WIDTH = TIMED_CELLS * TOA_WIDTH;
   localparam LAYERS = `ABD_LAYERS;
   localparam [`ABD_LAYER_WIDTH-1:0] LAYER_MAX = `ABD_LAYER_MAX;
   localparam [`ABD_R2_WIDTH-1:0] R2_RESET = 5'd8;
@@ -72,7 +80,8 @@ module abd_clu #(
   // A size the unit cannot take instantiates a module that does not exist, so elaboration stops.
   // The nearest-seed search needs four levels at least, the seed table holds at least two window
   // blocks and its IDs fit the ID field, the dropped-energy sum has room for 32 cells, and the
-  // row tables cover the eight rows of a window.
+  // row tables cover the eight rows of a window. The spare payload of a time-mode word holds the
+  // ToA of every record lane cell.
   localparam SEED_LIMIT = 1 << `ABD_SEED_ID_WIDTH;
   localparam ROW_LIMIT = 1 << `ABD_ROW_WIDTH;
 
@@ -80,7 +89,8 @@ module abd_clu #(
     if (RECORDS_PER_CYCLE < 2 || RECORDS_PER_CYCLE > 32 || SEED_WINDOW < 16 ||
         (SEED_WINDOW & (SEED_WINDOW - 1)) != 0 || SEEDS_MAX < 2 * SEED_WINDOW ||
         SEEDS_MAX > SEED_LIMIT || (SEEDS_MAX & (SEEDS_MAX - 1)) != 0 || ROWS < 8 ||
-        ROWS > ROW_LIMIT || (ROWS & (ROWS - 1)) != 0) begin : g_size_check
+        ROWS > ROW_LIMIT || (ROWS & (ROWS - 1)) != 0 || SPARE_WIDTH < TOA_WORD_WIDTH)
+    begin : g_size_check
       abd_clu_size_not_supported u_stop ();
     end
   endgenerate
@@ -130,10 +140,15 @@ module abd_clu #(
   // The read ports stay idle in reset, before the pointers and stage valids are known.
   // Row, phi and layer are the low bits of a cell record. They go in one RAM and the rest of each
   // cell in another, read four cycles later, so the wide payload is not carried through the search.
-  reg  [CELLS*POSITION_WIDTH-1:0] store_position;
-  reg  [  PAYLOAD_WORD_WIDTH-1:0] store_payload;
-  wire [          WORD_WIDTH-1:0] word_read;
-  wire [  PAYLOAD_WORD_WIDTH-1:0] payload_read;
+  // In a time-mode word the cells of the time lanes never hold a record, and their payload holds
+  // the ToA of the record lane cells instead. The epoch of the word selects the layout on both
+  // sides, and its bank keeps its time mode until the last word of the epoch has left.
+  reg [CELLS*POSITION_WIDTH-1:0] store_position;
+  reg [PAYLOAD_WORD_WIDTH-1:0] store_payload;
+  wire [WORD_WIDTH-1:0] word_read;
+  wire [PAYLOAD_WORD_WIDTH-1:0] payload_read;
+
+  wire store_time = s_unp_epoch ? cfg_scalars1[`ABD_CS_TIME_MODE] : cfg_scalars0[`ABD_CS_TIME_MODE];
 
   always @* begin : word_split
     integer c;
@@ -143,6 +158,11 @@ module abd_clu #(
           s_unp_cell[c*`ABD_CELL_WIDTH+:POSITION_WIDTH];
       store_payload[c*PAYLOAD_WIDTH+:PAYLOAD_WIDTH] =
           s_unp_cell[c*`ABD_CELL_WIDTH+POSITION_WIDTH+:PAYLOAD_WIDTH];
+    end
+    if (store_time) begin
+      store_payload[TIMED_CELLS*PAYLOAD_WIDTH+:SPARE_WIDTH] = {
+        {(SPARE_WIDTH - TOA_WORD_WIDTH) {1'b0}}, s_unp_cell_toa[TOA_WORD_WIDTH-1:0]
+      };
     end
   end
 
@@ -219,6 +239,7 @@ module abd_clu #(
   wire [CELLS-1:0] s1_cell_valid = word_read[CELLS*POSITION_WIDTH+:CELLS];
   wire [`ABD_ROW_WIDTH-1:0] s1_pair = word_read[CELLS*POSITION_WIDTH+CELLS+:`ABD_ROW_WIDTH];
   wire [FLOOR_WIDTH-1:0] s1_floor = word_read[WORD_WIDTH-1-:FLOOR_WIDTH];
+  wire s1_time = s1_epoch_reg ? cfg_scalars1[`ABD_CS_TIME_MODE] : cfg_scalars0[`ABD_CS_TIME_MODE];
 
   // R2 TABLE
   reg [`ABD_R2_WIDTH-1:0] r2_bank0_reg[0:LAYERS-1];
@@ -279,6 +300,8 @@ module abd_clu #(
   reg [         FLOOR_WIDTH-1:0] s3_floor_reg;
   reg [          ADDR_WIDTH-1:0] s2_address_reg;
   reg [          ADDR_WIDTH-1:0] s3_address_reg;
+  reg                            s2_time_reg;
+  reg                            s3_time_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -299,12 +322,14 @@ module abd_clu #(
     for (c = 0; c < CELLS; c = c + 1) s2_r2_reg[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH] <= s1_r2[c];
     s2_floor_reg <= s1_floor;
     s2_address_reg <= s1_address_reg;
+    s2_time_reg <= s1_time;
     s3_seq_reg <= s2_seq_reg;
     s3_cell_valid_reg <= s2_cell_valid_reg;
     s3_position_reg <= s2_position_reg;
     s3_r2_reg <= s2_r2_reg;
     s3_floor_reg <= s2_floor_reg;
     s3_address_reg <= s2_address_reg;
+    s3_time_reg <= s2_time_reg;
   end
 
   // STAGES 3 TO 5: NEAREST SEED
@@ -339,6 +364,8 @@ module abd_clu #(
   reg [            ID_WIDTH-1:0] s4_base_reg;
   reg [            ID_WIDTH-1:0] s5_base_reg;
   reg [          ADDR_WIDTH-1:0] s4_address_reg;
+  reg                            s4_time_reg;
+  reg                            s5_time_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -357,11 +384,13 @@ module abd_clu #(
     s4_floor_reg <= s3_floor_reg;
     s4_base_reg <= window_base;
     s4_address_reg <= s3_address_reg;
+    s4_time_reg <= s3_time_reg;
     s5_seq_reg <= s4_seq_reg;
     s5_cell_valid_reg <= s4_cell_valid_reg;
     s5_position_reg <= s4_position_reg;
     s5_floor_reg <= s4_floor_reg;
     s5_base_reg <= s4_base_reg;
+    s5_time_reg <= s4_time_reg;
   end
 
   abd_ram_1r1w #(
@@ -405,16 +434,28 @@ module abd_clu #(
   end
 
   // OUTPUT
+  // The ToA of a cell leaves only with the cell, and the spare payload of a time-mode word is not
+  // shown as cell data.
   reg [CELLS*`ABD_CELL_WIDTH-1:0] out_cell;
+  reg [CELLS*TOA_WIDTH-1:0] out_toa;
   reg [CELLS*ID_WIDTH-1:0] out_id;
+  reg [PAYLOAD_WIDTH-1:0] out_payload;
 
   always @* begin : output_assemble
     integer c;
 
+    out_toa = {CELLS * TOA_WIDTH{1'b0}};
+    for (c = 0; c < TIMED_CELLS; c = c + 1) begin
+      if (s5_valid_reg && s5_time_reg && s5_cell_valid_reg[c]) begin
+        out_toa[c*TOA_WIDTH+:TOA_WIDTH] =
+            payload_read[TIMED_CELLS*PAYLOAD_WIDTH+c*TOA_WIDTH+:TOA_WIDTH];
+      end
+    end
     for (c = 0; c < CELLS; c = c + 1) begin
+      out_payload = payload_read[c*PAYLOAD_WIDTH+:PAYLOAD_WIDTH];
+      if (c >= TIMED_CELLS && s5_time_reg) out_payload = {PAYLOAD_WIDTH{1'b0}};
       out_cell[c*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH] = {
-        payload_read[c*PAYLOAD_WIDTH+:PAYLOAD_WIDTH],
-        s5_position_reg[c*POSITION_WIDTH+:POSITION_WIDTH]
+        out_payload, s5_position_reg[c*POSITION_WIDTH+:POSITION_WIDTH]
       };
       out_id[c*ID_WIDTH+:ID_WIDTH] = match_found[c] ?
           s5_base_reg + {{(ID_WIDTH - INDEX_WIDTH) {1'b0}}, match_index[c*INDEX_WIDTH+:INDEX_WIDTH]} :
@@ -441,6 +482,7 @@ module abd_clu #(
   always @(posedge clk) begin
     m_clu_seq <= s5_seq_reg;
     m_clu_cell <= out_cell;
+    m_clu_cell_toa <= out_toa;
     m_clu_cell_id <= out_id;
     m_clu_floor <= s5_floor_reg;
     m_clu_event_seq <= end_seq_pipe_reg[END_STAGES-1];
@@ -518,5 +560,8 @@ module abd_clu #(
       cfg_hit   <= cfg_valid && (layer_hit || stat_hit);
     end
   end
+
+  // clu reads only the time mode of the scalars, and time lane cells carry no ToA
+  wire unused_inputs = ^{cfg_scalars0, cfg_scalars1, s_unp_cell_toa[CELLS*TOA_WIDTH-1:TOA_WORD_WIDTH]};
 
 endmodule

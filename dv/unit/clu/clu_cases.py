@@ -3,6 +3,7 @@
 import argparse
 import os
 import random
+from dataclasses import dataclass
 
 from abd_model.cluster import (Cell, TcCycle, assign, assign_eight, close_cycles, release,
                                release_stream, SEED_DELAY, SEEDS_MAX, SEED_WINDOW)
@@ -15,16 +16,19 @@ DRAIN = 300
 RESET_CYCLES = 4
 AFTER_RESET_SEQ = 0x8000
 R2_RESET = 8
+TOA_WIDTH = 10
+TIMED_SLOTS = 24       # cells of lanes 0 to 11, the record lanes of a time-mode event
+TIME_GAP = 40          # cycles between the last event before time mode and the first bank change
 
 # BUS LAYOUTS (most significant field first)
 UNP_FIELDS = [("valid", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
               ("open_row", 7), ("open_next", 7), ("pair", 6), ("cell_valid", 32),
-              ("cells", 32 * 54)]
+              ("cells", 32 * 54), ("time_mode", 2), ("toa", 32 * TOA_WIDTH)]
 SED_FIELDS = [("valid", 1), ("seq", 16), ("seed_valid", 32), ("seed_pos", 32 * 14),
               ("first_id", 8), ("rows_done", 7), ("event_end", 1), ("seed_count", 8),
               ("seed_cap", 1), ("window_cap", 1)]
 WORD_FIELDS = [("cycle", 32), ("seq", 16), ("floor", 7), ("cell_valid", 32), ("cells", 32 * 54),
-               ("clustered", 32), ("ids", 32 * 7)]
+               ("clustered", 32), ("ids", 32 * 7), ("toa", 32 * TOA_WIDTH)]
 END_FIELDS = [("cycle", 32), ("seq", 16), ("dropped", 32), ("q_cap", 1), ("epoch", 1),
               ("cells", 16), ("seed_count", 8)]
 SEED_FIELDS = [("seq", 16), ("id", 7), ("pos", 14)]
@@ -50,8 +54,20 @@ def cell_bits(cell):
             | (cell.region << 52))
 
 
+@dataclass
+class TimedCell(Cell):
+    toa: int = 0        # 0 when no time was measured
+
+
+def toa_bits(cells):
+    bits = 0
+    for cell in cells:
+        bits |= getattr(cell, "toa", 0) << (TOA_WIDTH * cell.slot)
+    return bits
+
+
 class Event:
-    def __init__(self, p, epoch, tc_cycles, t_max, seeds, sed_mode, gap=0):
+    def __init__(self, p, epoch, tc_cycles, t_max, seeds, sed_mode, gap=0, timed=False):
         self.p = p
         self.epoch = epoch
         self.tc_cycles = tc_cycles
@@ -59,6 +75,7 @@ class Event:
         self.seeds = seeds
         self.sed_mode = sed_mode
         self.gap = gap
+        self.timed = timed
         self.seq = 0
         self.start = 0
 
@@ -245,6 +262,129 @@ def random_events(rng, count):
     return events
 
 
+# TIME MODE
+def make_toa(rng):
+    return rng.choice([0, 1, (1 << TOA_WIDTH) - 1, rng.randrange(1, 1 << TOA_WIDTH),
+                       rng.randrange(1, 1 << TOA_WIDTH)])
+
+
+def timed_cells(rng, pair, count, seeds, focus=0.7):
+    """Cells of the record lanes of a time-mode word, each with a ToA or none."""
+    cells = []
+    slots = sorted(rng.sample(range(TIMED_SLOTS), min(count, TIMED_SLOTS)))
+    rows = [pair] if pair == ROWS - 1 else [pair, pair + 1]
+    near = [seed for seed in seeds if pair - 3 <= seed[0] <= pair + 4]
+    for slot in slots:
+        base = make_cell(rng, slot, rng.choice(rows),
+                         rng.choice(near)[1] + rng.randint(-3, 3)
+                         if near and rng.random() < focus else None)
+        cells.append(TimedCell(**vars(base), toa=make_toa(rng)))
+    return cells
+
+
+def build_time_event(rng, p, schedule, seeds, density, epoch, timed, gap=0, focus=0.7):
+    """An event of a time-mode epoch when timed, else an event with TIME_MODE clear."""
+    if not timed:
+        event = build_event(rng, p, schedule, seeds, density, epoch=epoch, gap=gap, focus=focus)
+        return event
+    cycles = []
+    for k, (before, after, pair) in enumerate(schedule, start=1):
+        count = density(k, pair) if callable(density) else density
+        cells = timed_cells(rng, pair, count, seeds, focus) if count else []
+        cycles.append(TcCycle(k, before, after, pair, cells))
+    return Event(p, epoch, cycles, len(schedule), seeds, "latest", gap, timed=True)
+
+
+def dense_tail(rows_from, t_max, ahead_to):
+    """Rows advancing two per word up to a row where the event stalls, so its tail waits."""
+    schedule = []
+    open_row = 0
+    for k in range(1, t_max + 1):
+        if open_row < ahead_to:
+            pair = open_row + 1
+            after = min(open_row + 2, ahead_to)
+        else:
+            pair, after = ahead_to, ahead_to
+        if k == t_max:
+            after = ROWS
+        schedule.append((open_row, after, pair))
+        open_row = min(after, ROWS - 1)
+    return schedule
+
+
+def time_phase_events(rng):
+    """Events of the two epochs with bank 0 clear and bank 1 in time mode.
+
+    Both layouts sit in the FIFO together whenever an event of the other epoch follows a residual.
+    """
+    events = []
+
+    # Full time-mode words, then full words with TIME_MODE clear behind their residual
+    t_max = 9 * 6 - 2
+    schedule = row_schedule(rng, t_max, advance=min(1.0, 80.0 / t_max))
+    events.append(build_time_event(rng, 6, schedule, make_seeds(rng, 300), CELLS, 1, True))
+    schedule = row_schedule(rng, t_max, advance=min(1.0, 80.0 / t_max))
+    events.append(build_time_event(rng, 6, schedule, make_seeds(rng, 300), CELLS, 0, False))
+
+    # The Q cap in time mode, then an event with TIME_MODE clear arriving on its residual
+    schedule = [(0, 0, 0)] * 51 + [(0, ROWS, 0)]
+    events.append(build_time_event(rng, 6, schedule, make_seeds(rng, 40, 8), CELLS, 1, True))
+    schedule = row_schedule(rng, t_max, advance=0.9)
+    events.append(build_time_event(rng, 6, schedule, make_seeds(rng, 60), 12, 0, False))
+
+    # The Q cap with TIME_MODE clear, then a time-mode event on its residual
+    events.append(build_time_event(rng, 12, dense_tail(58, 106, 58), make_seeds(rng, 80),
+                                   lambda k, pair: CELLS if pair >= 58 else 4, 0, False))
+    schedule = row_schedule(rng, t_max, advance=0.9)
+    events.append(build_time_event(rng, 6, schedule, make_seeds(rng, 80), 20, 1, True))
+
+    for _ in range(10):
+        p = rng.choice([6, 6, 8, 12])
+        t_max = rng.choice([rng.randrange(1, 9 * p - 1), 9 * p - 2])
+        schedule = row_schedule(rng, t_max, rng.choice([0.2, 0.5, 0.8, 1.0]),
+                                rng.choice([None, rng.randrange(40, 64)]))
+        seeds = make_seeds(rng, min(rng.choice([10, 60, 200]), 8 * t_max))
+        fill = rng.choice([1, 8, 24, 32])
+        epoch = rng.randrange(2)
+        events.append(build_time_event(rng, p, schedule, seeds,
+                                       lambda k, pair, fill=fill: rng.randint(0, fill), epoch,
+                                       epoch == 1, gap=rng.choice([0, 0, 3]),
+                                       focus=rng.choice([0.3, 0.8, 1.0])))
+    return events
+
+
+def commit_events(rng):
+    """Commits that set and then clear time mode while the old epoch's tail is in the FIFO.
+
+    Returns the events and the bank changes as (when, index, bank, value): "after" is the cycle
+    after event index has left clu, "before" the cycle before it arrives.
+    """
+    def tail_event(p, epoch, timed):
+        t_max = 9 * p - 2
+        ahead_to = min(58, t_max // 2 + 4)
+        return build_time_event(rng, p, dense_tail(ahead_to, t_max, ahead_to),
+                                make_seeds(rng, 80),
+                                lambda k, pair: CELLS if pair >= ahead_to else 4, epoch, timed)
+
+    def plain_event(p, epoch, timed):
+        t_max = 9 * p - 2
+        schedule = row_schedule(rng, t_max, advance=0.8)
+        return build_time_event(rng, p, schedule, make_seeds(rng, 100), 16, epoch, timed)
+
+    # Epoch 0 in bank 0 clear, commit to epoch 1 in time mode
+    events = [plain_event(6, 0, False), tail_event(12, 0, False)]
+    events += [tail_event(6, 1, True), tail_event(6, 1, True)]
+    # Bank 0 takes the active values after epoch 0 has left, then is written clear for the commit
+    changes = [("after", 1, 0, 1), ("before", 4, 0, 0)]
+    # Commit back to epoch 0, clear, with the time-mode tail in the FIFO
+    events += [tail_event(6, 0, False), plain_event(6, 0, False)]
+    changes += [("after", 3, 1, 0)]
+    # Bank 1 written to time mode, and a commit to epoch 1
+    events += [plain_event(6, 1, True), tail_event(12, 1, True), plain_event(6, 1, True)]
+    changes += [("before", 6, 1, 1)]
+    return events, changes
+
+
 # SEED STREAM
 def sed_cycles(rng, event, not_before):
     """Per-cycle sed bus values of one event; the latest times the contract allows or earlier."""
@@ -355,9 +495,11 @@ def expect(events, r2_banks):
                 if index >= 0:
                     clustered |= 1 << cell.slot
                     id_bits |= index << (7 * cell.slot)
+            # A released cell keeps its ToA only in a time-mode event
+            toa = toa_bits(word.cells) if event.timed else 0
             out_words.append({"cycle": at + OUT_DELAY, "seq": event.seq, "floor": word.floor,
                               "cell_valid": mask, "cells": cells, "clustered": clustered,
-                              "ids": id_bits})
+                              "ids": id_bits, "toa": toa})
         out_ends.append({"cycle": end + OUT_DELAY, "seq": event.seq, "dropped": dropped,
                          "q_cap": int(q_cap), "epoch": event.epoch, "cells": stored_cells,
                          "seed_count": len(event.seeds)})
@@ -417,6 +559,7 @@ def unp_cycles(event):
                 bits |= cell_bits(cell) << (54 * cell.slot)
             values["cell_valid"] = mask
             values["cells"] = bits
+            values["toa"] = toa_bits(word.cells)
             open_row = word.open_after
         if j == event.t_max:
             values["tc_end"] = 1
@@ -445,7 +588,14 @@ def main():
     main_events = directed_events(rng) + random_events(rng, args.events)
     cut_events = random_events(rng, 4)
     after_events = random_events(rng, 4) + [stalled_event(rng)] + random_events(rng, 8)
-    events = main_events + cut_events + after_events
+
+    # Time mode after those, from a generator of its own so the events above stay as they were
+    time_rng = random.Random(args.seed * 7919 + 17)
+    time_events = time_phase_events(time_rng)
+    commits, changes = commit_events(time_rng)
+    commit_first = len(time_events)
+    time_events += commits
+    events = main_events + cut_events + after_events + time_events
 
     cycle = 4
     for seq, event in enumerate(main_events + cut_events, start=1):
@@ -460,7 +610,35 @@ def main():
         event.seq = seq
         event.start = cycle
         cycle += 9 * event.p
+
+    # Bank 1 enters time mode once the events before have left, then the time events follow
+    before_words, before_ends = expect(after_events, [[R2_RESET] * LAYERS] * 2)
+    cycle = max(cycle, before_ends[-1]["cycle"] + TIME_GAP)
+    time_start = cycle - TIME_GAP // 2
+    for seq, event in enumerate(time_events, start=after_events[-1].seq + 1):
+        cycle += event.gap
+        event.seq = seq
+        event.start = cycle
+        cycle += 9 * event.p
     total = cycle + DRAIN
+
+    # Banks by cycle, checked against the epoch and mode of every event while it is in clu
+    after_words, after_ends = expect(after_events + time_events, [[R2_RESET] * LAYERS] * 2)
+    assert after_words[:len(before_words)] == before_words
+    ends_by_seq = {end["seq"]: end["cycle"] for end in after_ends}
+    bank_changes = [(time_start, 1, 1)]
+    for when, index, bank, value in changes:
+        event = time_events[commit_first + index]
+        at = ends_by_seq[event.seq] + 1 if when == "after" else event.start - 1
+        bank_changes.append((at, bank, value))
+    time_mode = [[0, 0] for _ in range(total)]
+    for at, bank, value in sorted(bank_changes):
+        for c in range(at, total):
+            time_mode[c][bank] = value
+    for event in time_events:
+        for c in range(event.start, ends_by_seq[event.seq] + 1):
+            assert time_mode[c][event.epoch] == int(event.timed), \
+                "bank %d changes while event %d is in clu" % (event.epoch, event.seq)
 
     unp = [{} for _ in range(total)]
     for event in events:
@@ -468,12 +646,15 @@ def main():
             if event.seq < AFTER_RESET_SEQ and event.start + j >= reset_cycle:
                 break
             unp[event.start + j] = values
+    for c in range(total):
+        unp[c]["time_mode"] = time_mode[c][0] | (time_mode[c][1] << 1)
 
     sed = [{} for _ in range(total)]
-    for segment in (main_events + cut_events, after_events):
+    for segment in (main_events + cut_events, after_events + time_events):
         not_before = 0
         for event in segment:
-            lines, last = sed_cycles(rng, event, max(not_before, event.start + 1))
+            source = time_rng if event in time_events else rng
+            lines, last = sed_cycles(source, event, max(not_before, event.start + 1))
             for at, values in lines.items():
                 if event.seq < AFTER_RESET_SEQ and at >= reset_cycle:
                     continue
@@ -485,7 +666,6 @@ def main():
     words, ends = expect(main_events + cut_events, r2_banks)
     words = [word for word in words if word["cycle"] <= reset_cycle]
     ends = [end for end in ends if end["cycle"] <= reset_cycle]
-    after_words, after_ends = expect(after_events, [[R2_RESET] * LAYERS] * 2)
     words += after_words
     ends += after_ends
 
@@ -515,8 +695,9 @@ def main():
     with open(os.path.join(args.out, "counts.txt"), "w") as f:
         f.write("%d %d %d %d %d %d\n" % (total, len(words), len(ends), q_cap_events, reset_cycle,
                                        RESET_CYCLES))
-    print("clu cases: %d events, %d cycles, %d words, %d Q cap events"
-          % (len(events), total, len(words), q_cap_events))
+    timed_words = [word for word in words if word["toa"]]
+    print("clu cases: %d events, %d cycles, %d words, %d Q cap events, %d words with ToA"
+          % (len(events), total, len(words), q_cap_events, len(timed_words)))
 
 
 if __name__ == "__main__":

@@ -6,9 +6,11 @@ module tb_clu;
   localparam int CELL_W = `ABD_CELL_WIDTH;
   localparam int SEED_W = `ABD_SEED_POS_WIDTH;
   localparam int LAYERS = `ABD_LAYERS;
-  localparam int UNP_W = 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + 32 + CELLS * CELL_W;
+  localparam int TOA_W = `ABD_TOA_WIDTH;
+  localparam int CS_W = `ABD_CS_WIDTH;
+  localparam int UNP_W = 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + 32 + CELLS * CELL_W + 2 + CELLS * TOA_W;
   localparam int SED_W = 1 + 16 + 32 + 32 * SEED_W + 8 + 7 + 1 + 8 + 1 + 1;
-  localparam int WORD_W = 32 + 16 + 7 + 32 + CELLS * CELL_W + 32 + CELLS * 7;
+  localparam int WORD_W = 32 + 16 + 7 + 32 + CELLS * CELL_W + 32 + CELLS * 7 + CELLS * TOA_W;
   localparam int END_W = 32 + 16 + 32 + 1 + 1 + 16 + 8;
   localparam int SEED_LINE_W = 16 + 7 + SEED_W;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -35,6 +37,7 @@ module tb_clu;
   logic [5:0]                    s_unp_pair;
   logic [CELLS-1:0]              s_unp_cell_valid;
   logic [CELLS*CELL_W-1:0]       s_unp_cell;
+  logic [CELLS*TOA_W-1:0]        s_unp_cell_toa;
   logic                          s_sed_valid;
   logic [15:0]                   s_sed_seq;
   logic [31:0]                   s_sed_seed_valid;
@@ -54,10 +57,13 @@ module tb_clu;
   logic                          stat_clear;
   logic [31:0]                   cfg_rdata;
   logic                          cfg_hit;
+  logic [`ABD_CS_WIDTH-1:0]      cfg_scalars0;
+  logic [`ABD_CS_WIDTH-1:0]      cfg_scalars1;
   logic                          m_clu_valid;
   logic [15:0]                   m_clu_seq;
   logic [CELLS-1:0]              m_clu_cell_valid;
   logic [CELLS*CELL_W-1:0]       m_clu_cell;
+  logic [CELLS*TOA_W-1:0]        m_clu_cell_toa;
   logic [CELLS-1:0]              m_clu_cell_clustered;
   logic [CELLS*7-1:0]            m_clu_cell_id;
   logic [6:0]                    m_clu_floor;
@@ -79,6 +85,7 @@ module tb_clu;
       .s_unp_pair(s_unp_pair),
       .s_unp_cell_valid(s_unp_cell_valid),
       .s_unp_cell(s_unp_cell),
+      .s_unp_cell_toa(s_unp_cell_toa),
       .s_sed_valid(s_sed_valid),
       .s_sed_seq(s_sed_seq),
       .s_sed_seed_valid(s_sed_seed_valid),
@@ -98,10 +105,13 @@ module tb_clu;
       .stat_clear(stat_clear),
       .cfg_rdata(cfg_rdata),
       .cfg_hit(cfg_hit),
+      .cfg_scalars0(cfg_scalars0),
+      .cfg_scalars1(cfg_scalars1),
       .m_clu_valid(m_clu_valid),
       .m_clu_seq(m_clu_seq),
       .m_clu_cell_valid(m_clu_cell_valid),
       .m_clu_cell(m_clu_cell),
+      .m_clu_cell_toa(m_clu_cell_toa),
       .m_clu_cell_clustered(m_clu_cell_clustered),
       .m_clu_cell_id(m_clu_cell_id),
       .m_clu_floor(m_clu_floor),
@@ -200,6 +210,9 @@ module tb_clu;
     s_unp_pair = '0;
     s_unp_cell_valid = '0;
     s_unp_cell = '0;
+    s_unp_cell_toa = '0;
+    cfg_scalars0 = '0;
+    cfg_scalars1 = '0;
     s_sed_valid = 1'b0;
     s_sed_seq = '0;
     s_sed_seed_valid = '0;
@@ -212,9 +225,16 @@ module tb_clu;
     s_sed_window_cap = 1'b0;
   endtask
 
+  // The other scalar fields change on every cycle, and clu must read only the time mode
   task automatic drive_cycle(int index);
+    logic [1:0] time_mode;
     {s_unp_valid, s_unp_seq, s_unp_epoch, s_unp_tc, s_unp_tc_end, s_unp_open_row,
-     s_unp_open_next, s_unp_pair, s_unp_cell_valid, s_unp_cell} = unp_lines[index];
+     s_unp_open_next, s_unp_pair, s_unp_cell_valid, s_unp_cell, time_mode,
+     s_unp_cell_toa} = unp_lines[index];
+    cfg_scalars0 = CS_W'({5{32'(index) * 32'h9e3779b9}});
+    cfg_scalars1 = ~cfg_scalars0;
+    cfg_scalars0[`ABD_CS_TIME_MODE] = time_mode[0];
+    cfg_scalars1[`ABD_CS_TIME_MODE] = time_mode[1];
     {s_sed_valid, s_sed_seq, s_sed_seed_valid, s_sed_seed_pos, s_sed_first_id, s_sed_rows_done,
      s_sed_event_end, s_sed_seed_count, s_sed_seed_cap, s_sed_window_cap} = sed_lines[index];
   endtask
@@ -278,6 +298,7 @@ module tb_clu;
   int words_checked = 0;
   int ends_checked = 0;
   int cells_clustered = 0;
+  int cells_timed = 0;
   bit running = 1'b0;
 
   // Events after the reset see both R2 banks at their reset value
@@ -295,6 +316,7 @@ module tb_clu;
     logic [CELLS*CELL_W-1:0] cells;
     logic [31:0] clustered;
     logic [CELLS*7-1:0] ids;
+    logic [CELLS*TOA_W-1:0] toa;
     logic [CELL_W-1:0] record;
     logic [SEED_W-1:0] seed;
     int id;
@@ -307,13 +329,22 @@ module tb_clu;
       return;
     end
     line = word_lines.pop_front();
-    {expected_cycle, seq, floor, mask, cells, clustered, ids} = line;
+    {expected_cycle, seq, floor, mask, cells, clustered, ids, toa} = line;
     if (cycle != expected_cycle || m_clu_seq !== seq || m_clu_floor !== floor ||
         m_clu_cell_valid !== mask || m_clu_cell_clustered !== clustered) begin
       $display("FAIL cycle %0d: word seq %0d floor %0d valid %08x clustered %08x, expected cycle %0d seq %0d floor %0d valid %08x clustered %08x",
                cycle, m_clu_seq, m_clu_floor, m_clu_cell_valid, m_clu_cell_clustered,
                expected_cycle, seq, floor, mask, clustered);
       errors++;
+    end
+    // Every slot's ToA, so an empty slot must show 0
+    for (int c = 0; c < CELLS; c++) begin
+      if (m_clu_cell_toa[c*TOA_W+:TOA_W] !== toa[c*TOA_W+:TOA_W]) begin
+        $display("FAIL cycle %0d: seq %0d slot %0d ToA %0d, expected %0d", cycle, seq, c,
+                 m_clu_cell_toa[c*TOA_W+:TOA_W], toa[c*TOA_W+:TOA_W]);
+        errors++;
+      end
+      if (toa[c*TOA_W+:TOA_W] != 0) cells_timed++;
     end
     for (int c = 0; c < CELLS; c++) begin
       if (!mask[c]) continue;
@@ -461,8 +492,8 @@ module tb_clu;
     cfg_access(1'b0, 14'(`ABD_ADDR_LAYER_BASE + 10), 1'b0, 32'h0, 32'd3 << 16, 1'b1);
     cfg_access(1'b0, 14'(`ABD_ADDR_LAYER_BASE + 11), 1'b0, 32'h0, 32'(R2_RESET) << 16, 1'b1);
 
-    $display("clu: %0d words, %0d event ends, %0d clustered cells, %0d Q cap events checked",
-             words_checked, ends_checked, cells_clustered, q_cap_events);
+    $display("clu: %0d words, %0d event ends, %0d clustered cells, %0d timed cells, %0d Q cap events checked",
+             words_checked, ends_checked, cells_clustered, cells_timed, q_cap_events);
     if (errors != 0) $display("FAIL tb_clu: %0d errors", errors);
     else $display("PASS tb_clu");
     $finish;
