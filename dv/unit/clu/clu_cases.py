@@ -295,7 +295,7 @@ def build_time_event(rng, p, schedule, seeds, density, epoch, timed, gap=0, focu
     return Event(p, epoch, cycles, len(schedule), seeds, "latest", gap, timed=True)
 
 
-def dense_tail(rows_from, t_max, ahead_to):
+def dense_tail(t_max, ahead_to):
     """Rows advancing two per word up to a row where the event stalls, so its tail waits."""
     schedule = []
     open_row = 0
@@ -333,7 +333,7 @@ def time_phase_events(rng):
     events.append(build_time_event(rng, 6, schedule, make_seeds(rng, 60), 12, 0, False))
 
     # The Q cap with TIME_MODE clear, then a time-mode event on its residual
-    events.append(build_time_event(rng, 12, dense_tail(58, 106, 58), make_seeds(rng, 80),
+    events.append(build_time_event(rng, 12, dense_tail(106, 58), make_seeds(rng, 80),
                                    lambda k, pair: CELLS if pair >= 58 else 4, 0, False))
     schedule = row_schedule(rng, t_max, advance=0.9)
     events.append(build_time_event(rng, 6, schedule, make_seeds(rng, 80), 20, 1, True))
@@ -362,7 +362,7 @@ def commit_events(rng):
     def tail_event(p, epoch, timed):
         t_max = 9 * p - 2
         ahead_to = min(58, t_max // 2 + 4)
-        return build_time_event(rng, p, dense_tail(ahead_to, t_max, ahead_to),
+        return build_time_event(rng, p, dense_tail(t_max, ahead_to),
                                 make_seeds(rng, 80),
                                 lambda k, pair: CELLS if pair >= ahead_to else 4, epoch, timed)
 
