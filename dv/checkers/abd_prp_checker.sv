@@ -8,6 +8,7 @@ module abd_prp_checker #(
     input logic [`ABD_SEQ_WIDTH-1:0]     s_acc_seq,
     input logic [`ABD_SEED_ID_WIDTH-1:0] s_acc_base_id,
     input logic [LANES-1:0]              s_acc_lane_valid,
+    input logic [LANES*`ABD_CSUM_WIDTH-1:0] s_acc_csum,
     input logic                          s_acc_event_end,
     input logic [`ABD_SEQ_WIDTH-1:0]     s_acc_event_seq,
     input logic [7:0]                    s_acc_cluster_count,
@@ -17,6 +18,7 @@ module abd_prp_checker #(
     input logic [`ABD_SEQ_WIDTH-1:0]     m_prp_seq,
     input logic [`ABD_SEED_ID_WIDTH-1:0] m_prp_base_id,
     input logic [LANES-1:0]              m_prp_lane_valid,
+    input logic [LANES*`ABD_OUT_WIDTH-1:0] m_prp_record,
     input logic                          m_prp_event_end,
     input logic [`ABD_SEQ_WIDTH-1:0]     m_prp_event_seq,
     input logic [7:0]                    m_prp_cluster_count,
@@ -155,6 +157,42 @@ module abd_prp_checker #(
   assert property (@(posedge clk) disable iff (rst)
     m_prp_valid && out_ended_reg |-> m_prp_seq != out_ended_seq_reg);
 
+  // CLUSTER TIME
+  // Time valid of each record is Et > 0 of its sums LATENCY cycles earlier, and T is 0 without it
+  logic [LANES-1:0] timed_in;
+  logic [LANES-1:0] timed_reg[LATENCY];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_time
+    logic [`ABD_CSUM_WIDTH-1:0] csum;
+    logic [`ABD_OUT_WIDTH-1:0]  record;
+
+    assign csum = s_acc_csum[lane*`ABD_CSUM_WIDTH+:`ABD_CSUM_WIDTH];
+    assign record = m_prp_record[lane*`ABD_OUT_WIDTH+:`ABD_OUT_WIDTH];
+    assign timed_in[lane] = csum[`ABD_CSUM_ET] != '0;
+
+    // Only the timed energy and the time fields are read here
+    wire unused_fields = &{1'b0, csum, record};
+
+    time_valid_is_timed_energy :
+    assert property (@(posedge clk) disable iff (rst)
+      m_prp_valid && m_prp_lane_valid[lane] && clean_reg[LATENCY-1] |->
+        record[`ABD_REC_TIME_VALID] == timed_reg[LATENCY-1][lane]);
+
+    time_zero_without_timed_energy :
+    assert property (@(posedge clk) disable iff (rst)
+      m_prp_valid && m_prp_lane_valid[lane] && clean_reg[LATENCY-1] && !timed_reg[LATENCY-1][lane] |->
+        record[`ABD_REC_TIME] == '0);
+
+    cover_time_valid :
+    cover property (@(posedge clk) disable iff (rst)
+      m_prp_valid && m_prp_lane_valid[lane] && record[`ABD_REC_TIME_VALID]);
+  end
+
+  always_ff @(posedge clk) begin
+    timed_reg[0] <= timed_in;
+    for (int stage = 1; stage < LATENCY; stage++) timed_reg[stage] <= timed_reg[stage-1];
+  end
+
   // COVER POINTS
   cover_end_beside_group :
   cover property (@(posedge clk) disable iff (rst) s_acc_valid && s_acc_event_end);
@@ -171,6 +209,7 @@ bind abd_prp abd_prp_checker #(
     .s_acc_seq(s_acc_seq),
     .s_acc_base_id(s_acc_base_id),
     .s_acc_lane_valid(s_acc_lane_valid),
+    .s_acc_csum(s_acc_csum),
     .s_acc_event_end(s_acc_event_end),
     .s_acc_event_seq(s_acc_event_seq),
     .s_acc_cluster_count(s_acc_cluster_count),
@@ -180,6 +219,7 @@ bind abd_prp abd_prp_checker #(
     .m_prp_seq(m_prp_seq),
     .m_prp_base_id(m_prp_base_id),
     .m_prp_lane_valid(m_prp_lane_valid),
+    .m_prp_record(m_prp_record),
     .m_prp_event_end(m_prp_event_end),
     .m_prp_event_seq(m_prp_event_seq),
     .m_prp_cluster_count(m_prp_cluster_count),

@@ -131,6 +131,8 @@ module abd_prp #(
       wire [`ABD_CELL_COUNT_WIDTH-1:0] cell_count;
       wire [`ABD_LAYER_WIDTH-1:0] first_layer;
       wire [`ABD_LAYER_WIDTH-1:0] last_layer;
+      wire [15:0] cluster_time;
+      wire time_valid;
 
       abd_prp_lane #(
           .COORDINATES(COORDINATES),
@@ -150,7 +152,9 @@ module abd_prp #(
           .energy(energy),
           .cell_count(cell_count),
           .first_layer(first_layer),
-          .last_layer(last_layer)
+          .last_layer(last_layer),
+          .cluster_time_reg(cluster_time),
+          .time_valid_reg(time_valid)
       );
 
       // RECORD
@@ -158,7 +162,8 @@ module abd_prp #(
 
       assign record[`ABD_REC_VALID] = lane_valid_pipe_reg[OUT_STAGE][lane];
       assign record[`ABD_REC_ID] = lane_id_reg[lane];
-      assign record[55:48] = 8'd0;
+      assign record[`ABD_REC_TIME_VALID] = time_valid;
+      assign record[54:48] = 7'd0;
       assign record[`ABD_REC_COUNT] = {3'd0, cell_count};
       assign record[`ABD_REC_ENERGY] = {3'd0, energy};
       assign record[`ABD_REC_MEAN_ROW] = mean_row;
@@ -174,7 +179,7 @@ module abd_prp #(
       assign record[`ABD_REC_WIDTH_ROW] = width_row;
       assign record[`ABD_REC_WIDTH_PHI] = width_phi;
       assign record[`ABD_REC_WIDTH_LAYER] = width_layer;
-      assign record[207:192] = 16'd0;
+      assign record[`ABD_REC_TIME] = cluster_time;
 
       assign m_prp_record[lane*`ABD_OUT_WIDTH+:`ABD_OUT_WIDTH] = record;
     end

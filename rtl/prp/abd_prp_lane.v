@@ -6,8 +6,8 @@ module abd_prp_lane #(
     parameter REGIONS     = 3
 ) (
     input  wire                             clk,
-    input  wire [      `ABD_CSUM_WIDTH-1:0] csum,            // stage 0
-    output reg  [                     15:0] mean_row_reg,    // stage 12, like every output
+    input  wire [      `ABD_CSUM_WIDTH-1:0] csum,              // stage 0
+    output reg  [                     15:0] mean_row_reg,      // stage 12, like every output
     output reg  [                     15:0] mean_phi_reg,
     output reg  [                     15:0] mean_layer_reg,
     output reg  [                     15:0] fraction0_reg,
@@ -19,7 +19,9 @@ module abd_prp_lane #(
     output wire [     `ABD_SUM_E_WIDTH-1:0] energy,
     output wire [`ABD_CELL_COUNT_WIDTH-1:0] cell_count,
     output wire [     `ABD_LAYER_WIDTH-1:0] first_layer,
-    output wire [     `ABD_LAYER_WIDTH-1:0] last_layer
+    output wire [     `ABD_LAYER_WIDTH-1:0] last_layer,
+    output reg  [                     15:0] cluster_time_reg,
+    output reg                              time_valid_reg
 );
 
   localparam RATIOS = 6;
@@ -195,6 +197,47 @@ module abd_prp_lane #(
       fraction1_reg  <= ratio11_reg[64+:16];
       fraction2_reg  <= ratio11_reg[80+:16];
     end
+  end
+
+  // CLUSTER TIME
+  // A second reciprocal on the timed energy runs beside the first, so T adds no stage.
+  wire [ 4:0] time_exponent;
+  wire        time_zero;
+  wire [19:0] time_reciprocal;
+  wire [15:0] time_ratio;
+
+  abd_prp_recip u_time_recip (
+      .clk(clk),
+      .energy(csum[`ABD_CSUM_ET]),
+      .exponent_reg(time_exponent),
+      .zero_reg(time_zero),
+      .reciprocal_reg(time_reciprocal)
+  );
+
+  abd_prp_ratio #(
+      .SUM_WIDTH(`ABD_SUM_ETT_WIDTH),
+      .SHIFT(`ABD_TIME_K)
+  ) u_time (
+      .clk(clk),
+      .sum(csum[`ABD_CSUM_ETT]),
+      .exponent(time_exponent),
+      .reciprocal(time_reciprocal),
+      .ratio_reg(time_ratio)
+  );
+
+  reg [OUT_STAGE-1:2] time_zero_pipe_reg;  // bit k holds the zero flag of stage k
+  reg [         15:0] time_ratio10_reg;
+  reg [         15:0] time_ratio11_reg;
+
+  always @(posedge clk) begin
+    time_zero_pipe_reg <= {time_zero_pipe_reg[OUT_STAGE-2:2], time_zero};
+    time_ratio10_reg   <= time_ratio;
+    time_ratio11_reg   <= time_ratio10_reg;
+  end
+
+  always @(posedge clk) begin
+    cluster_time_reg <= time_zero_pipe_reg[OUT_STAGE-1] ? 16'd0 : time_ratio11_reg;
+    time_valid_reg   <= !time_zero_pipe_reg[OUT_STAGE-1];
   end
 
   // WIDTHS

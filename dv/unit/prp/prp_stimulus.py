@@ -1,5 +1,6 @@
 """Stimulus and expected records for the property calculator testbench."""
 
+import fractions
 import pathlib
 import sys
 
@@ -10,10 +11,36 @@ import prp_accuracy
 CSUM_FIELDS = (  # name, low bit, width
     ("e", 0, 29), ("ex", 29, 35), ("ex2", 64, 41), ("ey", 105, 37), ("ey2", 142, 45),
     ("el", 187, 35), ("el2", 222, 41), ("er0", 263, 29), ("er1", 292, 29), ("er2", 321, 29),
-    ("count", 350, 13), ("first", 363, 6), ("last", 369, 6),
+    ("count", 350, 13), ("first", 363, 6), ("last", 369, 6), ("et", 375, 29), ("ett", 404, 39),
 )
-CSUM_WIDTH = 375
+CSUM_WIDTH = 443
 RECORD_WIDTH = 256
+TOA_MAX = 1023
+TIME_CLUSTERS = 20000
+
+
+# CLUSTER TIME
+# Written from the specification apart from the model: the table as an exact rounding of
+# 2^31 / (2^15 + 128i + 64), the leading one by a search, and floor divisions on integers.
+def _table_value(index):
+    value = fractions.Fraction(1 << 31, (1 << 15) + 128 * index + 64)
+    return int(value + fractions.Fraction(1, 2))
+
+
+TIME_TABLE = [_table_value(index) for index in range(256)]
+
+
+def cluster_time(et, ett):
+    if et == 0:
+        return 0
+    n = max(bit for bit in range(29) if et >> bit & 1)
+    m = et * (1 << 23) // (1 << n)
+    assert 1 << 23 <= m < 1 << 24
+    seed = TIME_TABLE[m // (1 << 15) % 256]
+    d = (1 << 39) - m * seed
+    r1 = 16 * seed + seed * (d // (1 << 16)) // (1 << 19)
+    a = ett * (1 << 14) // (1 << n)
+    return min(0xFFFF, (a * r1 + (1 << 27)) // (1 << 28))
 
 
 def pack(fields, layout):
@@ -28,7 +55,8 @@ def pack(fields, layout):
 def cluster_sums(rng):
     kind = rng.random()
     if kind < 0.04:
-        return dict(e=0, ex=0, ex2=0, ey=0, ey2=0, el=0, el2=0, er=[0, 0, 0], count=0, first=0, last=0)
+        return dict(e=0, ex=0, ex2=0, ey=0, ey2=0, el=0, el2=0, er=[0, 0, 0], count=0, first=0, last=0,
+                    et=0, ett=0)
     if kind < 0.3:
         cells = next(iter(prp_accuracy.random_clusters(rng, 1)))
     else:
@@ -39,6 +67,7 @@ def cluster_sums(rng):
     sums["count"] = cells.shape[0]
     sums["first"] = int(cells[:, 2].min())
     sums["last"] = int(cells[:, 2].max())
+    sums["et"] = sums["ett"] = 0
     return sums
 
 
@@ -51,17 +80,85 @@ def edge_sums(rng):
         sums["count"] = cells.shape[0]
         sums["first"] = int(cells[:, 2].min())
         sums["last"] = int(cells[:, 2].max())
+        sums["et"] = sums["ett"] = 0
+        yield sums
+
+
+def timed_sums(cells, toa):
+    sums = prp_accuracy.sums_of(cells)
+    sums["count"] = cells.shape[0]
+    sums["first"] = int(cells[:, 2].min())
+    sums["last"] = int(cells[:, 2].max())
+    e = cells[:, 3].astype(object)
+    timed = toa > 0
+    sums["et"] = int(e[timed].sum())
+    sums["ett"] = int((e[timed] * toa[timed].astype(object)).sum())
+    return sums
+
+
+def toa_of(rng, count):
+    kind = rng.choice(["random", "partly", "none", "narrow", "ends"], p=[0.4, 0.3, 0.04, 0.16, 0.1])
+    if kind == "none":
+        return np.zeros(count, dtype=np.int64)
+    if kind == "narrow":
+        centre = int(rng.integers(1, TOA_MAX + 1))
+        toa = np.clip(centre + rng.integers(-4, 5, count), 1, TOA_MAX)
+    elif kind == "ends":
+        toa = rng.choice([1, TOA_MAX], count)
+    else:
+        toa = rng.integers(1, TOA_MAX + 1, count)
+    if kind == "partly":
+        toa[rng.random(count) < rng.random()] = 0
+    return toa
+
+
+def time_edge_sums(rng):
+    """Edge clusters of the cluster time: one timed cell, the largest energies, no timed cell."""
+    cell = np.array([[20, 100, 10, 0, 1]])
+    for toa in (1, TOA_MAX):
+        for e in (1, 2, 3, 255, 256, 32767, 32768, 65535):
+            cells = cell.copy()
+            cells[0, 3] = e
+            yield timed_sums(cells, np.array([toa]))
+            # The same timed cell among untimed ones
+            others = prp_accuracy.cluster(rng, 40, "max", "window")
+            yield timed_sums(np.vstack([cells, others]), np.array([toa] + [0] * 40))
+        for count in (2, 100, prp_accuracy.CELLS_MAX):
+            cells = prp_accuracy.cluster(rng, count, "max", "window")
+            yield timed_sums(cells, np.full(count, toa))
+    for count in (1, 3, prp_accuracy.CELLS_MAX):
+        cells = prp_accuracy.cluster(rng, count, "max", "corners")
+        yield timed_sums(cells, np.zeros(count, dtype=np.int64))
+        yield timed_sums(cells, rng.integers(1, TOA_MAX + 1, count))
+    # Every seed table entry for the timed energy: 256 to 511 lead at bit 8
+    for et in range(256, 512):
+        cells = np.array([[5, 7, 3, et, 1], [6, 8, 3, 999, 2]])
+        yield timed_sums(cells, np.array([int(rng.integers(1, TOA_MAX + 1)), 0]))
+
+
+def time_random_sums(rng, total):
+    for cells in prp_accuracy.random_clusters(rng, total):
+        yield timed_sums(cells, toa_of(rng, cells.shape[0]))
+
+
+def time_limit_sums(rng, total):
+    """Sums beyond any real cluster (E*t above 1023 Et), where T is limited to 0xFFFF."""
+    for _ in range(total):
+        sums = cluster_sums(rng)
+        sums["et"] = max(1, int(rng.integers(0, 1 << 29)) >> int(rng.integers(0, 29)))
+        sums["ett"] = int(rng.integers(0, 1 << 39)) >> int(rng.integers(0, 20))
         yield sums
 
 
 def record(sums, cluster_id):
     props = prp_accuracy.properties(sums)
+    time = cluster_time(sums["et"], sums["ett"])
     lanes = [
-        (1 << 63) | (cluster_id << 56) | (sums["count"] << 32) | sums["e"],
+        (1 << 63) | (cluster_id << 56) | (int(sums["et"] > 0) << 55) | (sums["count"] << 32) | sums["e"],
         (props["mean_row"] << 48) | (props["mean_phi"] << 32) | (props["mean_layer"] << 16),
         (props["frac"][0] << 48) | (props["frac"][1] << 32) | (props["frac"][2] << 16)
         | (sums["first"] << 6) | sums["last"],
-        (props["width_row"] << 48) | (props["width_phi"] << 32) | (props["width_layer"] << 16),
+        (props["width_row"] << 48) | (props["width_phi"] << 32) | (props["width_layer"] << 16) | time,
     ]
     return sum(lane << (64 * k) for k, lane in enumerate(lanes))
 
@@ -92,7 +189,7 @@ class Cycle:
         return [item[1] for item in (self.end, self.group) if item]
 
 
-def event_groups(rng, edges, seq, clusters, gaps):
+def event_groups(rng, edges, seq, clusters, gaps, source=None):
     """The cluster groups of one event, each followed by a random number of idle cycles."""
     cycles = []
     for base in range(0, clusters, 4):
@@ -101,7 +198,10 @@ def event_groups(rng, edges, seq, clusters, gaps):
         records = []
         for lane in range(4):
             if lane < lanes:
-                sums = edges.pop() if edges else cluster_sums(rng)
+                if source is not None:
+                    sums = next(source)
+                else:
+                    sums = edges.pop() if edges else cluster_sums(rng)
                 words.append(csum_word(sums))
                 records.append(record(sums, base + lane))
             else:
@@ -163,6 +263,21 @@ def crowded_events(rng, edges, seq, events):
     return cycles, seq
 
 
+def timed_events(rng, seq, source, clusters):
+    """Full events of timed clusters, groups mostly back to back, each end right after its groups."""
+    cycles = []
+    timed = 0
+    while clusters > 0:
+        count = min(128, clusters)
+        cycles += event_groups(rng, [], seq, count, [0, 0, 0, 0, 1], source)
+        cycles.append(Cycle())
+        cycles[-1].end = event_end(rng, seq, count)
+        clusters -= count
+        timed += count
+        seq = (seq + 1) & 0xFFFF
+    return cycles, seq, timed
+
+
 def main():
     out = pathlib.Path(sys.argv[1])
     events = int(sys.argv[2]) if len(sys.argv) > 2 else 60
@@ -172,6 +287,14 @@ def main():
     cycles, seq = spaced_events(rng, edges, seq, events)
     crowded, seq = crowded_events(rng, edges, seq, 2 * events)
     cycles += [Cycle() for _ in range(20)] + crowded
+
+    # Timed clusters after the release cases, which keep Et = 0 as with TIME_MODE clear
+    time_rng = np.random.default_rng(1023)
+    time_sums = list(time_edge_sums(time_rng)) + list(time_random_sums(time_rng, TIME_CLUSTERS)) \
+        + list(time_limit_sums(time_rng, 400))
+    timed, seq, timed_count = timed_events(time_rng, seq, iter(time_sums), len(time_sums))
+    cycles += [Cycle() for _ in range(20)] + timed
+    time_valid = sum(1 for sums in time_sums if sums["et"] > 0)
     stimulus = [cycle.stimulus() for cycle in cycles]
     expected = [line for cycle in cycles for line in cycle.expected()]
     back_to_back = sum(1 for first, second in zip(cycles, cycles[1:]) if first.end and second.end)
@@ -180,6 +303,7 @@ def main():
     (out / "prp_expected.txt").write_text("\n".join(expected) + "\n")
     print("%d cycles, %d expected transfers, %d back-to-back ends, %d ends beside a group, "
           "edge clusters left %d" % (len(stimulus), len(expected), back_to_back, shared, len(edges)))
+    print("%d timed clusters, %d with time valid" % (timed_count, time_valid))
 
 
 if __name__ == "__main__":

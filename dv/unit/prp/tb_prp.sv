@@ -57,6 +57,8 @@ module tb_prp;
   int cycle;
   int errors;
   int records_checked;
+  int timed_checked;
+  int untimed_checked;
   int ends_checked;
   int dropped;
   int back_to_back;
@@ -68,6 +70,8 @@ module tb_prp;
     cycle = 0;
     errors = 0;
     records_checked = 0;
+    timed_checked = 0;
+    untimed_checked = 0;
     ends_checked = 0;
     dropped = 0;
     back_to_back = 0;
@@ -152,7 +156,8 @@ module tb_prp;
       $display("FAIL %0d expected transfers never appeared", pending.size());
       errors++;
     end
-    if (records_checked == 0 || ends_checked == 0 || dropped == 0 || back_to_back == 0 || shared == 0)
+    if (records_checked == 0 || ends_checked == 0 || dropped == 0 || back_to_back == 0 || shared == 0 ||
+        timed_checked == 0 || untimed_checked == 0)
     begin
       $display("FAIL a kind of transfer was never checked");
       errors++;
@@ -161,6 +166,8 @@ module tb_prp;
              records_checked, ends_checked, dropped);
     $display("prp: %0d event ends right after another, %0d beside a cluster transfer", back_to_back,
              shared);
+    $display("prp: %0d clusters with time valid and %0d without checked", timed_checked,
+             untimed_checked);
     if (errors == 0) $display("PASS tb_prp");
     $finish;
   end
@@ -207,6 +214,8 @@ module tb_prp;
               end
               for (int lane = 0; lane < 4; lane++) begin
                 if (item.lane_valid[lane]) begin
+                  if (item.record[lane*256+`ABD_REC_TIME_VALID]) timed_checked++;
+                  else untimed_checked++;
                   for (int field = 0; field < 16; field++) begin
                     if (m_prp_record[lane*256+field*16+:16] !== item.record[lane*256+field*16+:16]) begin
                       $display("FAIL cycle %0d: base %0d lane %0d bits %0d+:16 got %h expected %h", cycle,
