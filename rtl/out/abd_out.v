@@ -66,6 +66,7 @@ module abd_out #(
   reg [SETS-1:0] ready_reg;  // sent energy known
   reg [`ABD_SEQ_WIDTH-1:0] set_seq_reg[0:SETS-1];
   reg set_epoch_reg[0:SETS-1];
+  reg set_time_mode_reg[0:SETS-1];
   reg [`ABD_P_WIDTH-1:0] set_p_reg[0:SETS-1];
   reg [`ABD_BUNCH_WIDTH-1:0] set_bunch_reg[0:SETS-1];
   reg [`ABD_ORBIT_WIDTH-1:0] set_orbit_reg[0:SETS-1];
@@ -296,6 +297,7 @@ module abd_out #(
 
     if (s_unp_event_valid) begin
       set_epoch_reg[unp_set]     <= s_unp_event_epoch;
+      set_time_mode_reg[unp_set] <= event_scalars[`ABD_CS_TIME_MODE];
       set_p_reg[unp_set]         <= s_unp_event_p;
       set_bunch_reg[unp_set]     <= s_unp_event_bunch;
       set_orbit_reg[unp_set]     <= s_unp_event_orbit;
@@ -359,7 +361,8 @@ module abd_out #(
     `ABD_OUT_MARKER,
     set_epoch_reg[frame2_set],
     set_p_reg[frame2_set],
-    2'd0,
+    1'b0,
+    set_time_mode_reg[frame2_set],
     set_bunch_reg[frame2_set],
     frame2_seq_reg,
     frame_slots,

@@ -12,13 +12,15 @@ END_MARGIN = 5          # the event end comes at least this many cycles before t
 CHIP_STAT_BASE = 0x280
 STAT_TRUNCATED = 6
 STAT_LATE = 7
-CS_P, CS_OUT_COUNT, CS_OUT_THRESHOLD = (0, 5), (12, 8), (99, 29)
+CS_P, CS_OUT_COUNT, CS_OUT_THRESHOLD, CS_TIME_MODE = (0, 5), (12, 8), (99, 29), (134, 1)
+FH_TIME_MODE = 48       # bit of header lane 0
 
 
-def scalars(p, out_count, threshold):
+def scalars(p, out_count, threshold, time_mode=0):
     word = p << CS_P[0]
     word |= out_count << CS_OUT_COUNT[0]
     word |= threshold << CS_OUT_THRESHOLD[0]
+    word |= time_mode << CS_TIME_MODE[0]
     return word
 
 
@@ -29,6 +31,7 @@ class Timeline:
         self.truncated = 0
         self.ends = []
         self.frame_ends = []
+        self.time_mode_headers = [0, 0]
         self.early = dict(clusters_before_tags=0, end_before_tags=0, empty=0, during_frame=0)
 
     def extend(self, cycles):
@@ -63,15 +66,19 @@ def groups_of(rng, count):
     return groups
 
 
-def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, seq, early=False):
+def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, seq, early=False,
+            time_modes=(0, 0)):
     """Back-to-back events at period 9P; config maps epoch to (out_count, threshold).
+
+    time_modes holds the TIME_MODE of the two banks, which the header of each event carries.
 
     With early set, clusters and the event end may come before the tags, as soon as the previous
     event has ended, as they do when seeds lie in the first rows.
     """
     timeline.extend(start)
     for cycle in range(start, start + events * 9 * p + latency + 9 * p + 10):
-        timeline.at(cycle)["scalars"] = (scalars(p, *config[0]), scalars(p, *config[1]))
+        timeline.at(cycle)["scalars"] = (scalars(p, *config[0], time_modes[0]),
+                                         scalars(p, *config[1], time_modes[1]))
     previous_end = start
     frame_starts = []
     for event in range(events):
@@ -153,7 +160,9 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
         header_cycle = frame_start + FRAME_LEAD
         timeline.frame_ends.append(header_cycle + selection.n)
         timeline.extend(header_cycle + selection.n + 1)
-        timeline.expected[header_cycle] = (1, 1, output.header_word(header), 0, 0)
+        header_word = output.header_word(header) | (time_modes[epoch] << FH_TIME_MODE)
+        timeline.expected[header_cycle] = (1, 1, header_word, 0, 0)
+        timeline.time_mode_headers[time_modes[epoch]] += 1
         for slot in range(selection.n):
             word = records[selection.sent[slot]] if slot < len(selection.sent) else 0
             timeline.expected[header_cycle + 1 + slot] = (1, 0, word, 0, 0)
@@ -234,6 +243,15 @@ def main():
     timeline.extend(cycle + 2)
     timeline.expected[cycle + 1] = (0, 0, 0, 1, 0)
     cycle = stat_reads(timeline, cycle + 2, (STAT_TRUNCATED, STAT_LATE), timeline.truncated)
+
+    # TIME_MODE set in one bank and then in both, with the epoch chosen at random
+    cycle += 20
+    cycle, seq, _ = segment(rng, timeline, cycle, 6, 126, 12, {0: (53, 0), 1: (20, 1000)}, "random", "random", seq,
+                            time_modes=(1, 0))
+    cycle, seq, _ = segment(rng, timeline, cycle, 12, 100, 8, {0: (128, 0), 1: (128, 0)}, "random", "alternate",
+                            seq, early=True, time_modes=(0, 1))
+    cycle, seq, _ = segment(rng, timeline, cycle, 24, 90, 4, {0: (128, 0), 1: (128, 0)}, "full", "alternate", seq,
+                            time_modes=(1, 1))
     timeline.extend(cycle + 20)
 
     lines = []
@@ -257,6 +275,7 @@ def main():
     frames = sum(1 for item in timeline.expected if item[1])
     print("%d cycles, %d frames" % (len(lines), frames))
     print("early events: " + ", ".join("%s %d" % item for item in timeline.early.items()))
+    print("headers with TIME_MODE clear %d, set %d" % tuple(timeline.time_mode_headers))
 
 
 if __name__ == "__main__":
