@@ -13,7 +13,6 @@ CHIP_STAT_BASE = 0x280
 STAT_TRUNCATED = 6
 STAT_LATE = 7
 CS_P, CS_OUT_COUNT, CS_OUT_THRESHOLD, CS_TIME_MODE = (0, 5), (12, 8), (99, 29), (134, 1)
-FH_TIME_MODE = 48       # bit of header lane 0
 
 
 def scalars(p, out_count, threshold, time_mode=0):
@@ -155,13 +154,12 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
             flags=unp_flags | prp_flags | (int(selection.truncated) << 7), orbit=tags["orbit"],
             clusters=count & 0xFF, eligible=selection.eligible, sent=len(selection.sent),
             total=total, unclustered=unclustered, not_sent=selection.not_sent,
-            usable=tags["usable"], error_lanes=tags["errors"])
+            usable=tags["usable"], error_lanes=tags["errors"], time_mode=time_modes[epoch])
         timeline.truncated += int(selection.truncated)
         header_cycle = frame_start + FRAME_LEAD
         timeline.frame_ends.append(header_cycle + selection.n)
         timeline.extend(header_cycle + selection.n + 1)
-        header_word = output.header_word(header) | (time_modes[epoch] << FH_TIME_MODE)
-        timeline.expected[header_cycle] = (1, 1, header_word, 0, 0)
+        timeline.expected[header_cycle] = (1, 1, output.header_word(header), 0, 0)
         timeline.time_mode_headers[time_modes[epoch]] += 1
         for slot in range(selection.n):
             word = records[selection.sent[slot]] if slot < len(selection.sent) else 0

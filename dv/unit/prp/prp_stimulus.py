@@ -20,8 +20,9 @@ TIME_CLUSTERS = 20000
 
 
 # CLUSTER TIME
-# Written from the specification apart from the model: the table as an exact rounding of
-# 2^31 / (2^15 + 128i + 64), the leading one by a search, and floor divisions on integers.
+# Written from the specification apart from the model, as a cross-check of the model's T: the
+# table as an exact rounding of 2^31 / (2^15 + 128i + 64), the leading one by a search, and floor
+# divisions on integers.
 def _table_value(index):
     value = fractions.Fraction(1 << 31, (1 << 15) + 128 * index + 64)
     return int(value + fractions.Fraction(1, 2))
@@ -142,19 +143,23 @@ def time_random_sums(rng, total):
 
 
 def time_limit_sums(rng, total):
-    """Sums beyond any real cluster (E*t above 1023 Et), where T is limited to 0xFFFF."""
-    for _ in range(total):
+    """Sums beyond any real cluster: E*t above 1023 Et, where T is limited to 0xFFFF, and E*t
+    without Et, where T is 0."""
+    for index in range(total):
         sums = cluster_sums(rng)
         sums["et"] = max(1, int(rng.integers(0, 1 << 29)) >> int(rng.integers(0, 29)))
         sums["ett"] = int(rng.integers(0, 1 << 39)) >> int(rng.integers(0, 20))
+        if index % 8 == 0:
+            sums["et"] = 0
         yield sums
 
 
 def record(sums, cluster_id):
     props = prp_accuracy.properties(sums)
-    time = cluster_time(sums["et"], sums["ett"])
+    time = props["time"]
+    assert time == cluster_time(sums["et"], sums["ett"]), ("model T differs", sums["et"], sums["ett"])
     lanes = [
-        (1 << 63) | (cluster_id << 56) | (int(sums["et"] > 0) << 55) | (sums["count"] << 32) | sums["e"],
+        (1 << 63) | (cluster_id << 56) | (props["time_valid"] << 55) | (sums["count"] << 32) | sums["e"],
         (props["mean_row"] << 48) | (props["mean_phi"] << 32) | (props["mean_layer"] << 16),
         (props["frac"][0] << 48) | (props["frac"][1] << 32) | (props["frac"][2] << 16)
         | (sums["first"] << 6) | sums["last"],
