@@ -2,8 +2,10 @@
 
 module tb_rdo;
 
-  localparam int REGISTERS = 126;  // 11 scalars, 47 layers, 4 type weights, 64 rows
-  localparam int FIRST_TABLE = 11;
+  localparam int REGISTERS = 127;  // 12 scalars, 47 layers, 4 type weights, 64 rows
+  localparam int FIRST_TABLE = 12;
+  localparam int FIRST_TYPE = 59;
+  localparam int FIRST_ROW = 63;
   localparam int ACCESS_LIMIT = 400;  // pclk cycles before an access counts as hung
   localparam int CLK_HALF = 1389;  // 360 MHz
   localparam int PCLK_HALF = 4999;  // about 100 MHz, drifting against clk
@@ -147,42 +149,42 @@ module tb_rdo;
   // REGISTER DESCRIPTION
   function automatic int register_index(input logic [13:0] word);
     int address = int'(word);
-    if (address >= 'h040 && address < 'h04B) return address - 'h040;
-    if (address >= 'h100 && address < 'h12F) return 11 + address - 'h100;
-    if (address >= 'h140 && address < 'h144) return 58 + address - 'h140;
-    if (address >= 'h180 && address < 'h1C0) return 62 + address - 'h180;
+    if (address >= 'h040 && address < 'h04C) return address - 'h040;
+    if (address >= 'h100 && address < 'h12F) return FIRST_TABLE + address - 'h100;
+    if (address >= 'h140 && address < 'h144) return FIRST_TYPE + address - 'h140;
+    if (address >= 'h180 && address < 'h1C0) return FIRST_ROW + address - 'h180;
     return -1;
   endfunction
 
   function automatic logic [13:0] register_word(input int index);
-    if (index < 11) return 14'h040 + 14'(index);
-    if (index < 58) return 14'h100 + 14'(index - 11);
-    if (index < 62) return 14'h140 + 14'(index - 58);
-    return 14'h180 + 14'(index - 62);
+    if (index < FIRST_TABLE) return 14'h040 + 14'(index);
+    if (index < FIRST_TYPE) return 14'h100 + 14'(index - FIRST_TABLE);
+    if (index < FIRST_ROW) return 14'h140 + 14'(index - FIRST_TYPE);
+    return 14'h180 + 14'(index - FIRST_ROW);
   endfunction
 
   function automatic logic [31:0] register_mask(input int index);
-    logic [31:0] scalar_masks[11] = '{
+    logic [31:0] scalar_masks[FIRST_TABLE] = '{
         32'h1F, 32'h7F, 32'hFF, 32'hFFFF, 32'hFFF, 32'h3FF, 32'hF, 32'hFF7F, 32'h3FFFFF,
-        32'h1FFFFFFF, 32'h3F
+        32'h1FFFFFFF, 32'h3F, 32'h1
     };
-    if (index < 11) return scalar_masks[index];
-    if (index < 58) return 32'h1F3FFF;
-    if (index < 62) return 32'hFF;
+    if (index < FIRST_TABLE) return scalar_masks[index];
+    if (index < FIRST_TYPE) return 32'h1F3FFF;
+    if (index < FIRST_ROW) return 32'hFF;
     return 32'h7FF;
   endfunction
 
   function automatic logic [31:0] register_reset(input int index);
-    logic [31:0] scalar_resets[11] = '{
-        6, 126, 16, 32'hFFFF, 3564, 500, 2, 64 | 192 << 8, 64, 0, 0
+    logic [31:0] scalar_resets[FIRST_TABLE] = '{
+        6, 126, 16, 32'hFFFF, 3564, 500, 2, 64 | 192 << 8, 64, 0, 0, 0
     };
     int layer;
-    if (index < 11) return scalar_resets[index];
-    if (index < 58) begin
-      layer = index - 11;
+    if (index < FIRST_TABLE) return scalar_resets[index];
+    if (index < FIRST_TYPE) begin
+      layer = index - FIRST_TABLE;
       return 32'd256 | (layer <= 12 ? 0 : layer <= 25 ? 1 : 2) << 12 | 8 << 16;
     end
-    if (index < 62) return 32'd64;
+    if (index < FIRST_ROW) return 32'd64;
     return 32'd128 | 1 << 8;
   endfunction
 
@@ -196,8 +198,8 @@ module tb_rdo;
       7: return data[6:0] >= 1 && data[6:0] <= 64 && data[15:8] >= 1 && data[15:8] <= 192;
       10: return data[5:0] <= 32;
       default: begin
-        if (index >= 11 && index < 58) return data[20:16] <= 18;
-        if (index >= 62) return data[10:8] <= 6;
+        if (index >= FIRST_TABLE && index < FIRST_TYPE) return data[20:16] <= 18;
+        if (index >= FIRST_ROW) return data[10:8] <= 6;
         return 1'b1;
       end
     endcase
@@ -214,7 +216,7 @@ module tb_rdo;
 
   function automatic bit statistic_mapped(input logic [13:0] word);
     if (word == 14'h4 || word == 14'h5) return 1'b1;
-    if (word >= 14'h200 && word < 14'h280) return word[2:0] <= 3'd6;
+    if (word >= 14'h200 && word < 14'h280) return 1'b1;
     return word >= 14'h280 && word <= 14'h288;
   endfunction
 
@@ -492,7 +494,8 @@ module tb_rdo;
         active[`ABD_CS_LANE_MASK] !== expected_value[active_epoch][3][15:0] ||
         active[`ABD_CS_ROWS] !== expected_value[active_epoch][7][6:0] ||
         active[`ABD_CS_PHI_BINS] !== expected_value[active_epoch][7][15:8] ||
-        active[`ABD_CS_OUT_THRESHOLD] !== expected_value[active_epoch][9][28:0])
+        active[`ABD_CS_OUT_THRESHOLD] !== expected_value[active_epoch][9][28:0] ||
+        active[`ABD_CS_TIME_MODE] !== expected_value[active_epoch][11][0])
       fail($sformatf("active scalars at the port differ %s", when));
   endtask
 
@@ -511,8 +514,8 @@ module tb_rdo;
         end
         10: value[5:0] = 6'($urandom_range(32));
         default: begin
-          if (index >= 11 && index < 58) value[20:16] = 5'($urandom_range(18));
-          if (index >= 62) value[10:8] = 3'($urandom_range(6));
+          if (index >= FIRST_TABLE && index < FIRST_TYPE) value[20:16] = 5'($urandom_range(18));
+          if (index >= FIRST_ROW) value[10:8] = 3'($urandom_range(6));
         end
       endcase
     end
