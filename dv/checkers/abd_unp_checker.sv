@@ -16,6 +16,12 @@ module abd_unp_checker #(
     input logic [5:0] m_unp_pair,
     input logic [2*LANES-1:0] m_unp_cell_valid,
     input logic [2*LANES*`ABD_CELL_WIDTH-1:0] m_unp_cell,
+    input logic [2*LANES*`ABD_TOA_WIDTH-1:0] m_unp_cell_toa,
+    input logic s_lnk_valid,
+    input logic time_mode,
+    input logic [LANES/4-1:0] time_fail,
+    input logic [LANES/4-1:0] time_failed,
+    input logic time_first,
     input logic [2*LANES-1:0] m_unp_tower_valid,
     input logic m_unp_event_valid,
     input logic event_dropped,
@@ -66,6 +72,31 @@ module abd_unp_checker #(
     cell_or_tower :
     assert property (@(posedge clk) disable iff (rst)
         !(m_unp_cell_valid[slot] && m_unp_tower_valid[slot]));
+    empty_cell_untimed :
+    assert property (@(posedge clk) disable iff (rst)
+        !m_unp_cell_valid[slot] |-> m_unp_cell_toa[slot*`ABD_TOA_WIDTH+:`ABD_TOA_WIDTH] == '0);
+  end
+
+  // Time mode. The word on the output left the link bus five cycles earlier.
+  logic [4:0] time_mode_history;
+
+  always_ff @(posedge clk) time_mode_history <= {time_mode_history[3:0], s_lnk_valid && time_mode};
+
+  untimed_without_time_mode :
+  assert property (@(posedge clk) disable iff (rst)
+      m_unp_valid && !time_mode_history[4] |-> m_unp_cell_toa == '0);
+  time_lanes_carry_no_cell :
+  assert property (@(posedge clk) disable iff (rst)
+      m_unp_valid && time_mode_history[4] |-> m_unp_cell_valid[2*LANES-1:3*LANES/2] == '0);
+  time_lanes_carry_no_toa :
+  assert property (@(posedge clk) disable iff (rst)
+      m_unp_cell_toa[2*LANES*`ABD_TOA_WIDTH-1:3*LANES/2*`ABD_TOA_WIDTH] == '0);
+
+  // A group fails its pairing check at most once per event
+  for (genvar group = 0; group < LANES / 4; group++) begin : g_group
+    fail_once :
+    assert property (@(posedge clk) disable iff (rst)
+        time_fail[group] |-> time_first || !time_failed[group]);
   end
 
   // Misalignment is reported once per lane per event
@@ -96,6 +127,12 @@ module abd_unp_checker #(
   cover_full_cycle :
   cover property (@(posedge clk) disable iff (rst) m_unp_tc && m_unp_cell_valid == '1);
 
+  cover_timed_cell :
+  cover property (@(posedge clk) disable iff (rst) m_unp_cell_toa != '0);
+
+  cover_time_check_failed :
+  cover property (@(posedge clk) disable iff (rst) time_fail != '0);
+
   cover_record_dropped :
   cover property (@(posedge clk) disable iff (rst)
       m_unp_event_valid && event_dropped);
@@ -118,6 +155,12 @@ bind abd_unp abd_unp_checker #(
     .m_unp_pair(m_unp_pair),
     .m_unp_cell_valid(m_unp_cell_valid),
     .m_unp_cell(m_unp_cell),
+    .m_unp_cell_toa(m_unp_cell_toa),
+    .s_lnk_valid(s_lnk_valid),
+    .time_mode(s_lnk_epoch ? cfg_scalars1[`ABD_CS_TIME_MODE] : cfg_scalars0[`ABD_CS_TIME_MODE]),
+    .time_fail(time_fail),
+    .time_failed(u_time.failed_reg),
+    .time_first(u_time.first1_reg),
     .m_unp_tower_valid(m_unp_tower_valid),
     .m_unp_event_valid(m_unp_event_valid),
     .event_dropped(m_unp_event_flags[`ABD_FLAG_DROP]),

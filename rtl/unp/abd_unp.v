@@ -50,6 +50,7 @@ module abd_unp #(
     output reg [                `ABD_ROW_WIDTH-1:0] m_unp_pair,
     output     [                       2*LANES-1:0] m_unp_cell_valid,
     output     [       2*LANES*`ABD_CELL_WIDTH-1:0] m_unp_cell,
+    output     [        2*LANES*`ABD_TOA_WIDTH-1:0] m_unp_cell_toa,
     output     [                       2*LANES-1:0] m_unp_tower_valid,
     output     [2*LANES*`ABD_TOWER_INDEX_WIDTH-1:0] m_unp_tower_index,
     output     [                    2*LANES*16-1:0] m_unp_tower_energy,
@@ -80,6 +81,10 @@ module abd_unp #(
   localparam QUADS = SLOTS / 4;
   localparam QUAD_WIDTH = ENERGY_WIDTH + 2;  // sum of four cell energies
   localparam HALF_WIDTH = ENERGY_WIDTH + $clog2(SLOTS / 2);  // sum of half the slots
+  localparam GROUPS = LANES / 4;  // time groups, three record lanes and a time lane each
+  localparam TIME_BASE = 3 * GROUPS;  // first time lane
+  localparam TOA_WIDTH = `ABD_TOA_WIDTH;
+  localparam TOA_BITS = `ABD_TOA_FIELDS * TOA_WIDTH;  // ToA fields of a time word
 
   // SIZE CHECK
   // A size the slot layout cannot take names a missing module, which stops elaboration.
@@ -100,6 +105,7 @@ module abd_unp #(
   wire [ROWS*PRESCALE_WIDTH-1:0] prescale0;
   wire [ROWS*PRESCALE_WIDTH-1:0] prescale1;
   wire [              SLOTS-1:0] vote_drop;
+  wire [             GROUPS-1:0] time_fail;
 
   abd_unp_tables #(
       .LANES (LANES),
@@ -118,6 +124,7 @@ module abd_unp #(
       .cfg_rdata  (cfg_rdata),
       .cfg_hit    (cfg_hit),
       .s_drop     (vote_drop),
+      .s_time_fail(time_fail),
       .m_gain0    (gain0),
       .m_gain1    (gain1),
       .m_region0  (region0),
@@ -129,6 +136,29 @@ module abd_unp #(
   );
 
   wire [ `ABD_CS_WIDTH-1:0] scalars = s_lnk_epoch ? cfg_scalars1 : cfg_scalars0;
+
+  // TIME GROUPS
+  wire [         LANES-1:0] time_lanes;
+  wire [         LANES-1:0] vote_usable;
+  wire [        GROUPS-1:0] timed2;
+
+  abd_unp_time #(
+      .LANES(LANES)
+  ) u_time (
+      .clk          (clk),
+      .rst          (rst),
+      .s_valid      (s_lnk_valid),
+      .s_first      (s_lnk_first),
+      .s_index      (s_lnk_word[1:0]),
+      .s_time_mode  (scalars[`ABD_CS_TIME_MODE]),
+      .s_data       (s_lnk_data),
+      .s_lane_usable(s_lnk_lane_usable),
+      .s_lane_tc    (s_lnk_lane_tc),
+      .s_usable     (vote_usable),
+      .m_time_lanes (time_lanes),
+      .m_fail       (time_fail),
+      .m_timed      (timed2)
+  );
 
   // ROW VOTE, STAGE 1
   wire                      vote_tc;
@@ -153,6 +183,7 @@ module abd_unp #(
       .s_lane_usable(s_lnk_lane_usable),
       .s_lane_tc    (s_lnk_lane_tc),
       .s_lane_tower (s_lnk_lane_tower),
+      .s_time_lanes (time_lanes),
       .s_rows       (scalars[`ABD_CS_ROWS]),
       .s_phi_bins   (scalars[`ABD_CS_PHI_BINS]),
       .m_misaligned (m_unp_lane_misaligned),
@@ -163,7 +194,8 @@ module abd_unp #(
       .m_pair       (vote_pair),
       .m_cell_valid (vote_cell_valid),
       .m_tower_valid(vote_tower_valid),
-      .m_drop       (vote_drop)
+      .m_drop       (vote_drop),
+      .m_usable     (vote_usable)
   );
 
   // WORD PIPELINE
@@ -206,6 +238,8 @@ module abd_unp #(
   reg [       `ABD_ROW_WIDTH-1:0] pair2_reg;
   reg [       `ABD_ROW_WIDTH-1:0] pair3_reg;
   reg [       `ABD_ROW_WIDTH-1:0] pair4_reg;
+  reg [                GROUPS-1:0] timed3_reg;
+  reg [                GROUPS-1:0] timed4_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -227,6 +261,8 @@ module abd_unp #(
       tc_end2_reg <= 1'b0;
       tc_end3_reg <= 1'b0;
       tc_end4_reg <= 1'b0;
+      timed3_reg  <= {GROUPS{1'b0}};
+      timed4_reg  <= {GROUPS{1'b0}};
     end else begin
       valid1_reg  <= s_lnk_valid;
       valid2_reg  <= valid1_reg;
@@ -246,6 +282,8 @@ module abd_unp #(
       tc_end2_reg <= vote_tc_end;
       tc_end3_reg <= tc_end2_reg;
       tc_end4_reg <= tc_end3_reg;
+      timed3_reg  <= timed2;
+      timed4_reg  <= timed3_reg;
     end
   end
 
@@ -284,6 +322,7 @@ module abd_unp #(
   // up the prescale, stage 4 forms H and looks up the region, stage 5 is the output register.
   wire [ SLOTS*ENERGY_WIDTH-1:0] cell_energy3;
   wire [              SLOTS-1:0] cell_valid3;
+  wire [   TOA_BITS*GROUPS-1:0] toa4;  // ToA fields of the time lanes at stage 4
 
   genvar k;
   generate
@@ -386,6 +425,29 @@ module abd_unp #(
         tower_energy_out_reg <= tower4_reg ? record4_reg[`ABD_TW_ENERGY_RANGE] : 16'd0;
       end
 
+      // ToA of a record slot, from its time lane's word of the same cycle
+      if (k < 2 * TIME_BASE) begin : g_toa
+        localparam GROUP = k / 6;
+        localparam FIELD = k % 6;
+        wire [TOA_WIDTH-1:0] toa = toa4[TOA_BITS*GROUP+TOA_WIDTH*FIELD+:TOA_WIDTH];
+        reg [TOA_WIDTH-1:0] toa_out_reg;
+
+        always @(posedge clk) begin
+          toa_out_reg <= cell4_reg && timed4_reg[GROUP] ? toa : {TOA_WIDTH{1'b0}};
+        end
+
+        assign m_unp_cell_toa[TOA_WIDTH*k+:TOA_WIDTH] = toa_out_reg;
+      end else begin : g_no_toa
+        assign m_unp_cell_toa[TOA_WIDTH*k+:TOA_WIDTH] = {TOA_WIDTH{1'b0}};
+      end
+
+      if (k >= 2 * TIME_BASE && k % 2 == 0) begin : g_toa_low
+        assign toa4[TOA_BITS*((k-2*TIME_BASE)/2)+:32] = record4_reg;
+      end
+      if (k >= 2 * TIME_BASE && k % 2 == 1) begin : g_toa_high
+        assign toa4[TOA_BITS*((k-2*TIME_BASE)/2)+32+:TOA_BITS-32] = record4_reg[TOA_BITS-33:0];
+      end
+
       assign cell_energy3[ENERGY_WIDTH*k+:ENERGY_WIDTH] = energy3_reg;
       assign cell_valid3[k] = cell3_reg;
       assign m_unp_cell_valid[k] = cell_out_reg;
@@ -482,6 +544,9 @@ module abd_unp #(
   reg     [           LANES-1:0] event_misaligned_reg;
   reg     [           LANES-1:0] event_drop_next;
   reg     [           LANES-1:0] event_misaligned_next;
+  reg     [           LANES-1:0] event_time_reg;
+  reg     [           LANES-1:0] event_time_next;
+  reg     [           LANES-1:0] close_time_reg;
   reg     [           LANES-1:0] close_usable_reg;
   reg     [           LANES-1:0] close_header_reg;
   reg     [           LANES-1:0] close_crc_reg;
@@ -521,15 +586,19 @@ module abd_unp #(
     event_drop_next = (first1_reg ? {LANES{1'b0}} : event_drop_reg) | drop_lanes;
     event_misaligned_next = (first1_reg ? {LANES{1'b0}} : event_misaligned_reg) |
                             m_unp_lane_misaligned;
+    event_time_next = (first1_reg ? {LANES{1'b0}} : event_time_reg) |
+                      {time_fail, {TIME_BASE{1'b0}}};
   end
 
   always @(posedge clk) begin
     if (rst) begin
       event_drop_reg       <= {LANES{1'b0}};
       event_misaligned_reg <= {LANES{1'b0}};
+      event_time_reg       <= {LANES{1'b0}};
     end else begin
       event_drop_reg       <= event_drop_next;
       event_misaligned_reg <= event_misaligned_next;
+      event_time_reg       <= event_time_next;
     end
   end
 
@@ -547,6 +616,7 @@ module abd_unp #(
       close_align_reg      <= align_error1_reg;
       close_drop_reg       <= event_drop_next;
       close_misaligned_reg <= event_misaligned_next;
+      close_time_reg       <= event_time_next;
       close_seq_reg        <= seq1_reg;
       close_epoch_reg      <= epoch1_reg;
       close_p_reg          <= p1_reg;
@@ -588,7 +658,7 @@ module abd_unp #(
       m_unp_event_flags <= event_flags;
       m_unp_event_usable <= close_usable_reg;
       m_unp_event_error_lanes <= close_header_reg | close_crc_reg | close_align_reg |
-                                 close_misaligned_reg | close_drop_reg;
+                                 close_misaligned_reg | close_drop_reg | close_time_reg;
     end else begin
       m_unp_event_valid       <= 1'b0;
       m_unp_event_seq         <= {`ABD_SEQ_WIDTH{1'b0}};

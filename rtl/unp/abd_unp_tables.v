@@ -18,6 +18,7 @@ module abd_unp_tables #(
     output reg [     `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
     output reg                                cfg_hit,
     input      [                 2*LANES-1:0] s_drop,
+    input      [                 LANES/4-1:0] s_time_fail,
     output reg [  LAYERS*`ABD_GAIN_WIDTH-1:0] m_gain0,
     output reg [  LAYERS*`ABD_GAIN_WIDTH-1:0] m_gain1,
     output reg [LAYERS*`ABD_REGION_WIDTH-1:0] m_region0,
@@ -37,6 +38,10 @@ module abd_unp_tables #(
   localparam ADDR_WIDTH = `ABD_CFG_ADDR_WIDTH;
   localparam DATA_WIDTH = `ABD_CFG_DATA_WIDTH;
   localparam STAT_DROPPED = 5;
+  localparam STAT_TIME_CHECK = `ABD_LSTAT_TIME_CHECK;
+  localparam GROUPS = LANES / 4;
+  localparam TIME_BASE_LANE = 3 * GROUPS;  // first time lane
+  localparam [LANE_WIDTH-1:0] TIME_BASE = TIME_BASE_LANE[LANE_WIDTH-1:0];
   localparam [ADDR_WIDTH-1:0] LAYER_END = LAYERS[ADDR_WIDTH-1:0];
   localparam [ADDR_WIDTH-1:0] ROW_END = ROWS[ADDR_WIDTH-1:0];
   localparam [ADDR_WIDTH-1:0] STAT_END = {LANES[ADDR_WIDTH-4:0], 3'd0};  // eight words per lane
@@ -65,6 +70,7 @@ module abd_unp_tables #(
   wire type_hit = type_offset < TYPES;
   wire row_hit = row_offset < ROW_END;
   wire stat_hit = (stat_offset < STAT_END) && (stat_offset[2:0] == STAT_DROPPED);
+  wire check_hit = (stat_offset < STAT_END) && (stat_offset[2:0] == STAT_TIME_CHECK);
   wire [5:0] layer_index = layer_offset[5:0];
   wire [1:0] type_index = type_offset[1:0];
   wire [5:0] row_index = row_offset[5:0];
@@ -135,6 +141,35 @@ module abd_unp_tables #(
     else dropped_reg <= dropped_next;
   end
 
+  // TIME CHECK ERROR COUNTERS
+  reg [32*GROUPS-1:0] check_reg;
+  reg [32*GROUPS-1:0] check_next;
+  reg [         32:0] check_sum;
+  integer             group;
+
+  always @* begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      check_sum = {1'b0, check_reg[32*group+:32]} + {32'd0, s_time_fail[group]};
+      if (stat_clear) check_next[32*group+:32] = 32'd0;
+      else if (check_sum[32]) check_next[32*group+:32] = 32'hFFFF_FFFF;
+      else check_next[32*group+:32] = check_sum[31:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) check_reg <= {32 * GROUPS{1'b0}};
+    else check_reg <= check_next;
+  end
+
+  // Only the time lanes count, the others read zero
+  reg [31:0] check_count;
+
+  always @* begin
+    check_count = 32'd0;
+    for (group = 0; group < GROUPS; group = group + 1)
+    if (stat_lane == TIME_BASE + group[LANE_WIDTH-1:0]) check_count = check_reg[32*group+:32];
+  end
+
   // READ BACK
   reg [DATA_WIDTH-1:0] read_data;
 
@@ -154,6 +189,7 @@ module abd_unp_tables #(
           m_prescale1[PRESCALE_WIDTH*row_index+:PRESCALE_WIDTH] :
           m_prescale0[PRESCALE_WIDTH*row_index+:PRESCALE_WIDTH];
     if (stat_hit) read_data = dropped_reg[32*stat_lane+:32];
+    if (check_hit) read_data = check_count;
   end
 
   always @(posedge clk) begin
@@ -161,7 +197,7 @@ module abd_unp_tables #(
       cfg_hit   <= 1'b0;
       cfg_rdata <= {DATA_WIDTH{1'b0}};
     end else begin
-      cfg_hit   <= cfg_valid && (layer_hit || type_hit || row_hit || stat_hit);
+      cfg_hit   <= cfg_valid && (layer_hit || type_hit || row_hit || stat_hit || check_hit);
       cfg_rdata <= cfg_valid && !cfg_write ? read_data : {DATA_WIDTH{1'b0}};
     end
   end

@@ -15,6 +15,7 @@ module abd_unp_vote #(
     input      [                LANES-1:0] s_lane_usable,
     input      [                LANES-1:0] s_lane_tc,
     input      [                LANES-1:0] s_lane_tower,
+    input      [                LANES-1:0] s_time_lanes,
     input      [                      6:0] s_rows,
     input      [       `ABD_PHI_WIDTH-1:0] s_phi_bins,
     output reg [                LANES-1:0] m_misaligned,
@@ -25,7 +26,8 @@ module abd_unp_vote #(
     output reg [       `ABD_ROW_WIDTH-1:0] m_pair,
     output reg [              2*LANES-1:0] m_cell_valid,
     output reg [              2*LANES-1:0] m_tower_valid,
-    output reg [              2*LANES-1:0] m_drop
+    output reg [              2*LANES-1:0] m_drop,
+    output reg [                LANES-1:0] m_usable
 );
 
   localparam SLOTS = 2 * LANES;
@@ -60,6 +62,8 @@ module abd_unp_vote #(
   reg  [                       6:0] open_row;
   reg  [                       6:0] open_plus1;
   reg  [                       6:0] open_plus2;
+  reg  [                 LANES-1:0] mask_now;
+  reg  [                 LANES-1:0] tc_lanes;
   reg  [                 LANES-1:0] vote_lanes;
   reg  [                 LANES-1:0] tower_lanes;
   reg  [                 LANES-1:0] has_low;
@@ -100,9 +104,10 @@ module abd_unp_vote #(
     open_row = first ? 7'd0 : open_reg;
     open_plus1 = open_row + 7'd1;
     open_plus2 = open_row + 7'd2;
-    vote_lanes = {LANES{s_valid}} & s_lane_usable & s_lane_tc & ~(first ? {LANES{1'b0}} : mask_reg);
-    tower_lanes = {LANES{s_valid}} & s_lane_usable & s_lane_tower &
-                  ~(first ? {LANES{1'b0}} : mask_reg);
+    mask_now = first ? {LANES{1'b0}} : mask_reg;
+    tc_lanes = {LANES{s_valid}} & s_lane_usable & s_lane_tc & ~mask_now;
+    vote_lanes = tc_lanes & ~s_time_lanes;
+    tower_lanes = {LANES{s_valid}} & s_lane_usable & s_lane_tower & ~mask_now;
 
     for (k = 0; k < SLOTS; k = k + 1) begin
       record = s_data[32*k+:32];
@@ -136,7 +141,8 @@ module abd_unp_vote #(
     high_pair = count_ones(has_high) > count_ones(has_low);
     pass_plus1 = {count_ones(reach_plus1), 1'b0} > {1'b0, voters};
     pass_plus2 = {count_ones(reach_plus2), 1'b0} > {1'b0, voters};
-    tc = |vote_lanes;
+    // A time lane inside its TC section makes a TC cycle without voting
+    tc = |tc_lanes;
     tc_max_next = first ? s_tc_max : tc_max_reg;
     tc_end = s_valid && (s_word == tc_max_next);
 
@@ -185,6 +191,7 @@ module abd_unp_vote #(
       m_cell_valid  <= {SLOTS{1'b0}};
       m_tower_valid <= {SLOTS{1'b0}};
       m_drop        <= {SLOTS{1'b0}};
+      m_usable      <= {LANES{1'b0}};
     end else begin
       open_reg      <= open_next;
       tc_max_reg    <= tc_max_next;
@@ -196,6 +203,7 @@ module abd_unp_vote #(
       m_cell_valid  <= cell_valid;
       m_tower_valid <= tower_valid;
       m_drop        <= drop;
+      m_usable      <= {LANES{s_valid}} & s_lane_usable & ~mask_now;
     end
   end
 

@@ -5,6 +5,7 @@ module tb_unp;
   localparam int MAX_CYCLES = 20000;
   localparam int SLOTS = `ABD_RECORDS_PER_CYCLE;
   localparam int CELL_WIDTH = `ABD_CELL_WIDTH;
+  localparam int TOA_WIDTH = `ABD_TOA_WIDTH;
 
   typedef struct packed {
     logic rst;
@@ -51,6 +52,7 @@ module tb_unp;
     logic [5:0] pair;
     logic [SLOTS-1:0] cell_valid;
     logic [SLOTS*CELL_WIDTH-1:0] cells;
+    logic [SLOTS*TOA_WIDTH-1:0] cell_toa;
     logic [SLOTS-1:0] tower_valid;
     logic [SLOTS*11-1:0] tower_index;
     logic [SLOTS*16-1:0] tower_energy;
@@ -130,6 +132,7 @@ module tb_unp;
       .m_unp_pair             (observed.pair),
       .m_unp_cell_valid       (observed.cell_valid),
       .m_unp_cell             (observed.cells),
+      .m_unp_cell_toa         (observed.cell_toa),
       .m_unp_tower_valid      (observed.tower_valid),
       .m_unp_tower_index      (observed.tower_index),
       .m_unp_tower_energy     (observed.tower_energy),
@@ -170,6 +173,7 @@ module tb_unp;
   int towers_seen = 0;
   int events_seen = 0;
   int pulses_seen = 0;
+  int timed_seen = 0;
 
 `define UNP_COMPARE(field) \
     if (observed.field !== want.field) begin \
@@ -200,6 +204,8 @@ module tb_unp;
     `UNP_COMPARE(cell_valid)
     for (int slot = 0; slot < SLOTS; slot++) begin
       `UNP_COMPARE(cells[slot*CELL_WIDTH+:CELL_WIDTH])
+      `UNP_COMPARE(cell_toa[slot*TOA_WIDTH+:TOA_WIDTH])
+      if (want.cell_toa[slot*TOA_WIDTH+:TOA_WIDTH] != 0) timed_seen++;
     end
     `UNP_COMPARE(tower_valid)
     `UNP_COMPARE(tower_index)
@@ -238,8 +244,8 @@ module tb_unp;
     end
     @(negedge clk);
 
-    $display("unp: %0d cycles compared, %0d cells, %0d towers, %0d events, %0d misalignments",
-             checks, cells_seen, towers_seen, events_seen, pulses_seen);
+    $display("unp: %0d cycles compared, %0d cells, %0d timed, %0d towers, %0d events, %0d misalignments",
+             checks, cells_seen, timed_seen, towers_seen, events_seen, pulses_seen);
     if (errors != 0) begin
       $display("FAIL tb_unp: %0d mismatches", errors);
       $fatal(1);

@@ -23,19 +23,27 @@ ADDR_LAYER = 0x100
 ADDR_TYPE = 0x140
 ADDR_ROW = 0x180
 ADDR_LANE_STAT = 0x200
+STAT_DROPPED = 5
+STAT_TIME_CHECK = 7
+
+# Time mode: group g is record lanes 3g to 3g+2 with time lane 12+g
+TIME_GROUPS = 4
+TIME_BASE = 12
+TOA_WIDTH = 10
 
 STIM_FIELDS = [
     ("rst", 1), ("valid", 1), ("word", 8), ("first", 1), ("last", 1), ("seq", 16), ("epoch", 1),
     ("p", 5), ("bunch", 12), ("orbit", 32), ("data", 1024), ("usable", 16), ("tc", 16),
     ("tower", 16), ("tc_max", 8), ("header_error", 16), ("crc_error", 16), ("align_error", 16),
     ("cfg_valid", 1), ("cfg_write", 1), ("cfg_addr", 14), ("cfg_wdata", 32), ("cfg_bank", 1),
-    ("cfg_copy", 1), ("stat_clear", 1), ("scalars0", 134), ("scalars1", 134),
+    ("cfg_copy", 1), ("stat_clear", 1), ("scalars0", 135), ("scalars1", 135),
 ]
 
 EXPECT_FIELDS = [
     ("check", 1), ("misaligned", 16), ("valid", 1), ("word", 8), ("first", 1), ("last", 1),
     ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1), ("open_row", 7), ("open_next", 7),
-    ("pair", 6), ("cell_valid", 32), ("cell", 32 * 54), ("tower_valid", 32),
+    ("pair", 6), ("cell_valid", 32), ("cell", 32 * 54), ("cell_toa", 32 * TOA_WIDTH),
+    ("tower_valid", 32),
     ("tower_index", 32 * 11), ("tower_energy", 32 * 16), ("event_valid", 1), ("event_seq", 16),
     ("event_epoch", 1), ("event_p", 5), ("event_bunch", 12), ("event_orbit", 32),
     ("event_total", 32), ("event_flags", 10), ("event_usable", 16), ("event_error_lanes", 16),
@@ -57,7 +65,22 @@ def scalar_vector(cfg):
     return (cfg.p | cfg.latency << 5 | cfg.out_count << 12 | cfg.lane_mask << 20
             | cfg.orbit_length << 36 | cfg.l1a_latency << 48 | cfg.throttle_depth << 58
             | cfg.rows << 62 | cfg.phi_bins << 69 | cfg.seed_threshold << 77
-            | cfg.out_threshold << 99 | cfg.tree_count << 128)
+            | cfg.out_threshold << 99 | cfg.tree_count << 128 | time_mode(cfg) << 134)
+
+
+def time_mode(cfg):
+    return getattr(cfg, "time_mode", 0)
+
+
+def parity_fold(words):
+    """Bit 0: XOR of the even-numbered bits of the words, bit 1: of the odd-numbered bits."""
+    even = 0
+    odd = 0
+    for word in words:
+        for bit in range(0, 64, 2):
+            even ^= (word >> bit) & 1
+            odd ^= (word >> (bit + 1)) & 1
+    return odd << 1 | even
 
 
 def tc_record(row, phi, layer, kind, energy):
@@ -226,6 +249,8 @@ class Model:
         self.scalars = [Config(), Config()]
         self.dropped = [0] * LANES
         self.pending_drops = [0] * LANES
+        self.time_checks = [0] * TIME_GROUPS
+        self.pending_checks = [0] * TIME_GROUPS
         self.state = None
 
     def out(self, cycle):
@@ -252,7 +277,8 @@ class Model:
             answer["cfg_hit"] = int(hit)
             answer["cfg_rdata"] = data if hit and not stim["cfg_write"] else 0
 
-        drops = self.word(cycle, stim) if stim["valid"] else [0] * LANES
+        drops, checks = self.word(cycle, stim) if stim["valid"] else ([0] * LANES,
+                                                                       [0] * TIME_GROUPS)
 
         # Counters take the increments of the previous word; a clear wins
         for lane in range(LANES):
@@ -261,6 +287,13 @@ class Model:
             else:
                 self.dropped[lane] = min(self.dropped[lane] + self.pending_drops[lane], 0xFFFFFFFF)
         self.pending_drops = drops
+        for group in range(TIME_GROUPS):
+            if stim["stat_clear"]:
+                self.time_checks[group] = 0
+            else:
+                self.time_checks[group] = min(self.time_checks[group] + self.pending_checks[group],
+                                              0xFFFFFFFF)
+        self.pending_checks = checks
 
         if stim["cfg_copy"]:
             bank = stim["cfg_bank"]
@@ -277,8 +310,11 @@ class Model:
             return True, table.type_weight[addr - ADDR_TYPE]
         if ADDR_ROW <= addr < ADDR_ROW + 64:
             return True, table.prescale[addr - ADDR_ROW]
-        if ADDR_LANE_STAT <= addr < ADDR_LANE_STAT + 8 * LANES and addr % 8 == 5:
+        if ADDR_LANE_STAT <= addr < ADDR_LANE_STAT + 8 * LANES and addr % 8 == STAT_DROPPED:
             return True, self.dropped[(addr - ADDR_LANE_STAT) // 8]
+        if ADDR_LANE_STAT <= addr < ADDR_LANE_STAT + 8 * LANES and addr % 8 == STAT_TIME_CHECK:
+            lane = (addr - ADDR_LANE_STAT) // 8
+            return True, self.time_checks[lane - TIME_BASE] if lane >= TIME_BASE else 0
         return False, 0
 
     def cfg_write(self, addr, bank, data):
@@ -307,6 +343,8 @@ class Model:
             state.drop_lanes = 0
             state.misaligned = 0
             state.total = 0
+            state.failed = [False] * TIME_GROUPS
+            state.time_errors = 0
             self.state = state
         state = self.state
 
@@ -317,9 +355,33 @@ class Model:
 
         data = stim["data"]
         lanes_word = [(data >> (64 * lane)) & ((1 << 64) - 1) for lane in range(LANES)]
-        voting = [lane for lane in range(LANES)
-                  if stim["usable"] >> lane & 1 and stim["tc"] >> lane & 1
-                  and not state.mask >> lane & 1]
+        # A lane is usable on this word when lnk says so and the vote has not masked it
+        usable_now = [lane for lane in range(LANES)
+                      if stim["usable"] >> lane & 1 and not state.mask >> lane & 1]
+        in_tc = [lane for lane in usable_now if stim["tc"] >> lane & 1]
+        time_on = time_mode(self.scalars[epoch])
+        time_lanes = range(TIME_BASE, TIME_BASE + TIME_GROUPS) if time_on else []
+        voting = [lane for lane in in_tc if lane not in time_lanes]
+
+        # Pairing check and timed groups
+        checks = [0] * TIME_GROUPS
+        timed_groups = []
+        for group in range(TIME_GROUPS if time_on else 0):
+            time_lane = TIME_BASE + group
+            if time_lane not in in_tc:
+                continue
+            time_word = lanes_word[time_lane]
+            members = [3 * group + member for member in range(3)]
+            passed = (time_word >> 60) & 3 == stim["word"] % 4
+            if all(member in usable_now for member in members):
+                fold = parity_fold(lanes_word[member] for member in members)
+                passed = passed and (time_word >> 62) & 3 == fold
+            if not passed and not state.failed[group]:
+                state.failed[group] = True
+                checks[group] = 1
+                state.time_errors |= 1 << time_lane
+            if not state.failed[group]:
+                timed_groups.append(group)
         towering = [lane for lane in range(LANES)
                     if stim["usable"] >> lane & 1 and stim["tower"] >> lane & 1
                     and not state.mask >> lane & 1]
@@ -327,9 +389,10 @@ class Model:
 
         open_before = state.open_row
         out.update(valid=1, word=stim["word"], first=first, last=stim["last"], seq=stim["seq"],
-                   epoch=epoch, open_row=open_before, tc=int(bool(voting)))
+                   epoch=epoch, open_row=open_before, tc=int(bool(in_tc)))
         cell_valid = 0
         cell_bits = 0
+        cell_toa = 0
         misaligned = 0
         if voting:
             step = vote(open_before, records)
@@ -348,6 +411,11 @@ class Model:
                                      | cell.H << 36 | cell.region << 52)
                             cell_bits |= value << (54 * index)
                             state.total += cell.E
+                            group = lane // 3
+                            if group in timed_groups:
+                                field = 2 * (lane - 3 * group) + slot
+                                toa = (lanes_word[TIME_BASE + group] >> (TOA_WIDTH * field)) & 0x3FF
+                                cell_toa |= toa << (TOA_WIDTH * index)
                         else:
                             drops[lane] += 1
                 if lane in step.disagree:
@@ -355,6 +423,9 @@ class Model:
                     if state.disagreements[lane] == DISAGREE_LIMIT:
                         misaligned |= 1 << lane
         else:
+            # A time lane alone in its TC section makes a TC cycle with no voting lane
+            if in_tc:
+                out["pair"] = open_before
             open_after = open_before
         if stim["word"] == state.t_max:
             open_after = ROW_CLOSED
@@ -363,6 +434,7 @@ class Model:
         out["open_next"] = open_after
         out["cell_valid"] = cell_valid
         out["cell"] = cell_bits
+        out["cell_toa"] = cell_toa
 
         tower_valid = 0
         tower_index = 0
@@ -407,9 +479,10 @@ class Model:
                        event_total=state.total, event_flags=flags,
                        event_usable=state.usable0,
                        event_error_lanes=(state.header | stim["crc_error"] | stim["align_error"]
-                                          | state.misaligned | state.drop_lanes))
+                                          | state.misaligned | state.drop_lanes
+                                          | state.time_errors))
         self.last_misaligned = misaligned
-        return drops
+        return drops, checks
 
 
 # TEST SEQUENCE
