@@ -135,12 +135,12 @@ module abd_unp #(
       .m_prescale1(prescale1)
   );
 
-  wire [ `ABD_CS_WIDTH-1:0] scalars = s_lnk_epoch ? cfg_scalars1 : cfg_scalars0;
+  wire [`ABD_CS_WIDTH-1:0] scalars = s_lnk_epoch ? cfg_scalars1 : cfg_scalars0;
 
   // TIME GROUPS
-  wire [         LANES-1:0] time_lanes;
-  wire [         LANES-1:0] vote_usable;
-  wire [        GROUPS-1:0] timed2;
+  wire [        LANES-1:0] time_lanes;
+  wire [        LANES-1:0] vote_usable;
+  wire [       GROUPS-1:0] timed2;
 
   abd_unp_time #(
       .LANES(LANES)
@@ -238,8 +238,8 @@ module abd_unp #(
   reg [       `ABD_ROW_WIDTH-1:0] pair2_reg;
   reg [       `ABD_ROW_WIDTH-1:0] pair3_reg;
   reg [       `ABD_ROW_WIDTH-1:0] pair4_reg;
-  reg [                GROUPS-1:0] timed3_reg;
-  reg [                GROUPS-1:0] timed4_reg;
+  reg [               GROUPS-1:0] timed3_reg;
+  reg [               GROUPS-1:0] timed4_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -322,7 +322,7 @@ module abd_unp #(
   // up the prescale, stage 4 forms H and looks up the region, stage 5 is the output register.
   wire [ SLOTS*ENERGY_WIDTH-1:0] cell_energy3;
   wire [              SLOTS-1:0] cell_valid3;
-  wire [   TOA_BITS*GROUPS-1:0] toa4;  // ToA fields of the time lanes at stage 4
+  wire [    TOA_BITS*GROUPS-1:0] toa4;  // ToA fields of the time lanes at stage 4
 
   genvar k;
   generate
@@ -430,7 +430,7 @@ module abd_unp #(
         localparam GROUP = k / 6;
         localparam FIELD = k % 6;
         wire [TOA_WIDTH-1:0] toa = toa4[TOA_BITS*GROUP+TOA_WIDTH*FIELD+:TOA_WIDTH];
-        reg [TOA_WIDTH-1:0] toa_out_reg;
+        reg  [TOA_WIDTH-1:0] toa_out_reg;
 
         always @(posedge clk) begin
           toa_out_reg <= cell4_reg && timed4_reg[GROUP] ? toa : {TOA_WIDTH{1'b0}};

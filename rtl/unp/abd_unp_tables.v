@@ -142,10 +142,10 @@ module abd_unp_tables #(
   end
 
   // TIME CHECK ERROR COUNTERS
-  reg [32*GROUPS-1:0] check_reg;
-  reg [32*GROUPS-1:0] check_next;
-  reg [         32:0] check_sum;
-  integer             group;
+  reg     [32*GROUPS-1:0] check_reg;
+  reg     [32*GROUPS-1:0] check_next;
+  reg     [         32:0] check_sum;
+  integer                 group;
 
   always @* begin
     for (group = 0; group < GROUPS; group = group + 1) begin

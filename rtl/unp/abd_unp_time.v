@@ -4,19 +4,19 @@
 module abd_unp_time #(
     parameter LANES = `ABD_LANES
 ) (
-    input                                      clk,
-    input                                      rst,
-    input                                      s_valid,
-    input                                      s_first,
-    input      [                          1:0] s_index,        // packet word index mod 4
-    input                                      s_time_mode,
-    input      [    LANES*`ABD_LANE_WIDTH-1:0] s_data,
-    input      [                    LANES-1:0] s_lane_usable,
-    input      [                    LANES-1:0] s_lane_tc,
-    input      [                    LANES-1:0] s_usable,       // stage 1, after the vote mask
-    output reg [                    LANES-1:0] m_time_lanes,
-    output     [      LANES/4-1:0] m_fail,         // stage 1, first failure of the event
-    output reg [      LANES/4-1:0] m_timed         // stage 2
+    input                                  clk,
+    input                                  rst,
+    input                                  s_valid,
+    input                                  s_first,
+    input      [                      1:0] s_index,        // packet word index mod 4
+    input                                  s_time_mode,
+    input      [LANES*`ABD_LANE_WIDTH-1:0] s_data,
+    input      [                LANES-1:0] s_lane_usable,
+    input      [                LANES-1:0] s_lane_tc,
+    input      [                LANES-1:0] s_usable,       // stage 1, after the vote mask
+    output reg [                LANES-1:0] m_time_lanes,
+    output     [              LANES/4-1:0] m_fail,         // stage 1, first failure of the event
+    output reg [              LANES/4-1:0] m_timed         // stage 2
 );
 
   localparam GROUPS = LANES / 4;
@@ -25,15 +25,15 @@ module abd_unp_time #(
   localparam CHECK_LOW = `ABD_TOA_FIELDS * `ABD_TOA_WIDTH;  // index and fold above the ToA fields
 
   // PARITY FOLD AND INDEX, STAGE 0
-  reg     [GROUPS-1:0] index_ok;
-  reg     [GROUPS-1:0] fold_ok;
-  reg     [GROUPS-1:0] time_lane;
-  reg     [       1:0] fold;
-  reg     [         3:0] check_bits;
+  reg     [    GROUPS-1:0] index_ok;
+  reg     [    GROUPS-1:0] fold_ok;
+  reg     [    GROUPS-1:0] time_lane;
+  reg     [           1:0] fold;
+  reg     [           3:0] check_bits;
   reg     [LANE_WIDTH-1:0] record_word;
-  integer              group;
-  integer              member;
-  integer              bit_index;
+  integer                  group;
+  integer                  member;
+  integer                  bit_index;
 
   always @* begin
     for (group = 0; group < GROUPS; group = group + 1) begin
@@ -53,15 +53,15 @@ module abd_unp_time #(
   end
 
   // CHECK, STAGE 1
-  reg  [GROUPS-1:0] index_ok1_reg;
-  reg  [GROUPS-1:0] fold_ok1_reg;
-  reg  [GROUPS-1:0] time_lane1_reg;
-  reg               first1_reg;
-  reg  [GROUPS-1:0] failed_reg;
-  reg  [GROUPS-1:0] fold_on;
-  reg  [GROUPS-1:0] check_fail;
-  reg  [GROUPS-1:0] failed_before;
-  reg  [GROUPS-1:0] failed_next;
+  reg [GROUPS-1:0] index_ok1_reg;
+  reg [GROUPS-1:0] fold_ok1_reg;
+  reg [GROUPS-1:0] time_lane1_reg;
+  reg              first1_reg;
+  reg [GROUPS-1:0] failed_reg;
+  reg [GROUPS-1:0] fold_on;
+  reg [GROUPS-1:0] check_fail;
+  reg [GROUPS-1:0] failed_before;
+  reg [GROUPS-1:0] failed_next;
 
   always @(posedge clk) begin
     index_ok1_reg <= index_ok;
@@ -80,8 +80,7 @@ module abd_unp_time #(
 
   // A record lane that is not usable stops the fold check without failing it
   always @* begin
-    for (group = 0; group < GROUPS; group = group + 1)
-    fold_on[group] = &s_usable[3*group+:3];
+    for (group = 0; group < GROUPS; group = group + 1) fold_on[group] = &s_usable[3*group+:3];
     check_fail = time_lane1_reg & (~index_ok1_reg | fold_on & ~fold_ok1_reg);
     failed_before = first1_reg ? {GROUPS{1'b0}} : failed_reg;
     failed_next = failed_before | check_fail;

@@ -233,6 +233,46 @@ def random_cells(rng, rows, per_row, phi_bins=192, bad_layer=0.0):
     return cells
 
 
+# TIME LANES
+def time_config(cfg, on, lane_mask=None):
+    changed = cfg.copy()
+    changed.time_mode = on
+    if lane_mask is not None:
+        changed.lane_mask = lane_mask
+    return changed
+
+
+def add_time_lanes(event, rng, groups, counts=None, zero=0.2):
+    """Fills the time lanes of the groups with ToA words for their record lanes' words 1 to T,
+    T being the record lanes' T unless counts gives the time lane its own."""
+    counts = counts or {}
+    record_t = event.tc_max
+    for group in groups:
+        lane = TIME_BASE + group
+        count = counts.get(group, record_t)
+        for word in range(1, count + 1):
+            toas = [0 if rng.random() < zero else rng.randrange(1, 1024) for _ in range(6)]
+            time_word = sum(toa << (TOA_WIDTH * field) for field, toa in enumerate(toas))
+            fold = parity_fold(event.data[word][3 * group + member] for member in range(3))
+            event.data[word][lane] = time_word | (word % 4) << 60 | fold << 62
+            event.tc[word] |= 1 << lane
+        for word in range(event.length()):
+            event.usable[word] |= 1 << lane
+        event.tc_max = max(event.tc_max, count)
+    return event
+
+
+def add_time_tower(event, lane, tower, energy):
+    """A tower partial on a time lane's first word after its TC section."""
+    word = max(index for index in range(event.length()) if event.tc[index] >> lane & 1) + 1
+    slot = (tower // 16) % 2
+    filler = tower_record(0, 0, 0)
+    pair = [filler, filler]
+    pair[slot] = tower_record(tower, energy)
+    event.data[word][lane] = pair[1] << 32 | pair[0]
+    event.tower[word] |= 1 << lane
+
+
 # MODEL OF THE UNPACKER AT THE LINK BUS
 class EventState:
     pass
@@ -793,6 +833,130 @@ def main():
     bench.idle(32)
     cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 10))
     bench.run_event(bench.new_event(p=6, epoch=1, usable=all_lanes, cells=cells))
+    bench.idle(12)
+
+    # TIME MODE
+    # Epoch 0 runs in time mode from here on, epoch 1 keeps it clear
+    record_lanes = 0x0FFF
+    bench.scalars[0] = time_config(bench.scalars[0], 1, all_lanes)
+    bench.scalars[1] = time_config(Config(), 0)
+    all_groups = range(TIME_GROUPS)
+
+    def time_event(cells, p=6, usable=record_lanes, groups=all_groups, counts=None, zero=0.2,
+                   epoch=0, **kwargs):
+        event = bench.new_event(p=p, epoch=epoch, usable=usable, cells=cells, **kwargs)
+        return add_time_lanes(event, rng, groups, counts, zero)
+
+    def time_reads(delay):
+        for group in all_groups:
+            bench.cfg(delay + group, cfg_valid=1,
+                      cfg_addr=ADDR_LANE_STAT + 8 * (TIME_BASE + group) + STAT_TIME_CHECK)
+        bench.cfg(delay + 4, cfg_valid=1, cfg_addr=ADDR_LANE_STAT + 8 * 2 + STAT_TIME_CHECK)
+
+    # Full record lanes, timed and untimed cells, 24 records per cycle, a tower on a time lane
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(8, 12))
+    event = time_event(cells)
+    add_time_tower(event, 13, 13 + 16 * 5, 777)
+    bench.run_event(event)
+
+    # A word lost on time lane 13 fails the index check from word 10
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(6, 10))
+    event = time_event(cells, zero=0.0)
+    for word in range(10, event.tc_max):
+        event.data[word][13] = event.data[word + 1][13]
+    bench.run_event(event)
+
+    # A wrong fold on time lane 14 at word 7, and a word lost on record lane 1 in group 0
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(6, 10))
+    event = time_event(cells, zero=0.0)
+    event.data[7][14] ^= 1 << 62
+    for word in range(event.tc_max, 12, -1):
+        event.data[word][1] = event.data[word - 1][1]
+    time_reads(40)
+    bench.run_event(event)
+
+    # Record lane 4 inactive and record lane 7 lost at word 15: the fold check stops in their
+    # groups, so wrong folds there fail nothing and the index check keeps the groups timed
+    bench.scalars[0] = time_config(bench.scalars[0], 1, all_lanes & ~(1 << 4))
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    event = time_event(cells, usable=record_lanes & ~(1 << 4))
+    for word in range(1, event.tc_max + 1):
+        event.data[word][13] ^= 1 << 63
+        if word >= 15:
+            event.data[word][14] ^= 1 << 62
+    lose_lane(event, 7, 15)
+    bench.run_event(event)
+
+    # Time lane 15 inactive: its group is untimed and its wrong index words count nothing
+    bench.scalars[0] = time_config(bench.scalars[0], 1, all_lanes & ~(1 << 15))
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    event = time_event(cells, groups=[0, 1, 2])
+    for word in range(1, event.tc_max + 1):
+        event.data[word][15] = rng.getrandbits(64)
+    time_reads(30)
+    bench.run_event(event)
+    bench.scalars[0] = time_config(bench.scalars[0], 1, all_lanes)
+
+    # Time lane 12 ends its TC section at word 10, time lane 13 runs 3 words past its record
+    # lanes (TC cycles with no voting lane, folds over their tower and idle words), and time
+    # lane 14 is lost at word 20
+    cells = random_cells(rng, range(40), lambda row: rng.randrange(4, 8))
+    event = bench.new_event(p=8, usable=record_lanes, cells=cells)
+    record_t = event.tc_max
+    add_time_lanes(event, rng, all_groups, {0: 10, 1: record_t + 3})
+    lose_lane(event, 14, 20)
+    bench.run_event(event)
+
+    # Only a time lane inside its TC section on one cycle, with no cells at all
+    event = time_event([], tc_words=0, groups=[2], counts={2: 4})
+    bench.run_event(event)
+
+    # TIME_MODE clear on epoch 1 right behind a time-mode event, with time words on lanes 12 to 15
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    bench.run_event(time_event(cells))
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    event = bench.new_event(p=6, epoch=1, usable=all_lanes, cells=cells)
+    bench.run_event(event)
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    bench.run_event(time_event(cells))
+    time_reads(20)
+    bench.idle(10)
+
+    # Random time-mode events with lost words on any lane, some back to back with epoch 1
+    for index in range(8):
+        epoch = 1 if index % 4 == 3 else 0
+        usable = record_lanes if epoch == 0 else all_lanes
+        cells = random_cells(rng, sorted(rng.sample(range(64), rng.randrange(8, 64))),
+                             lambda row: rng.randrange(0, 8))
+        p = rng.choice([6, 7, 9])
+        budget = 2 * bin(usable).count("1") * (9 * p - 3) // 3
+        cells = cells[:budget]
+        if epoch == 0:
+            event = time_event(cells, p=p, zero=rng.random() * 0.5)
+        else:
+            event = bench.new_event(p=p, epoch=1, usable=usable, cells=cells)
+        if rng.random() < 0.7 and event.tc_max > 8:
+            lane = rng.randrange(LANES)
+            start = rng.randrange(2, event.tc_max)
+            for word in range(start, event.tc_max):
+                event.data[word][lane] = event.data[word + 1][lane]
+        if rng.random() < 0.3:
+            event.data[rng.randrange(1, max(2, event.tc_max))][TIME_BASE + rng.randrange(4)] ^= \
+                1 << rng.randrange(60, 64)
+        bench.run_event(event)
+    time_reads(2)
+    bench.idle(8)
+
+    # Statistics clear, then the counters read zero and count again
+    bench.cfg(0, stat_clear=1)
+    time_reads(2)
+    bench.idle(8)
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    event = time_event(cells, zero=0.0)
+    event.data[5][15] ^= 1 << 60
+    event.data[9][15] ^= 1 << 61
+    bench.run_event(event)
+    time_reads(2)
     bench.idle(12)
 
     os.makedirs(path, exist_ok=True)
