@@ -18,7 +18,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp_vote.v" -match "*'tower_inde
 
 // The low product bits are the fraction that the floor shifts of the cell arithmetic drop
 lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp.v" -match "*'product*'*"
-// The unpacker reads only the rows, phi bins and lane mask of the scalar set
+// The unpacker reads only the rows, phi bins, lane mask and time mode of the scalar set
 lint_off -rule UNUSEDSIGNAL -file "*rtl/unp/abd_unp.v" -match "*'scalars'*"
 
 // tfc and lnk read only their own fields of the scalar vectors, which every unit gets whole
