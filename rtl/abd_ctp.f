@@ -12,7 +12,6 @@ rtl/lnk/abd_lnk_crc.v
 rtl/lnk/abd_lnk_lane.v
 rtl/lnk/abd_lnk.v
 rtl/unp/abd_unp_vote.v
-rtl/unp/abd_unp_time.v
 rtl/unp/abd_unp_tables.v
 rtl/unp/abd_unp_time.v
 rtl/unp/abd_unp.v
