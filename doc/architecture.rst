@@ -296,6 +296,45 @@ once tags and end are both held: 128 comparisons with the threshold, a popcount
 two cycles later and a carry-save sum of the sent energies three cycles after
 that. Eligible clusters are the leading ranks.
 
+Time mode
+---------
+
+Time mode adds an energy-weighted cluster time from the front end's time of
+arrival. With ``TIME_MODE`` clear every unit behaves as it did before, so the
+time path only has to be correct in a time-mode event and silent in any other.
+
+- unp forms each record's ToA on arrival, because the lane state that decides
+  whether a record is timed (time lane usable, inside its TC section, group not
+  failed) is gone by the time clu releases the word. ``abd_unp_time`` folds the
+  three record words of each group and compares the word index in stage 1,
+  beside the vote, and keeps one failed bit per group for the event. The vote
+  drops the time lanes from the voting set, and the ToA of each cell travels
+  with the time lane's word that the pipeline already carries, so no stage is
+  added.
+- clu stores the 24 ToA fields of a time-mode word in the payload RAM of cell
+  slots 24 to 31, which never hold a cell in time mode (8 x 34 bits against 240
+  needed), so neither RAM grows. The word's epoch selects the layout at the write
+  and at the release. This is safe because a bank keeps its values until the last
+  frame of its epoch has ended, long after its words have left clu.
+- acc treats ``Et`` and ``E*t`` as two more sums. Stage B of the moments forms
+  them with one 16 x 10 multiply, and ``E*t`` keeps a held carry like the other
+  sums above 32 bits. The held cluster and the bank word grow from 381 to 450
+  bits, so each bank takes ten ``fakeregfile_32x46`` macros instead of nine, 320
+  in all.
+- prp runs a second reciprocal on ``Et`` beside the one on ``E`` in each lane,
+  with its own copy of the table, and a ratio path like the means with
+  ``k = 14``. It adds no stage.
+- bdt passes the new record bits through, and out writes the event's
+  ``TIME_MODE`` into the frame header.
+
+The ToA bus between the units carries the ToA of a timed cell and 0 otherwise,
+so a cell is timed exactly when its ToA on the bus is not 0 and no separate timed
+bit is needed.
+
+Time mode carries 216 records per crossing instead of 288, because four of the
+16 lanes carry time words. The 288-per-crossing target stands with time mode
+clear.
+
 Trees
 -----
 
