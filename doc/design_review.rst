@@ -197,3 +197,52 @@ repository; where it does not exist yet the row says so.
        throttle limit, no overflow record); ``make formal`` tasks
        ``throttle:depth*`` (every L1A may select a packet of M_MAX words and a
        copy of C_MAX cycles, whatever the configuration)
+   * - 22
+     - In time mode a ToA is matched to its record only by word position. At
+       P = 12 a word lost on time lane 12 without a loss of alignment pairs
+       record word w of lanes 0 to 2 with time word w + 1 for the rest of the
+       event, so 420 records take their neighbours' ToA, and a record lane that
+       slips inside a dense shower is missed by the vote in the same way.
+     - high
+     - Bits 61:60 of each time word carry the word index mod 4 and bits 63:62 a
+       parity fold of the group's three record words. unp checks both on every
+       time word (the fold only while the three record lanes are usable), and a
+       failure untimes the group to the end of the event, counts on the time
+       lane and sets it in the event's lanes with an error.
+     - ``test-top-time_lane_faults`` (a word lost on a time lane and one lost on
+       a record lane inside a dense event, every word compared with the model)
+       and ``test-top-time_lane_mask`` (a masked record lane whose group stays
+       timed); ``test-unp`` (index and fold failures, lanes masked and lost)
+   * - 23
+     - The plan took each ToA from the stored lane word at release, but the clu
+       FIFO stores unpacked cells and unp never unpacks time words, so every
+       cluster would have ``Et = 0``, and the lane state that decides whether
+       a record is timed is gone by release.
+     - medium
+     - unp forms each record's ToA on arrival and it travels with the cell. In
+       a time-mode word the payload of cell slots 24 to 31 holds the 24 ToA
+       fields, with the word's epoch selecting the layout.
+     - ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` (clusters with timed
+       cells compared with the model) and ``test-top-time_mode_change`` (time
+       mode set and cleared with old-epoch words in the clu FIFO); ``test-clu``
+       (both layouts in the FIFO at once)
+   * - 24
+     - Time mode cannot carry 288 records per crossing: 288 timed records need
+       12,096 bits per crossing and 16 lanes carry 9,216.
+     - medium
+     - A limit of the mode, not a change of the target: time mode carries 216
+       records per crossing on 12 record lanes, stated in the specification
+       and the README, and the 288-per-crossing target stands with time mode
+       clear.
+     - ``test-top-occupancy_p6``, ``_p12``, ``_p24`` (288 per crossing, time
+       mode clear) and ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` (216
+       per crossing); the 2,000-event cases of both in ``make soak``
+   * - 25
+     - The growth of the acc cluster store was miscounted: the 381-bit bank
+       word already fills nine 46-bit macros, and ``E*t`` needs its own held
+       carry, so the word grows to 450 bits and each bank needs a tenth macro.
+     - low
+     - The bank word is 450 bits in ten ``fakeregfile_32x46`` macros per bank,
+       320 in all, and the open-cluster registers grow to match.
+     - ``make synth UNIT=acc`` (320 macros, see ``syn/README.rst``); acc's
+       layout with the added macros has not been run
