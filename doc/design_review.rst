@@ -5,7 +5,9 @@ The plan was reviewed against the requirements before design work began, and
 again later from the requirements and the plan alone. Each row gives the failing
 case as found, its severity, the fix now in the design or the specification, and
 the test or run that covers it. A covering test named here exists in the
-repository; where it does not exist yet the row says so.
+repository; where it does not exist yet the row says so. Rows 22 to 25 come
+from a review of the time mode against the requirements and the plan, by
+reading, before its RTL was written.
 
 .. list-table::
    :header-rows: 1
