@@ -54,11 +54,6 @@ def cell_bits(cell):
             | (cell.region << 52))
 
 
-@dataclass
-class TimedCell(Cell):
-    toa: int = 0        # 0 when no time was measured
-
-
 def toa_bits(cells):
     bits = 0
     for cell in cells:
@@ -278,7 +273,8 @@ def timed_cells(rng, pair, count, seeds, focus=0.7):
         base = make_cell(rng, slot, rng.choice(rows),
                          rng.choice(near)[1] + rng.randint(-3, 3)
                          if near and rng.random() < focus else None)
-        cells.append(TimedCell(**vars(base), toa=make_toa(rng)))
+        base.toa = make_toa(rng)
+        cells.append(base)
     return cells
 
 
