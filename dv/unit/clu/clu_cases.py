@@ -3,7 +3,6 @@
 import argparse
 import os
 import random
-from dataclasses import dataclass
 
 from abd_model.cluster import (Cell, TcCycle, assign, assign_eight, close_cycles, release,
                                release_stream, SEED_DELAY, SEEDS_MAX, SEED_WINDOW)
