@@ -76,6 +76,8 @@ def build_packet(rng, p, bunch, fault=None):
         # Word 2 looks like a BC0 header, so a lane of skew 2 hunts it on its header error
         words[0] = header(bunch, tc_count, tower_count, marker=0xD4)
         words[2] = header(0, 0, 0)
+    elif fault == "bc0_tail":
+        words[size - 2] = header(0, 0, 0)
     crc = zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words))
     words.append(rng.getrandbits(32) << 32 | crc)
     if fault == "crc":
@@ -427,6 +429,8 @@ def build(seed):
     for lane in (1, 7, 8, 10, 11):
         faults[(8, 0, lane)] = "counts"
     faults[(11, 32, 11)] = "marker"
+    # Word 9P - 2 of the last slot of orbit 9 looks like a BC0 header on lane 5
+    faults[(9, 32, 5)] = "bc0_tail"
     # BC0 headers of orbit 12 that lanes 1 and 3 hold only because a vote may still come
     for lane in (1, 3):
         faults[(12, 0, lane)] = "counts"
@@ -484,6 +488,13 @@ def build(seed):
     # lane 9 (skew 5) three and lane 13 (skew 27) twenty-five words earlier
     for lane, words in ((1, 1), (3, 1), (5, 1), (7, 2), (9, 4), (13, 26)):
         slip(lane, 12, words)
+    # Lane 5 (skew 2) loses word 9P - 3 of the last slot of orbit 9 and reads an empty FIFO
+    # three cycles before the BC0 word 0 read of orbit 10, just after a word that looks like a BC0
+    # header arrived. No pulse comes, so it aligns on the header of orbit 10, which arrives after
+    # the loss.
+    lost2.setdefault(5, []).append(s.crossing(10, 0) - 3 - skews2[5])
+    # Lane 10 (skew 4) reads the BC0 header of orbit 10 one word early and fails word 0
+    slip(10, 10, 1)
     s.send(skews2, switch, s.crossing(13, 0), lost2)
 
     # Vote pulses judge the word strobed five cycles before them
@@ -528,6 +539,9 @@ def build(seed):
     vote(11, 32, 45, 13)        # empty read 1 after, pulse long before the BC0 word 0 read
     # Lane 11 fails word 0 of the next slot between its judged word and the pulse
     vote(11, 24, 70, 11)
+    # The pulse for lane 10 comes on the cycle its deferred word 0 error takes effect. Its header
+    # arrived before the judged word, so the pulse does not realign it.
+    vote(9, 32, 69, 10)
 
     s.resets.update(range(0, 4))
     s.resets.update(range(reset_at, reset_at + 4))
