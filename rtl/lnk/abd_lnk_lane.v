@@ -255,10 +255,11 @@ module abd_lnk_lane #(
   reg tentative_lost_reg;  // the tentative alignment was lost again
   wire tentative = |tentative_reg;
 
-  // A pulse judges the lane's alignment unless a deferred header error has already ended it. A
-  // lane that lost alignment since the judged read takes the pulse as well: one that realigned on
-  // the header and lost it again counts it, and any other moves its hunt back to that read.
-  wire pulse_takes = aligned ? !deferred_reg || behind_at[1] : lost_since;
+  // A pulse judges an aligned lane, also one whose deferred header error takes effect on the
+  // pulse cycle, since that error came after the judged read. A lane that lost alignment since the
+  // judged read takes the pulse as well: one that realigned on the header and lost it again counts
+  // it, and any other moves its hunt back to that read.
+  wire pulse_takes = aligned || lost_since;
   wire vote_kill = misaligned && pulse_takes;
   wire relost = vote_kill && !aligned && |realign_at[HISTORY-1:2];
   wire vote = vote_kill && !relost;
@@ -330,7 +331,7 @@ module abd_lnk_lane #(
   wire tentative_start = aligned && !tentative && !misaligned && !deferred_reg && !header_fail &&
       (empty_read || word_valid && full) && !bc0_recent && tentative_header;
   wire rewind = rewind_vote || tentative_start;
-  wire [POINTER_WIDTH-1:0] rewind_pointer = deferred_keep ? write_last : vote_drop ? hunt_header :
+  wire [POINTER_WIDTH-1:0] rewind_pointer = vote_drop ? hunt_header : deferred_keep ? write_last :
       recent_found ? recent_header : write_pointer_reg;
 
   // After a header error or a vote loss the word on hand is hunted, after a rewind it joins the
