@@ -110,11 +110,11 @@ Deviations and weaknesses
   earlier word follows. When no pulse comes and a second BC0 header arrived in
   the three cycles after the loss, a bunch-0 word 0 read in those four cycles
   does not align the lane on the second header, and it aligns one orbit later
-  than the specification says. It takes two BC0 headers within four words of
-  one lane, and no test has it.
-- A vote pulse that lands on the cycle on which a deferred word 0 header error takes effect, and
-  does not realign the lane, leaves the lane hunting from the error rather than from the judged
-  word. No test reaches this cycle.
+  than the specification says. ``test-lnk-second-bc0`` has the case (lane 5 at
+  the start of orbit 10) and fails. The bunch-0 word 0 read comes before the
+  last pulse that could still choose the first header, and a pulse and no pulse
+  need different words read there, so the fix needs both headers' words carried
+  through the check stages until the pulse is known.
 - The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
   word (49 of the last slot of an orbit). They check the frames and the loss and header error
   counts, but not the cycle on which the loss is counted, the status bits or the word and packet

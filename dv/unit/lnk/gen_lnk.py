@@ -407,7 +407,7 @@ class Model:
         return True, value
 
 
-def build(seed):
+def build(seed, second_bc0=False):
     rng = random.Random(seed)
     s = Scenario(rng)
 
@@ -430,7 +430,8 @@ def build(seed):
         faults[(8, 0, lane)] = "counts"
     faults[(11, 32, 11)] = "marker"
     # Word 9P - 2 of the last slot of orbit 9 looks like a BC0 header on lane 5
-    faults[(9, 32, 5)] = "bc0_tail"
+    if second_bc0:
+        faults[(9, 32, 5)] = "bc0_tail"
     # BC0 headers of orbit 12 that lanes 1 and 3 hold only because a vote may still come
     for lane in (1, 3):
         faults[(12, 0, lane)] = "counts"
@@ -492,7 +493,8 @@ def build(seed):
     # three cycles before the BC0 word 0 read of orbit 10, just after a word that looks like a BC0
     # header arrived. No pulse comes, so it aligns on the header of orbit 10, which arrives after
     # the loss.
-    lost2.setdefault(5, []).append(s.crossing(10, 0) - 3 - skews2[5])
+    if second_bc0:
+        lost2.setdefault(5, []).append(s.crossing(10, 0) - 3 - skews2[5])
     # Lane 10 (skew 4) reads the BC0 header of orbit 10 one word early and fails word 0
     slip(10, 10, 1)
     s.send(skews2, switch, s.crossing(13, 0), lost2)
@@ -584,9 +586,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--second-bc0", action="store_true",
+                        help="add the lane lost alone with a second BC0 header close behind")
     args = parser.parse_args()
 
-    s, cycles = build(args.seed)
+    s, cycles = build(args.seed, args.second_bc0)
     model = Model(s, cycles)
     model.run()
 

@@ -3,10 +3,17 @@ LNK_TB_SOURCES := +incdir+rtl -f rtl/lnk/abd_lnk.f \
   dv/checkers/abd_lnk_checker.sv \
   dv/unit/lnk/tb_lnk.sv
 
-TESTS += test-lnk
+TESTS += test-lnk test-lnk-second-bc0
 
 test-lnk:
 	@mkdir -p $(BUILD)/frontend/lnk
 	@$(PYTHON) dv/unit/lnk/gen_lnk.py --out $(BUILD)/frontend/lnk --seed $(SEED) \
 	  > $(BUILD)/frontend/lnk/gen.log
 	$(call verilator_test,frontend/lnk,tb_lnk,$(LNK_TB_SOURCES),+cases=$(BUILD)/frontend/lnk)
+
+# The same lanes with one more case, kept apart while it fails so that test-lnk still gates lnk
+test-lnk-second-bc0:
+	@mkdir -p $(BUILD)/frontend/lnk_second_bc0
+	@$(PYTHON) dv/unit/lnk/gen_lnk.py --out $(BUILD)/frontend/lnk_second_bc0 --seed $(SEED) \
+	  --second-bc0 > $(BUILD)/frontend/lnk_second_bc0/gen.log
+	$(call verilator_test,frontend/lnk_second_bc0,tb_lnk,$(LNK_TB_SOURCES),+cases=$(BUILD)/frontend/lnk_second_bc0)
