@@ -254,6 +254,7 @@ module abd_lnk_lane #(
   reg [HISTORY-1:0] tentative_reg;  // holding since a loss 1 to 4 cycles ago
   reg tentative_lost_reg;  // the tentative alignment was lost again
   wire tentative = |tentative_reg;
+  wire window_end = tentative_reg[HISTORY-1];
 
   // A pulse judges an aligned lane, also one whose deferred header error takes effect on the
   // pulse cycle, since that error came after the judged read. A lane that lost alignment since the
@@ -263,9 +264,11 @@ module abd_lnk_lane #(
   wire vote_kill = misaligned && pulse_takes;
   wire relost = vote_kill && !aligned && |realign_at[HISTORY-1:2];
   wire vote = vote_kill && !relost;
-  wire undo = tentative_reg[HISTORY-1] && !misaligned;
+  wire undo = window_end && !misaligned;
   wire realigned = aligned ? |realign_at || |behind_at || two_ahead : realign_at[0];
   wire vote_drop = vote && !realigned;
+
+  // Holds of a lane that read its header one or two words early
   wire hold = vote && |behind_at;
   wire hold_usable = vote && behind_at[0];  // the header is in the usable stage
   wire hold_out = vote && behind_at[1];  // the header is in the out stage
@@ -277,7 +280,8 @@ module abd_lnk_lane #(
   wire [ADDR_WIDTH-1:0] read_address = redirect ? redirect_pointer[ADDR_WIDTH-1:0]
                                                  : read_pointer_reg[ADDR_WIDTH-1:0];
 
-  wire pop_bc0_header = aligned && !empty && !hold && !redirect &&
+  wire pop_aligned = aligned && !empty;
+  wire pop_bc0_header = pop_aligned && !hold && !redirect &&
       bc0_entry_reg[read_pointer_reg[ADDR_WIDTH-1:0]];
 
   always @(posedge clk) begin
@@ -294,7 +298,6 @@ module abd_lnk_lane #(
   // words, which were read from the realigning read on. A fallback clears the words read on the
   // tentative alignment. The pulse only selects between the two, because it arrives late in the
   // cycle and its path runs on through the usable flags to T_max.
-  wire window_end = tentative_reg[HISTORY-1];
   wire kill_check = misaligned ? pulse_takes && !(|realign_at[HISTORY-1:1]) : window_end;
   wire kill_usable = misaligned ? pulse_takes && !(|realign_at[HISTORY-1:2]) : window_end;
   wire kill_out = misaligned ? pulse_takes && !realign_at[HISTORY-1] : window_end;
@@ -314,10 +317,13 @@ module abd_lnk_lane #(
   // The word on hand arrived before the read of this cycle, so the read does not make room for
   // it. A header error belongs to the read before that word and has already emptied the FIFO.
   wire write_enable = word_valid;
-  wire rewind_vote = vote_drop && hunt_found || deferred_keep || undo && recent_found;
-  wire overflow = word_valid && full && !header_fail && !rewind_vote;
-  wire pop_aligned = aligned && !empty;
-  wire pop_align = waiting && read_valid && read_bc0_slot && !empty;
+
+  // Rewind to a header already written: the first since the judged read, the one on hand after a
+  // deferred error, or the first since a loss whose tentative hold saw no pulse
+  wire rewind_held = vote_drop && hunt_found || deferred_keep || undo && recent_found;
+
+  wire overflow = word_valid && full && !header_fail && !rewind_held;
+  wire pop_align = waiting && bc0_slot_read && !empty;
   wire pop = pop_aligned || pop_align;
   wire pop_read = pop && !hold || redirect;
   wire empty_read = aligned && empty && !hold && !redirect;
@@ -330,7 +336,7 @@ module abd_lnk_lane #(
   wire tentative_header = recent_found || word_valid && header_seen;
   wire tentative_start = aligned && !tentative && !misaligned && !deferred_reg && !header_fail &&
       (empty_read || word_valid && full) && !bc0_recent && tentative_header;
-  wire rewind = rewind_vote || tentative_start;
+  wire rewind = rewind_held || tentative_start;
   wire [POINTER_WIDTH-1:0] rewind_pointer = vote_drop ? hunt_header : deferred_keep ? write_last :
       recent_found ? recent_header : write_pointer_reg;
 
