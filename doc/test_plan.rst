@@ -37,6 +37,9 @@ Tests
    * - ``test-lnk``
      - lnk alone: skews, CRC and header errors, slipped and lost words,
        link down, lane mask and statistics
+   * - ``test-lnk-second-bc0``
+     - the lanes of ``test-lnk`` with one more lane lost alone near a second
+       BC0 header, kept apart while it fails
    * - ``test-tfc``
      - tfc alone: fast-control spacing, BC0 errors, orbit wraps, L1A and RESYNC
        in one slot, commits near the orbit boundary and the transition gap
@@ -150,6 +153,14 @@ Lanes (lnk)
      - ``test-lnk``, ``test-top-gapless-vote_*``
      - ``vote_late_seen``, ``tentative_kept_seen``, ``tentative_undo_seen``,
        ``tentative_relost_seen``
+   * - a pulse on the cycle a deferred word 0 header error takes effect, on a
+       lane whose header arrived before the judged word
+     - ``test-lnk`` (lane 10 at the start of orbit 10)
+     -
+   * - a lane lost alone on an empty read with a BC0 header look-alike just
+       before the loss and the BC0 header just after it, and no pulse
+     - ``test-lnk-second-bc0`` (lane 5 at the start of orbit 10), failing
+     -
    * - a lane lost in mid-event and on each of the last three words of its
        packet
      - ``test-top-directed-lost_mid``, ``-misaligned_last1`` to ``_last3``,

@@ -80,10 +80,10 @@ after placement.
 
 `doc/known_issues.rst` names what remains. It lists no data corruption, no missing feature and no
 hang while the APB reset lasts the eight `clk` cycles that the specification requires; a shorter
-APB reset can leave PREADY low for good. Two deviations from the specification remain in lnk, each
-at a coincidence of cycles around a lane's loss of alignment (a second BC0 header within four
-words after a loss on an empty read, or a vote on the cycle on which a header error takes effect):
-the lane then realigns an orbit late or hunts from another word. No test reaches either. The rest
+APB reset can leave PREADY low for good. One deviation from the specification remains in lnk, at a
+coincidence of cycles around a lane's loss of alignment (a second BC0 header within four words
+after a loss on an empty read, with no vote): the lane then realigns an orbit late.
+`test-lnk-second-bc0` has the case and fails. The rest
 are sign-off limits (reduced layout sizes, one whole-chip case on the netlist, a single estimate
 for the input clock latency), gaps in what some tests check, a mutant table with 27 of its 40 rows
 in control logic rather than half and two mutants waived without a proof, and weaknesses found by
