@@ -115,6 +115,11 @@ Deviations and weaknesses
   last pulse that could still choose the first header, and a pulse and no pulse
   need different words read there, so the fix needs both headers' words carried
   through the check stages until the pulse is known.
+- The same hold keeps only the first BC0 header among those words. With two BC0
+  headers there and a pulse, after a bunch-0 word 0 read in the window, that
+  judges a read between them, the lane read the first header at word 0 and the
+  pulse wants the second, so the lane aligns one orbit late. This was found by
+  reading the lane logic, and no test has it.
 - The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
   word (49 of the last slot of an orbit). They check the frames and the loss and header error
   counts, but not the cycle on which the loss is counted, the status bits or the word and packet
