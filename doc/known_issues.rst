@@ -62,8 +62,10 @@ Limits of the sign-off
 Failing tests and missed coverage
 ---------------------------------
 
-No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. The
-``.ci/run`` from a clean clone of commit 4d892bc passed the 92 tests of
+``dv/tests/known_failing.txt`` lists ``test-top-gapless-alone_second_bc0`` and
+``test-top-gapless-vote_header_before_judged``, the two realignment deviations
+below, which fail on the release RTL. The ``.ci/run`` from a clean clone of
+commit 4d892bc, before they were added, passed the 92 tests of
 ``make test`` with 0 failures, 40 mutant rows with none surviving unproved, and
 ``make coverage`` gave lines 99.79% (3,889 of 3,897), branches 99.85% (2,060 of
 2,063, each RTL branch counted once) and 72 of 72 cover points. The eight unhit
@@ -110,15 +112,22 @@ Deviations and weaknesses
   earlier word follows. When no pulse comes and a second BC0 header arrived in
   the three cycles after the loss, a bunch-0 word 0 read in those four cycles
   does not align the lane on the second header, and it aligns one orbit later
-  than the specification says. It takes two BC0 headers within four words of
-  one lane, and no test has it.
+  than the specification says. ``test-top-gapless-alone_second_bc0`` has the
+  case at the top level (lane 4 at skew 2, a word with the header marker and BC0
+  flag in word 52 of the last slot of orbit 0 and word 51 lost) and fails: lane
+  4 is not realigned in orbit 1, so every frame from the BC0 slot on differs
+  from the model and its ``LANE_STAT`` words, packets and status stop.
 - A vote pulse that lands on the cycle on which a deferred word 0 header error takes effect, and
   does not realign the lane, leaves the lane hunting from the error rather than from the judged
-  word. No test reaches this cycle.
+  word. ``test-top-gapless-vote_header_before_judged`` reaches this cycle (lane 4 at skew 4, its
+  CRC word lost and the vote on word 51) and fails: the lane counts a header error and three words
+  that the model does not, and two frame words differ.
 - The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
-  word (49 of the last slot of an orbit). They check the frames and the loss and header error
-  counts, but not the cycle on which the loss is counted, the status bits or the word and packet
-  counts of ``LANE_STAT``.
+  word (49 of the last slot of an orbit). Besides the frames and the exact loss and header error
+  counts, they read the lane's losses, status, words and packets before and after the vote and
+  accept any value that the model shows over the cycles on which the core can sample the read
+  (test plan, Known gaps). The loss is pinned only to lie between those reads, and the
+  word and packet counts of a lane that is reading are checked only to within 30 to 51 cycles.
 - Outside the specification, an APB reset shorter than the eight ``clk`` cycles that the
   specification requires can leave the core finishing the cut access when the next request
   arrives. The request is then never taken and PREADY never comes. The handshake proof assumes
@@ -128,8 +137,10 @@ Deviations and weaknesses
   ``test-top-apb_pclk_div32`` reads the readout statistics only while they are steady. The
   whole-chip cases run one phase of ``pclk`` against ``clk``; the proofs cover every phase.
 - The cycle on which a ``LANE_STAT`` count or status changes after a loss is
-  checked by ``test-lnk`` only, because the core cycle that samples a register
-  read is not visible at the ports. The held realign, lanes two and three words
+  checked exactly by ``test-lnk`` only, because the core cycle that samples a
+  register read is not visible at the ports, and the specification gives no
+  number for the fixed delay from a cause to the register. The whole-chip reads
+  allow 8 cycles for it. The held realign, lanes two and three words
   ahead and failing held headers are covered at the top level by the
   ``test-top-gapless-*`` tests on ``top_directed_gapless``.
 - bdt reads each event's epoch from a four-entry table by seq, which is enough

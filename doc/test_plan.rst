@@ -495,6 +495,28 @@ Top level
      - ``test-top-gapless-vote_bc0_then_missing_skew2`` to ``_skew5``,
        ``-vote_missing_then_bc0``, ``-vote_late_then_bc0``
      - ``vote_late_seen``, ``tentative_kept_seen``
+   * - a lane at skew 2 that loses word 51 of slot 170, whose word 52 has the
+       header marker and BC0 flag, so it reads its FIFO empty three cycles before
+       the BC0 slot with no vote pending, while the real BC0 header arrives on the
+       next cycle. The lane must align on that header at word 0 of slot 171 with
+       one alignment loss.
+     - ``test-top-gapless-alone_second_bc0``
+     - none, the frames and the lane statistics are compared
+   * - a lane at skew 4 that loses the CRC word of slot 170 and fails the check
+       of word 0 while the vote on its word 51 is pending. The BC0 header arrived
+       a cycle before the judged read, so the lane hunts past it, with one
+       alignment loss counted at the failed check, no header error, and no use
+       in slot 171.
+     - ``test-top-gapless-vote_header_before_judged``
+     - none, the frames and the lane statistics are compared
+   * - ``LANE_STAT`` of the lane of the six vote window cases and the two cases
+       above: losses and status read at crossing 1016 (before slot 170's last
+       words), losses, status, words and packets at crossing 1028 (after the
+       vote), and words, packets and status at crossing 1100 beside the exact
+       reads of header errors and losses
+     - the same ``test-top-gapless-*`` cases, checked after the run by the
+       readout check
+     - none, every read is compared with the model
 
 Register copies
 ~~~~~~~~~~~~~~~
@@ -964,8 +986,21 @@ These cases have no test, or their point was not hit in the runs above:
   depths between are covered by the ``throttle`` proofs of ``make formal``
   (depths 0, 1, 3 and 15 at reduced sizes) but by no simulation.
 - The cycle on which a ``LANE_STAT`` count or status changes after a loss is
-  checked by ``test-lnk`` only, because the core cycle that samples a register
-  read is not visible at the ports.
+  checked exactly by ``test-lnk`` only, because the core cycle that samples a
+  register read is not visible at the ports. The ``test-top-gapless`` reads of
+  lane 4 (the vote window cases, ``alone_second_bc0`` and
+  ``vote_header_before_judged``) accept any value that the model shows from 8
+  cycles before the first cycle of the access's setup phase to its PREADY
+  cycle. The 8 cycles stand for the fixed delay from a cause to the register,
+  which the specification does not give. At the 100 MHz ``pclk`` of these cases
+  a read spans 22 to 43 cycles, so a count or status change is pinned only to
+  the reads before and after it: the losses and status read at crossing 1016
+  must show the lane before any loss of slot 170 and those at crossing 1028 the
+  state after the vote. Whether the loss of a lane that reads its FIFO empty
+  inside the vote window is counted at that read or when the vote is known
+  (three cycles apart) is not visible, and neither is a word count withdrawn
+  after a vote. Words change on every cycle of an aligned lane and packets on
+  every slot, so their reads check the count to within the window only.
 - Ring retention has no cover point. ``rdo_l1a_latency1000`` holds events for
   the longest ``L1A_LATENCY`` (1000 crossings), and ``rdo_node_events_p6`` for
   512.

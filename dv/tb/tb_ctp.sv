@@ -200,6 +200,7 @@ module tb_ctp
   // STIMULUS PLAYERS
   int stimulus_errors = 0;
   int stat_file = 0;
+  int lane_stat_file = 0;
   string test_name = "";
   int apb_resets_first[$];
   int apb_resets_length[$];
@@ -251,8 +252,13 @@ module tb_ctp
   // BC0 slot 171 follows slot 170 with no tail gap.
   localparam int GAPLESS_LAST = 170;
   localparam int GAPLESS_READ = 1100;  // crossing of the statistic reads, after slot 171
+  localparam int WORDS = 0;
+  localparam int PACKETS = 1;
   localparam int HEADER_ERRORS = 2;
   localparam int ALIGNMENT_LOSSES = 4;
+  localparam int LANE_STATUS = 6;
+  localparam int GAPLESS_BEFORE = 1016;  // crossing of the reads ahead of the losses in slot 170
+  localparam int GAPLESS_AFTER = 1028;  // and of those after the vote on any word of slot 170
 
   function automatic logic [15:0] lane_stat(input int lane, input int index);
     return 16'h0800 + 16'(32 * lane + 4 * index);
@@ -283,6 +289,20 @@ module tb_ctp
     u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
   endtask
 
+  // Lane 4's losses and status are read ahead of slot 170's last words, its losses, status, words
+  // and packets after the vote, and its words, packets and status beside the steady counts
+  task automatic lane_stat_windows();
+    u_lanes.expect_stat_window(GAPLESS_BEFORE, 0, lane_stat(4, ALIGNMENT_LOSSES));
+    u_lanes.expect_stat_window(GAPLESS_BEFORE, 0, lane_stat(4, LANE_STATUS));
+    u_lanes.expect_stat_window(GAPLESS_AFTER, 0, lane_stat(4, ALIGNMENT_LOSSES));
+    u_lanes.expect_stat_window(GAPLESS_AFTER, 0, lane_stat(4, LANE_STATUS));
+    u_lanes.expect_stat_window(GAPLESS_AFTER, 0, lane_stat(4, WORDS));
+    u_lanes.expect_stat_window(GAPLESS_AFTER, 0, lane_stat(4, PACKETS));
+    u_lanes.expect_stat_window(GAPLESS_READ, 0, lane_stat(4, WORDS));
+    u_lanes.expect_stat_window(GAPLESS_READ, 0, lane_stat(4, PACKETS));
+    u_lanes.expect_stat_window(GAPLESS_READ, 0, lane_stat(4, LANE_STATUS));
+  endtask
+
   // Lane 4 is voted out on word 49 of slot 170 and reads its FIFO empty before the vote is known,
   // while the BC0 header of slot 171 arrives. It hunts from the judged read, so it must align on
   // that header with a single loss.
@@ -297,6 +317,39 @@ module tb_ctp
     u_lanes.expect_lane(GAPLESS_LAST + 1, 4, "usable", 0);
     u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, HEADER_ERRORS));
     u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
+    lane_stat_windows();
+  endtask
+
+  // Lane 4 at skew 2 loses word 51 of slot 170, whose word 52 has the header marker and BC0 flag,
+  // so it reads its FIFO empty three cycles before the BC0 slot with that word held and no vote
+  // pending. The BC0 header of slot 171 arrives on the next cycle, after the loss, and the lane
+  // must align on it at word 0.
+  task automatic alone_second_bc0();
+    u_lanes.use_event(GAPLESS_LAST, "full", 705);
+    u_lanes.set_skew(4, 2);
+    u_lanes.bc0_word(GAPLESS_LAST, 4, DIRECTED_CRC_WORD - 1);
+    u_lanes.silence(GAPLESS_LAST, 4, DIRECTED_CRC_WORD - 2, 1);
+    u_lanes.expect_lane(GAPLESS_LAST, 4, "empty", DIRECTED_CRC_WORD - 2);
+    u_lanes.expect_lane(GAPLESS_LAST + 1, 4, "usable", 0);
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, HEADER_ERRORS));
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
+    lane_stat_windows();
+  endtask
+
+  // Lane 4 at skew 4 loses the CRC word of slot 170, so it reads the BC0 header of slot 171 one
+  // word early and fails the check of word 0, while the vote on word 51 is pending. That header
+  // arrived a cycle before the judged read, so the lane hunts past it with one loss and no header
+  // error, and it is not usable in slot 171.
+  task automatic vote_header_before_judged();
+    u_lanes.use_event(GAPLESS_LAST, "full", 705);
+    u_lanes.set_skew(4, 4);
+    u_lanes.rows_outside(GAPLESS_LAST, 4, DIRECTED_CRC_WORD - 5);
+    u_lanes.silence(GAPLESS_LAST, 4, DIRECTED_CRC_WORD, 1);
+    u_lanes.expect_lane(GAPLESS_LAST, 4, "vote", DIRECTED_CRC_WORD - 2);
+    u_lanes.expect_lane(GAPLESS_LAST + 1, 4, "hunting", 0);
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, HEADER_ERRORS));
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
+    lane_stat_windows();
   endtask
 
   // The lane loses the last skew - 1 words of slot 170, so the BC0 header arrives 5 - skew cycles
@@ -403,6 +456,9 @@ module tb_ctp
         vote_window(2, "loss_first");
         u_lanes.delay_words(GAPLESS_LAST, 4, WINDOW_JUDGED + 2, 1);
       end
+
+      "alone_second_bc0": alone_second_bc0();
+      "vote_header_before_judged": vote_header_before_judged();
 
       default: begin
         bit found;
@@ -535,6 +591,24 @@ module tb_ctp
             if (stat_file == 0) stat_file = $fopen({u_reader.case_dir, "/stat_reads.txt"}, "w");
             $fdisplay(stat_file, "%0d %04h %08h", cycle - u_reader.lock_cycle, check.addr, value);
             $fflush(stat_file);
+          end
+        end
+        // Lane statistics are logged with the cycles that the access spans, for the check after
+        // the run
+        "ls": begin
+          int first;
+          logic [31:0] value;
+          first = cycle;
+          u_apb.read(check.addr, value, slverr, ok);
+          if (ok && slverr) begin
+            $display("apb: read of statistic 0x%04h refused on cycle %0d", check.addr, cycle);
+            u_apb.errors++;
+          end else if (ok) begin
+            if (lane_stat_file == 0)
+              lane_stat_file = $fopen({u_reader.case_dir, "/lane_stat_reads.txt"}, "w");
+            $fdisplay(lane_stat_file, "%0d %0d %04h %08h", first - u_reader.lock_cycle,
+                      cycle - u_reader.lock_cycle, check.addr, value);
+            $fflush(lane_stat_file);
           end
         end
         default: begin

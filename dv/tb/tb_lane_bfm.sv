@@ -14,6 +14,7 @@ module tb_lane_bfm
   localparam int GARBAGE_WORDS = 8;
   localparam logic [31:0] GARBAGE_SLOT0 = {6'd1, 6'd63, 8'd5, 2'd0, 10'd100};
   localparam logic [31:0] GARBAGE_SLOT1 = {6'd1, 6'd63, 8'd6, 2'd0, 10'd100};
+  localparam logic [63:0] BC0_LOOKALIKE = {MARKER, 1'b1, 55'd0};
 
   int skew[`ABD_LANES];  // arrival lead in cycles, 2 to 28
   lane_fault_t faults[$];
@@ -102,6 +103,11 @@ module tb_lane_bfm
     add_fault(index, lane, "length", 0, 1);
   endtask
 
+  // A word with the header marker and BC0 flag in place of word j
+  task automatic bc0_word(input int index, input int lane, input int word);
+    add_fault(index, lane, "bc0word", word, 1);
+  endtask
+
   // PLAN-ONLY ENTRIES
   // The model places the event and checks the lane state; the packets come back in the case
   task automatic use_event(input int index, input string kind, input int seed);
@@ -122,6 +128,12 @@ module tb_lane_bfm
   // A statistic read at a crossing, checked against the model's count on that cycle
   task automatic expect_stat(input int crossing, input logic [15:0] addr);
     if (plan_file != 0) $fdisplay(plan_file, "stat %0d 0x%04h", crossing, addr);
+  endtask
+
+  // A LANE_STAT read at a crossing and offset, checked after the run against every value that
+  // the model shows over the cycles on which the core can sample it
+  task automatic expect_stat_window(input int crossing, input int offset, input logic [15:0] addr);
+    if (plan_file != 0) $fdisplay(plan_file, "lstat %0d %0d 0x%04h", crossing, offset, addr);
   endtask
 
   task automatic start(input int first, input int last);
@@ -190,6 +202,7 @@ module tb_lane_bfm
         "header": packet_words[0] ^= 64'd1 << 60;
         "tag": packet_words[0] ^= 64'd1 << 36;
         "length": packet_words[0][15:8] = 8'hFF;
+        "bc0word": packet_words[fault.word] = BC0_LOOKALIKE;
         "skip": begin
           packet_words.delete(fault.word);
           packet_words.push_back('0);

@@ -38,6 +38,9 @@ def read_plan(path):
             elif fields[0] == "stat":
                 plan["stats"].append({"crossing": int(fields[1]), "op": "stat",
                                       "addr": fields[2]})
+            elif fields[0] == "lstat":
+                plan["stats"].append({"crossing": int(fields[1]), "offset": int(fields[2]),
+                                      "op": "ls", "addr": fields[3]})
     return plan
 
 

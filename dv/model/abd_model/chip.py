@@ -1,4 +1,5 @@
-from collections import deque
+from bisect import bisect_right
+from collections import defaultdict, deque
 from dataclasses import dataclass, field
 
 from . import cluster, frontend, output
@@ -8,6 +9,10 @@ CYCLES_PER_BX = 9
 DESKEW_DEPTH = 32
 ARRIVE_MIN = 2
 VOTE_DELAY = 5              # the vote is known this many cycles after the judged word is read
+LANE_STAT_WORDS = 7         # words, packets, header, CRC, losses, dropped, status
+STAT_WORDS, STAT_PACKETS, STAT_HEADER, STAT_CRC, STAT_LOSSES, STAT_DROPPED, STAT_STATUS = range(7)
+STATUS_ALIGNED = 1
+STATUS_USABLE = 2
 SEQ_MASK = 0xFFFF
 EVENT_COUNT_MASK = 0xFFFFFF
 
@@ -104,27 +109,44 @@ class Lane:
 class VoteWindow:
     """The cycles of a vote loss from the judged read to the cycle on which the vote is known.
 
-    A lane declared misaligned hunts from its judged read on, so nothing here changes the
-    model's results. The FIFO as it stood at the judged read is read on, to show what the lane
-    meets while the vote is pending: its own empty read and the BC0 headers that arrive. It
-    cannot overflow, because it takes at most one word and gives one on every cycle.
+    A lane declared misaligned hunts from its judged read on, so the lane's own reads here
+    change neither the frames nor the hunt. The FIFO as it stood at the judged read is read on,
+    to find what the lane meets while the vote is pending: its own loss (an empty read or a
+    failed word 0 check), which is when the vote's loss is counted, and the BC0 headers that
+    arrive. It cannot overflow, because it takes at most one word and gives one on every cycle.
     """
     lane: int
     seq: int
     judged: int                                     # cycle of the judged read
     queued: deque
     empty_read: int = None                          # cycle of the lane's own empty read
+    failed_header: int = None                       # cycle of the lane's own failed word 0
     headers: list = field(default_factory=list)     # arrival cycles of BC0 headers
 
     @property
     def known(self):
         return self.judged + VOTE_DELAY
 
-    def read(self, cycle):
-        if self.empty_read is not None or not self.judged < cycle <= self.known:
+    @property
+    def self_loss(self):
+        losses = [cycle for cycle in (self.empty_read, self.failed_header) if cycle is not None]
+        return min(losses) if losses else None
+
+    @property
+    def counted(self):
+        """Cycle on which the vote's loss is counted and shown."""
+        return self.self_loss if self.self_loss is not None else self.known
+
+    def pending(self, cycle):
+        return self.judged < cycle <= self.known
+
+    def read(self, cycle, index=None, event=None):
+        if self.self_loss is not None or not self.pending(cycle):
             return
         if self.queued and self.queued[0][0] <= cycle - ARRIVE_MIN:
-            self.queued.popleft()
+            value = self.queued.popleft()[1]
+            if index == 0 and not frontend.header_good(value, event.bunch, event.p):
+                self.failed_header = cycle
         else:
             self.empty_read = cycle
 
@@ -180,6 +202,7 @@ class Chip:
         self.banks = []         # (cycle of bunch 0, orbit, active Config)
         self.stat_reads = []    # (cycle, address, value) of the stimulus probes
         self.vote_windows = []
+        self.lane_history = {}  # (lane, LANE_STAT index) -> [(cycle, value)] as the chip shows it
         self.reset()
 
     def reset(self):
@@ -202,6 +225,9 @@ class Chip:
         self.reading = None
         self.flight = []
         self.stats = Stats()
+        self.read_index = (None, None)
+        self.shown = [[0] * LANE_STAT_WORDS for _ in range(LANES)]
+        self.later = defaultdict(list)
 
     # CONFIGURATION
     def apb_write(self, cycle, addr, data):
@@ -221,6 +247,7 @@ class Chip:
         elif addr == ADDR_STAT_CLEAR:
             if data & 1:
                 self.stats = Stats()
+                self.clear_shown(cycle)
         elif self.shadow.is_banked(addr):
             accepted = not blocked and self.shadow.write(addr, data)
         else:
@@ -283,6 +310,7 @@ class Chip:
         index = None
         if event is not None and 0 <= cycle - event.start < 9 * event.p:
             index = cycle - event.start
+        self.read_index = (index, event)
 
         # Alignment runs on every lane whatever LANE_MASK says; the event ignores inactive lanes.
         # An aligned lane pops a word on every cycle, gaps included, and a loss outside a packet
@@ -293,30 +321,133 @@ class Chip:
                 value = lane.read(cycle)
                 if value is None:
                     lane.flush()
-                    self.count_loss(number)
+                    self.count_loss(cycle, number)
                 if index is not None:
                     reads[number] = value
             elif index == 0 and event.bunch == 0:
                 value = lane.try_align(cycle)
                 if value is not None:
                     reads[number] = value
+                    self.show_aligned(cycle, number)
 
         if index is None:
             return
-        for number in event.front.step(index, reads):
-            if event.front.lanes[number].disagreements >= frontend.DISAGREE_LIMIT:
-                self.vote_windows.append(VoteWindow(number, event.seq, cycle,
-                                                    deque(self.lanes[number].fifo)))
-            self.lanes[number].flush()
-            self.stats.alignment_losses[number] += 1
+        front = event.front
+        usable = {number for number, state in enumerate(front.lanes) if state.usable}
+        lost = front.step(index, reads)
+        self.count_reads(cycle, index, event, reads, usable)
+        for number in lost:
+            state = front.lanes[number]
+            if state.disagreements >= frontend.DISAGREE_LIMIT:
+                window = VoteWindow(number, event.seq, cycle, deque(self.lanes[number].fifo))
+                self.vote_windows.append(window)
+                self.stats.alignment_losses[number] += 1
+                self.lanes[number].flush()
+                # Shown when the vote is known, or at the lane's own loss before then
+                self.later[window.known].append(("vote", number, window))
+            else:
+                self.lanes[number].flush()
+                self.stats.alignment_losses[number] += 1
+                self.show_loss(cycle, number)
         if index == 9 * event.p - 1:
             self.reading = None
             self.finish(event)
 
-    def count_loss(self, number):
+    def count_loss(self, cycle, number):
         # An inactive lane loses its alignment on an empty read or an overflow but counts nothing
         if self.active.lane_mask >> number & 1:
             self.stats.alignment_losses[number] += 1
+            self.show_loss(cycle, number)
+        else:
+            self.show_status(cycle, number, 0)
+
+    # LANE STATISTICS AS SHOWN
+    # Counts and status bits are kept on the cycle of the read that causes them. A vote loss is
+    # shown when the vote is known, or at the lane's own loss in between, and a lane realigned
+    # while its vote is pending shows as aligned from the cycle after the vote is known.
+    def pending_window(self, cycle, number):
+        for window in self.vote_windows[-LANES:]:
+            if window.lane == number and window.pending(cycle):
+                return window
+        return None
+
+    def show(self, cycle, number, index, value):
+        if self.shown[number][index] == value:
+            return
+        self.shown[number][index] = value
+        self.lane_history.setdefault((number, index), [(0, 0)]).append((cycle, value))
+
+    def add(self, cycle, number, index, count=1):
+        self.show(cycle, number, index, min(self.shown[number][index] + count, 0xFFFFFFFF))
+
+    def show_status(self, cycle, number, status):
+        if self.pending_window(cycle, number) is None:
+            self.show(cycle, number, STAT_STATUS, status)
+
+    def show_aligned(self, cycle, number):
+        window = self.pending_window(cycle, number)
+        if window is None:
+            self.show(cycle, number, STAT_STATUS, STATUS_ALIGNED)
+        else:
+            self.later[window.known + 1].append(("status", number, None))
+
+    def show_loss(self, cycle, number):
+        window = self.pending_window(cycle, number)
+        if window is None:
+            self.add(cycle, number, STAT_LOSSES)
+            self.show(cycle, number, STAT_STATUS, 0)
+        else:
+            self.later[window.known].append(("loss", number, None))
+
+    def count_reads(self, cycle, index, event, reads, usable):
+        """Words and packets of an active lane, and its header errors and usable bit at word 0."""
+        front = event.front
+        for number, value in reads.items():
+            if not front.active(number) or value is None:
+                continue
+            if index == 0:
+                self.add(cycle, number, STAT_WORDS)
+                if front.usable0 >> number & 1:
+                    self.add(cycle, number, STAT_PACKETS)
+                    self.show_status(cycle, number, STATUS_ALIGNED | STATUS_USABLE)
+                else:
+                    self.add(cycle, number, STAT_HEADER)
+            elif number in usable:
+                self.add(cycle, number, STAT_WORDS)
+                if index == 9 * event.p - 1 and front.lanes[number].crc_error:
+                    self.add(cycle, number, STAT_CRC)
+        if index == 0:
+            for number in range(LANES):
+                if not front.usable0 >> number & 1:
+                    status = self.shown[number][STAT_STATUS] & STATUS_ALIGNED
+                    self.show_status(cycle, number, status if self.lanes[number].aligned else 0)
+
+    def settle(self, cycle):
+        """Shows what waited for a vote."""
+        for kind, number, window in self.later.pop(cycle, []):
+            lane = self.lanes[number]
+            if kind == "vote":
+                if window.self_loss is None:
+                    self.add(cycle, number, STAT_LOSSES)
+                    self.show(cycle, number, STAT_STATUS, 0)
+            elif kind == "loss":
+                self.add(cycle, number, STAT_LOSSES)
+                self.show(cycle, number, STAT_STATUS, 0)
+            elif lane.aligned:
+                event = self.reading
+                usable = event is not None and event.front.lanes[number].usable
+                self.show(cycle, number, STAT_STATUS,
+                          STATUS_ALIGNED | (STATUS_USABLE if usable else 0))
+
+    def clear_shown(self, cycle):
+        for number in range(LANES):
+            for index in range(LANE_STAT_WORDS):
+                self.show(cycle, number, index, 0)
+
+    def lane_stat(self, number, index, cycle):
+        """LANE_STAT[number][index] as the chip shows it on a cycle."""
+        history = self.lane_history.get((number, index), [(0, 0)])
+        return history[bisect_right(history, (cycle, 0xFFFFFFFFF)) - 1][1]
 
     def finish(self, event):
         cfg = event.cfg
@@ -359,12 +490,14 @@ class Chip:
             stats.dropped[number] += lane.dropped
 
     # STATISTICS
-    # Only the counters that the event model keeps can be read; words, packets, lane status and
-    # the readout counters are refused
-    def read_stat(self, addr):
+    # Only the counters that the event model keeps can be read; the readout counters are refused.
+    # Words, packets and lane status change within an event, so they are read as shown.
+    def read_stat(self, addr, cycle=None):
         stats = self.stats
         if ADDR_LANE_STAT <= addr < ADDR_LANE_STAT + 0x20 * LANES:
             lane, index = (addr - ADDR_LANE_STAT) >> 5, ((addr - ADDR_LANE_STAT) & 0x1F) >> 2
+            if index in (STAT_WORDS, STAT_PACKETS, STAT_STATUS) and cycle is not None:
+                return self.lane_stat(lane, index, cycle)
             table = {2: stats.header_errors, 3: stats.crc_errors, 4: stats.alignment_losses,
                      5: stats.dropped}
             if index in table:
@@ -394,6 +527,7 @@ class Chip:
                     # this cycle is still sent and the rest of every frame is lost
                     self.out = [item for item in self.out if item[0] <= cycle]
                     self.reset()
+                    self.clear_shown(cycle)
                 for addr, data in apb.get(cycle, []):
                     self.apb_results.append((cycle, addr & 0xFFFC, data, False))
                 continue
@@ -419,8 +553,13 @@ class Chip:
                 self.read_lanes(cycle)
             pending = [window for window in self.vote_windows[-LANES:]
                        if window.judged <= cycle <= window.known]
+            index, event = self.read_index if self.locked else (None, None)
             for window in pending:
-                window.read(cycle)
+                window.read(cycle, index, event)
+                # The vote's loss is shown at the lane's own loss when that comes first
+                if window.self_loss == cycle:
+                    self.add(cycle, window.lane, STAT_LOSSES)
+                    self.show(cycle, window.lane, STAT_STATUS, 0)
 
             for number, lane in enumerate(self.lanes):
                 value = stimulus.lanes[number].get(cycle)
@@ -429,10 +568,11 @@ class Chip:
                         window.arrive(cycle, value)
                 if value is not None and lane.arrive(cycle, value):
                     lane.flush()
-                    self.count_loss(number)
+                    self.count_loss(cycle, number)
+            self.settle(cycle)
 
             for addr in probes.get(cycle, []):
-                self.stat_reads.append((cycle, addr, self.read_stat(addr)))
+                self.stat_reads.append((cycle, addr, self.read_stat(addr, cycle)))
 
         self.out = sorted(item for item in self.out if item[0] < stimulus.cycles)
         return self.out

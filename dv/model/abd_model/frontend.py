@@ -46,6 +46,13 @@ def is_cell(record, cfg):
         and ((record >> 12) & 0xFF) < cfg.phi_bins
 
 
+def header_good(value, bunch, p):
+    return ((value >> 56) & 0xFF) == HEADER_MARKER \
+        and ((value >> 55) & 1) == int(bunch == 0) \
+        and ((value >> 36) & 0xFFF) == bunch \
+        and ((value >> 8) & 0xFF) + (value & 0xFF) + 2 <= 9 * p
+
+
 # ROW VOTE
 @dataclass
 class VoteStep:
@@ -144,11 +151,7 @@ class EventFrontend:
                     continue
                 tc_count = (value >> 8) & 0xFF
                 tower_count = value & 0xFF
-                good = ((value >> 56) & 0xFF) == HEADER_MARKER \
-                    and ((value >> 55) & 1) == int(self.bunch == 0) \
-                    and ((value >> 36) & 0xFFF) == self.bunch \
-                    and tc_count + tower_count + 2 <= 9 * self.p
-                if not good:
+                if not header_good(value, self.bunch, self.p):
                     state.header_error = True
                     state.lost_at = 0
                     self.flags |= FLAG_HEADER | FLAG_ALIGN

@@ -10,6 +10,10 @@ from . import chip, readout, stimulus
 FAIL_LINES = 20
 STAT_BASE = 0x0A00
 STAT_WINDOW = 64
+LANE_STAT_BASE = 0x0800
+LANE_STAT_LAG = 8           # cycles allowed for a count to reach LANE_STAT after its cause
+LANE_STAT_NAMES = ("words", "packets", "header errors", "CRC errors", "alignment losses",
+                   "dropped records", "status")
 STAT_NAMES = {9: "L1As accepted", 10: "L1As throttled", 11: "L1As refused",
               12: "records not held", 13: "overflow records", 14: "packets sent",
               15: "readout words sent"}
@@ -91,7 +95,7 @@ def expected(folder, plan=None):
     else:
         chip_model = model_run(case, info, plan)
     readouts = readout.model(chip_model, info["cycles"], info["resets"], slots, transfers)
-    return case, info, readouts, transfers, throttle
+    return case, info, readouts, transfers, throttle, chip_model
 
 
 def expected_throttle(readouts, resets, cycle):
@@ -252,6 +256,41 @@ def compare_statistics(folder, case, readouts, lock, fails):
     return count
 
 
+def compare_lane_statistics(folder, case, chip_model, lock, fails):
+    """Reads of LANE_STAT that the testbench logged with the cycles that each access spans.
+
+    The core samples a read between the first cycle of its setup phase and PREADY, and a lane's
+    count reaches the register a fixed number of cycles after its cause, which we allow up to
+    LANE_STAT_LAG. A value that the model shows on any cycle of that window is accepted, so a
+    change is pinned to the cycle exactly where no other value falls in the window."""
+    wanted = sum(1 for item in case.get("checks", []) if item.get("op") == "ls")
+    path = os.path.join(folder, "lane_stat_reads.txt")
+    if not os.path.exists(path):
+        if wanted:
+            fails.append("FAIL the case reads %d lane statistics but lane_stat_reads.txt is "
+                         "missing" % wanted)
+        return 0
+    count = 0
+    for fields in read_lines(folder, "lane_stat_reads.txt"):
+        first, last = lock + int(fields[0]), lock + int(fields[1])
+        offset = int(fields[2], 16) - LANE_STAT_BASE
+        lane, index = offset >> 5, (offset & 0x1F) >> 2
+        value = int(fields[3], 16)
+        count += 1
+        seen = sorted({chip_model.lane_stat(lane, index, at)
+                       for at in range(first - LANE_STAT_LAG, last + 1)})
+        print("LANE_STAT[%d][%d] (%s) read 0x%x on cycles %d to %d, model %s"
+              % (lane, index, LANE_STAT_NAMES[index], value, first - lock, last - lock,
+                 " or ".join("0x%x" % v for v in seen)))
+        if value not in seen:
+            fails.append("FAIL LANE_STAT[%d][%d] (%s) read 0x%x on cycles %d to %d, expected %s"
+                         % (lane, index, LANE_STAT_NAMES[index], value, first - lock,
+                            last - lock, " or ".join("0x%x" % v for v in seen)))
+    if count < wanted:
+        fails.append("FAIL %d of %d lane statistics reads logged" % (count, wanted))
+    return count
+
+
 def case_expectations(case, readouts, fails):
     """Limits a case states for itself under "readout", checked on the model's records."""
     limits = case.get("readout", {})
@@ -284,7 +323,7 @@ def main(argv=None):
     fails = []
     try:
         plan = read_plan(args.plan) if args.plan else None
-        case, info, readouts, transfers, throttle = expected(args.folder, plan)
+        case, info, readouts, transfers, throttle, chip_model = expected(args.folder, plan)
     except (CheckError, OSError, ValueError, IndexError, KeyError) as error:
         print("FAIL readout check: %s" % error)
         return 1
@@ -297,6 +336,7 @@ def main(argv=None):
     high = compare_throttle(readouts, info["resets"], info["lock_cycle"], throttle, fails)
     case_expectations(case, readouts, fails)
     reads = compare_statistics(args.folder, case, readouts, info["lock_cycle"], fails)
+    reads += compare_lane_statistics(args.folder, case, chip_model, info["lock_cycle"], fails)
     if not throttle:
         fails.append("FAIL throttle.txt is empty")
 

@@ -392,6 +392,9 @@ def build(case, plan=None):
                     fast_control, rdo_ready_settings(case))
 
 
+BC0_LOOKALIKE = 0xD5 << 56 | 1 << 55
+
+
 def _apply_word_faults(faults, index, lane, words):
     for fault in faults:
         if fault["event"] != index or fault["lane"] != lane:
@@ -411,6 +414,9 @@ def _apply_word_faults(faults, index, lane, words):
             words[0] ^= 1 << 36
         elif kind == "length":
             words[0] |= 0xFF << 8
+        # A word with the header marker and BC0 flag that is not a header
+        elif kind == "bc0word":
+            words[fault["word"]] = BC0_LOOKALIKE
         elif kind == "garbage":
             # Records of row 63 from this word on, outside the pair of a low-row event
             for j in range(fault["word"], min(len(words) - 1, fault["word"] + 8)):

@@ -378,6 +378,53 @@ def vote_window_empty_read_and_bc0():
     assert window.empty_read == window.judged + 2 and window.headers == [window.judged + 3]
 
 
+def gapless_lane4_run(skew, faults):
+    """Lane 4 with the given faults on slot 170, the last of an orbit of 171 slots."""
+    case = {"config": {"p": 6, "orbit_length": 1026, "latency": 126}, "crossings": 1040,
+            "skew": [2] * 16,
+            "events": [{"kind": "empty"}] * 170 + [{"kind": "full", "seed": 705}]}
+    plan = {"skew": {4: skew}, "faults": [dict(fault, event=170, lane=4) for fault in faults]}
+    return chip.run(stimulus.build(case, plan).stimulus)
+
+
+@check
+def lane_lost_alone_before_second_bc0():
+    # Word 52 looks like a BC0 header and word 51 is lost, so the read of word 51 finds the FIFO
+    # empty three cycles before the BC0 slot. The real header arrives after the loss and is kept.
+    model = gapless_lane4_run(2, [dict(kind="bc0word", word=52, cycles=1),
+                                  dict(kind="down", word=51, cycles=1)])
+    start = model.events[171].start
+    assert not model.vote_windows
+    assert model.events[170].result.lanes[4].lost_at == 51
+    assert model.events[171].result.usable0 >> 4 & 1
+    assert model.lane_stat(4, chip.STAT_LOSSES, start - 4) == 0
+    assert model.lane_stat(4, chip.STAT_LOSSES, start - 3) == 1
+    assert model.lane_stat(4, chip.STAT_STATUS, start - 1) == 0
+    assert model.lane_stat(4, chip.STAT_STATUS, start) == chip.STATUS_ALIGNED | chip.STATUS_USABLE
+    words = model.lane_stat(4, chip.STAT_WORDS, start - 4)
+    assert model.lane_stat(4, chip.STAT_WORDS, start - 1) == words
+    assert model.lane_stat(4, chip.STAT_WORDS, start) == words + 1
+
+
+@check
+def vote_pending_at_failed_word0():
+    # The CRC word is lost at skew 4, so the lane reads the BC0 header one word early and fails
+    # word 0 while the vote on word 51 is pending. The header arrived before the judged read.
+    model = gapless_lane4_run(4, [dict(kind="garbage", word=48, cycles=1),
+                                  dict(kind="down", word=53, cycles=1)])
+    start = model.events[171].start
+    window, = model.vote_windows
+    assert window.judged == start - 3 and window.headers == []
+    assert window.failed_header == start and window.counted == start
+    assert not model.events[171].result.usable0 >> 4 & 1
+    assert model.stats.header_errors[4] == 0 and model.stats.alignment_losses[4] == 1
+    assert model.lane_stat(4, chip.STAT_LOSSES, start - 1) == 0
+    assert model.lane_stat(4, chip.STAT_LOSSES, start) == 1
+    assert model.lane_stat(4, chip.STAT_STATUS, start - 1) == chip.STATUS_ALIGNED | chip.STATUS_USABLE
+    assert model.lane_stat(4, chip.STAT_STATUS, start) == 0
+    assert model.lane_stat(4, chip.STAT_STATUS, start + 100) == 0
+
+
 @check
 def chip_mode_change():
     model = chip.run(stimulus.build(run.load_case("mode_change")).stimulus)
