@@ -510,10 +510,10 @@ Top level
      - ``test-top-gapless-vote_header_before_judged``
      - none, the frames and the lane statistics are compared
    * - ``LANE_STAT`` of the lane of the six vote window cases and the two cases
-       above: losses and status read at crossing 1016 (before slot 170's last
-       words), losses, status, words and packets at crossing 1028 (after the
-       vote), and words, packets and status at crossing 1100 beside the exact
-       reads of header errors and losses
+       above: status read at crossing 1016 and losses at crossing 1022 (before
+       slot 170's last words), losses at crossing 1027 and status, words and
+       packets at crossing 1028 (after the vote), and words, packets and status
+       at crossing 1100 beside the exact reads of header errors and losses
      - the same ``test-top-gapless-*`` cases, checked after the run by the
        readout check
      - none, every read is compared with the model
@@ -994,12 +994,13 @@ These cases have no test, or their point was not hit in the runs above:
   cycle. The 8 cycles stand for the fixed delay from a cause to the register,
   which the specification does not give. At the 100 MHz ``pclk`` of these cases
   a read spans 22 to 43 cycles, so a count or status change is pinned only to
-  the reads before and after it: the losses and status read at crossing 1016
-  must show the lane before any loss of slot 170 and those at crossing 1028 the
-  state after the vote. Whether the loss of a lane that reads its FIFO empty
-  inside the vote window is counted at that read or when the vote is known
-  (three cycles apart) is not visible, and neither is a word count withdrawn
-  after a vote. Words change on every cycle of an aligned lane and packets on
+  the reads before and after it. The read of the losses at crossing 1022 ends
+  before word 49 of slot 170 is read when it takes at most 31 cycles, and the
+  one at crossing 1027 starts 9 cycles after the latest loss of these cases, so
+  the loss is pinned to lie between the two. Whether the loss of a lane that
+  reads its FIFO empty inside the vote window is counted at that read or when
+  the vote is known (at most four cycles apart) is not visible, and neither is
+  a word count withdrawn after a vote. Words change on every cycle of an aligned lane and packets on
   every slot, so their reads check the count to within the window only.
 - Ring retention has no cover point. ``rdo_l1a_latency1000`` holds events for
   the longest ``L1A_LATENCY`` (1000 crossings), and ``rdo_node_events_p6`` for

@@ -257,8 +257,13 @@ module tb_ctp
   localparam int HEADER_ERRORS = 2;
   localparam int ALIGNMENT_LOSSES = 4;
   localparam int LANE_STATUS = 6;
-  localparam int GAPLESS_BEFORE = 1016;  // crossing of the reads ahead of the losses in slot 170
-  localparam int GAPLESS_AFTER = 1028;  // and of those after the vote on any word of slot 170
+  // Crossings of the reads around the losses of slot 170. The loss reads sit closest, the earlier
+  // one ending before word 49 is read if it takes at most 31 cycles, the later one starting 9
+  // cycles after the latest loss that these tests count (word 0 of slot 171).
+  localparam int GAPLESS_BEFORE = 1016;
+  localparam int GAPLESS_LOSS_BEFORE = 1022;
+  localparam int GAPLESS_LOSS_AFTER = 1027;
+  localparam int GAPLESS_AFTER = 1028;
 
   function automatic logic [15:0] lane_stat(input int lane, input int index);
     return 16'h0800 + 16'(32 * lane + 4 * index);
@@ -289,12 +294,12 @@ module tb_ctp
     u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
   endtask
 
-  // Lane 4's losses and status are read ahead of slot 170's last words, its losses, status, words
+  // Lane 4's status and losses are read ahead of slot 170's last words, its losses, status, words
   // and packets after the vote, and its words, packets and status beside the steady counts
   task automatic lane_stat_windows();
-    u_lanes.expect_stat_window(GAPLESS_BEFORE, 0, lane_stat(4, ALIGNMENT_LOSSES));
     u_lanes.expect_stat_window(GAPLESS_BEFORE, 0, lane_stat(4, LANE_STATUS));
-    u_lanes.expect_stat_window(GAPLESS_AFTER, 0, lane_stat(4, ALIGNMENT_LOSSES));
+    u_lanes.expect_stat_window(GAPLESS_LOSS_BEFORE, 0, lane_stat(4, ALIGNMENT_LOSSES));
+    u_lanes.expect_stat_window(GAPLESS_LOSS_AFTER, 0, lane_stat(4, ALIGNMENT_LOSSES));
     u_lanes.expect_stat_window(GAPLESS_AFTER, 0, lane_stat(4, LANE_STATUS));
     u_lanes.expect_stat_window(GAPLESS_AFTER, 0, lane_stat(4, WORDS));
     u_lanes.expect_stat_window(GAPLESS_AFTER, 0, lane_stat(4, PACKETS));
