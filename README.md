@@ -83,7 +83,7 @@ hang while the APB reset lasts the eight `clk` cycles that the specification req
 APB reset can leave PREADY low for good. One deviation from the specification remains in lnk, at a
 coincidence of cycles around a lane's loss of alignment (a second BC0 header within four words
 after a loss on an empty read, with no vote): the lane then realigns an orbit late.
-`test-lnk-second-bc0` has the case and fails. The rest
+`test-lnk-second-bc0` and `test-top-gapless-alone_second_bc0` have the case and fail. The rest
 are sign-off limits (reduced layout sizes, one whole-chip case on the netlist, a single estimate
 for the input clock latency), gaps in what some tests check, a mutant table with 27 of its 40 rows
 in control logic rather than half and two mutants waived without a proof, and weaknesses found by
