@@ -401,8 +401,8 @@ discarded.
 * ``LANE_STAT`` words count the words read from an active lane while it is
   usable, plus its header words that failed the check. Packets count the
   packets whose lane was usable at word 0.
-* A lane's counts and status bits change a fixed number of cycles after the
-  read that causes them, the same for every lane, and a vote loss is counted
+* A lane's counts and status bits change a fixed number of cycles, at most
+  eight, after the read that causes them, the same for every lane, and a vote loss is counted
   when the vote is known (five cycles after the judged word is read). A header
   error is never held back for a vote that may follow. When a lane that read
   its BC0 header one word early fails the check of word 0, the loss is counted

@@ -62,8 +62,12 @@ Limits of the sign-off
 Failing tests and missed coverage
 ---------------------------------
 
-No test and no coverage figure is listed in ``dv/tests/known_failing.txt``. The
-``.ci/run`` from a clean clone of commit 4d892bc passed the 92 tests of
+``dv/tests/known_failing.txt`` lists ``test-lnk-second-bc0`` and
+``test-top-gapless-alone_second_bc0``, the realignment deviation below, which
+fail. ``test-top-gapless-vote_header_before_judged`` failed on the release RTL
+and passes since the lane takes a vote pulse on the cycle of a deferred header
+error. The ``.ci/run`` from a clean clone of
+commit 4d892bc, before they were added, passed the 92 tests of
 ``make test`` with 0 failures, 40 mutant rows with none surviving unproved, and
 ``make coverage`` gave lines 99.79% (3,889 of 3,897), branches 99.85% (2,060 of
 2,063, each RTL branch counted once) and 72 of 72 cover points. The eight unhit
@@ -110,15 +114,27 @@ Deviations and weaknesses
   earlier word follows. When no pulse comes and a second BC0 header arrived in
   the three cycles after the loss, a bunch-0 word 0 read in those four cycles
   does not align the lane on the second header, and it aligns one orbit later
-  than the specification says. It takes two BC0 headers within four words of
-  one lane, and no test has it.
-- A vote pulse that lands on the cycle on which a deferred word 0 header error takes effect, and
-  does not realign the lane, leaves the lane hunting from the error rather than from the judged
-  word. No test reaches this cycle.
+  than the specification says. ``test-lnk-second-bc0`` has the case (lane 5 at
+  the start of orbit 10) and fails, and ``test-top-gapless-alone_second_bc0``
+  has it at the top level (lane 4 at skew 2, a word with the header marker and
+  BC0 flag in word 52 of the last slot of orbit 0 and word 51 lost) and fails:
+  lane 4 is not realigned in orbit 1, so every frame from the BC0 slot on
+  differs from the model and its ``LANE_STAT`` words, packets and status stop.
+  The bunch-0 word 0 read comes before the last pulse that could still choose
+  the first header, and a pulse and no pulse need different words read there,
+  so the fix needs both headers' words carried through the check stages until
+  the pulse is known.
+- The same hold keeps only the first BC0 header among those words. With two BC0
+  headers there and a pulse, after a bunch-0 word 0 read in the window, that
+  judges a read between them, the lane read the first header at word 0 and the
+  pulse wants the second, so the lane aligns one orbit late. This was found by
+  reading the lane logic, and no test has it.
 - The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
-  word (49 of the last slot of an orbit). They check the frames and the loss and header error
-  counts, but not the cycle on which the loss is counted, the status bits or the word and packet
-  counts of ``LANE_STAT``.
+  word (49 of the last slot of an orbit). Besides the frames and the exact loss and header error
+  counts, they read the lane's losses, status, words and packets before and after the vote and
+  accept any value that the model shows over the cycles on which the core can sample the read
+  (test plan, Known gaps). The loss is pinned only to lie between those reads, and the
+  word and packet counts of a lane that is reading are checked only to within 30 to 51 cycles.
 - Outside the specification, an APB reset shorter than the eight ``clk`` cycles that the
   specification requires can leave the core finishing the cut access when the next request
   arrives. The request is then never taken and PREADY never comes. The handshake proof assumes
@@ -128,8 +144,10 @@ Deviations and weaknesses
   ``test-top-apb_pclk_div32`` reads the readout statistics only while they are steady. The
   whole-chip cases run one phase of ``pclk`` against ``clk``; the proofs cover every phase.
 - The cycle on which a ``LANE_STAT`` count or status changes after a loss is
-  checked by ``test-lnk`` only, because the core cycle that samples a register
-  read is not visible at the ports. The held realign, lanes two and three words
+  checked exactly by ``test-lnk`` only, because the core cycle that samples a
+  register read is not visible at the ports, and the specification gives no
+  number for the fixed delay from a cause to the register. The whole-chip reads
+  allow 8 cycles for it. The held realign, lanes two and three words
   ahead and failing held headers are covered at the top level by the
   ``test-top-gapless-*`` tests on ``top_directed_gapless``.
 - bdt reads each event's epoch from a four-entry table by seq, which is enough

@@ -254,17 +254,21 @@ module abd_lnk_lane #(
   reg [HISTORY-1:0] tentative_reg;  // holding since a loss 1 to 4 cycles ago
   reg tentative_lost_reg;  // the tentative alignment was lost again
   wire tentative = |tentative_reg;
+  wire window_end = tentative_reg[HISTORY-1];
 
-  // A pulse judges the lane's alignment unless a deferred header error has already ended it. A
-  // lane that lost alignment since the judged read takes the pulse as well: one that realigned on
-  // the header and lost it again counts it, and any other moves its hunt back to that read.
-  wire pulse_takes = aligned ? !deferred_reg || behind_at[1] : lost_since;
+  // A pulse judges an aligned lane, also one whose deferred header error takes effect on the
+  // pulse cycle, since that error came after the judged read. A lane that lost alignment since the
+  // judged read takes the pulse as well: one that realigned on the header and lost it again counts
+  // it, and any other moves its hunt back to that read.
+  wire pulse_takes = aligned || lost_since;
   wire vote_kill = misaligned && pulse_takes;
   wire relost = vote_kill && !aligned && |realign_at[HISTORY-1:2];
   wire vote = vote_kill && !relost;
-  wire undo = tentative_reg[HISTORY-1] && !misaligned;
+  wire undo = window_end && !misaligned;
   wire realigned = aligned ? |realign_at || |behind_at || two_ahead : realign_at[0];
   wire vote_drop = vote && !realigned;
+
+  // Holds of a lane that read its header one or two words early
   wire hold = vote && |behind_at;
   wire hold_usable = vote && behind_at[0];  // the header is in the usable stage
   wire hold_out = vote && behind_at[1];  // the header is in the out stage
@@ -276,7 +280,8 @@ module abd_lnk_lane #(
   wire [ADDR_WIDTH-1:0] read_address = redirect ? redirect_pointer[ADDR_WIDTH-1:0]
                                                  : read_pointer_reg[ADDR_WIDTH-1:0];
 
-  wire pop_bc0_header = aligned && !empty && !hold && !redirect &&
+  wire pop_aligned = aligned && !empty;
+  wire pop_bc0_header = pop_aligned && !hold && !redirect &&
       bc0_entry_reg[read_pointer_reg[ADDR_WIDTH-1:0]];
 
   always @(posedge clk) begin
@@ -293,7 +298,6 @@ module abd_lnk_lane #(
   // words, which were read from the realigning read on. A fallback clears the words read on the
   // tentative alignment. The pulse only selects between the two, because it arrives late in the
   // cycle and its path runs on through the usable flags to T_max.
-  wire window_end = tentative_reg[HISTORY-1];
   wire kill_check = misaligned ? pulse_takes && !(|realign_at[HISTORY-1:1]) : window_end;
   wire kill_usable = misaligned ? pulse_takes && !(|realign_at[HISTORY-1:2]) : window_end;
   wire kill_out = misaligned ? pulse_takes && !realign_at[HISTORY-1] : window_end;
@@ -313,10 +317,13 @@ module abd_lnk_lane #(
   // The word on hand arrived before the read of this cycle, so the read does not make room for
   // it. A header error belongs to the read before that word and has already emptied the FIFO.
   wire write_enable = word_valid;
-  wire rewind_vote = vote_drop && hunt_found || deferred_keep || undo && recent_found;
-  wire overflow = word_valid && full && !header_fail && !rewind_vote;
-  wire pop_aligned = aligned && !empty;
-  wire pop_align = waiting && read_valid && read_bc0_slot && !empty;
+
+  // Rewind to a header already written: the first since the judged read, the one on hand after a
+  // deferred error, or the first since a loss whose tentative hold saw no pulse
+  wire rewind_held = vote_drop && hunt_found || deferred_keep || undo && recent_found;
+
+  wire overflow = word_valid && full && !header_fail && !rewind_held;
+  wire pop_align = waiting && bc0_slot_read && !empty;
   wire pop = pop_aligned || pop_align;
   wire pop_read = pop && !hold || redirect;
   wire empty_read = aligned && empty && !hold && !redirect;
@@ -329,8 +336,8 @@ module abd_lnk_lane #(
   wire tentative_header = recent_found || word_valid && header_seen;
   wire tentative_start = aligned && !tentative && !misaligned && !deferred_reg && !header_fail &&
       (empty_read || word_valid && full) && !bc0_recent && tentative_header;
-  wire rewind = rewind_vote || tentative_start;
-  wire [POINTER_WIDTH-1:0] rewind_pointer = deferred_keep ? write_last : vote_drop ? hunt_header :
+  wire rewind = rewind_held || tentative_start;
+  wire [POINTER_WIDTH-1:0] rewind_pointer = vote_drop ? hunt_header : deferred_keep ? write_last :
       recent_found ? recent_header : write_pointer_reg;
 
   // After a header error or a vote loss the word on hand is hunted, after a rewind it joins the

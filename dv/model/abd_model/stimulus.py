@@ -434,6 +434,9 @@ def _apply_time_faults(faults, txn):
             del pairs[fault["word"]:]
 
 
+BC0_LOOKALIKE = 0xD5 << 56 | 1 << 55
+
+
 def _apply_word_faults(faults, index, lane, words):
     for fault in faults:
         if fault["event"] != index or fault["lane"] != lane:
@@ -453,6 +456,9 @@ def _apply_word_faults(faults, index, lane, words):
             words[0] ^= 1 << 36
         elif kind == "length":
             words[0] |= 0xFF << 8
+        # A word with the header marker and BC0 flag that is not a header
+        elif kind == "bc0word":
+            words[fault["word"]] = BC0_LOOKALIKE
         elif kind == "garbage":
             # Records of row 63 from this word on, outside the pair of a low-row event
             for j in range(fault["word"], min(len(words) - 1, fault["word"] + 8)):
