@@ -27,11 +27,15 @@ TOP_CASES += rdo_orbit_wrap rdo_burst rdo_node_events_p6 rdo_full_copy_p24 rdo_c
 TOP_CASES += rdo_loaded_p6 rdo_depth0 rdo_depth15 rdo_l1a_latency1000
 TOP_CASES += lane_mask out_threshold zero_energy rdo_reset_busy smoke
 TOP_CASES += apb_pclk_equal apb_pclk_div32
+TOP_CASES += time_occupancy_p12 time_occupancy_p24 time_occupancy_p6 time_mode_change \
+  time_lane_faults time_lane_mask time_resets
 TOP_LATENCY_CASES := latency_p6 latency_p12
 
-# The occupancy cases hold 2,000 events each and run whole as soaks outside CI (make soak). make test
-# runs them over their first 3,100 crossings, which is three orbits of 1,024 crossings at every P.
+# The occupancy cases, with time mode clear and set, hold 2,000 events each and run whole as soaks
+# outside CI (make soak). make test runs them over their first 3,100 crossings, which is three
+# orbits of 1,024 crossings at every P.
 OCCUPANCY_SOAKS := occupancy_p6 occupancy_p12 occupancy_p24
+OCCUPANCY_SOAKS += time_occupancy_p6 time_occupancy_p12 time_occupancy_p24
 SHORT_CROSSINGS := 3100
 
 # Directed lane-fault tests, each a +test selection of tb_ctp on the case top_directed

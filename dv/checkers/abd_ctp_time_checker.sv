@@ -1,0 +1,267 @@
+// Time-mode invariants of abd_ctp across unp, acc and the output frames.
+`include "abd_ctp_defs.vh"
+module abd_ctp_time_checker (
+    input logic                                             clk,
+    input logic                                             rst,
+    input logic                                             presetn,
+    input logic [                        `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    input logic [                        `ABD_CS_WIDTH-1:0] cfg_scalars1,
+    input logic                                             unp_valid,
+    input logic                                             unp_first,
+    input logic [                       `ABD_SEQ_WIDTH-1:0] unp_seq,
+    input logic                                             unp_epoch,
+    input logic [               `ABD_RECORDS_PER_CYCLE-1:0] unp_cell_valid,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0] unp_cell_toa,
+    input logic                                             unp_event_valid,
+    input logic [                       `ABD_SEQ_WIDTH-1:0] unp_event_seq,
+    input logic [                      `ABD_FLAG_WIDTH-1:0] unp_event_flags,
+    input logic [                           `ABD_LANES-1:0] unp_event_usable,
+    input logic [                           `ABD_LANES-1:0] unp_event_error_lanes,
+    input logic                                             acc_valid,
+    input logic [                       `ABD_SEQ_WIDTH-1:0] acc_seq,
+    input logic [                                      3:0] acc_lane_valid,
+    input logic [                    4*`ABD_CSUM_WIDTH-1:0] acc_csum,
+    input logic [                       `ABD_OUT_WIDTH-1:0] m_out_data,
+    input logic                                             m_out_valid,
+    input logic                                             m_out_sof
+);
+
+  localparam int SEQS = 1 << `ABD_SEQ_WIDTH;
+  localparam int TIMED_SLOTS = 2 * `ABD_RECORD_LANES_TIMED;
+  localparam logic [`ABD_LANES-1:0] TIME_LANES = {`ABD_TIME_GROUPS{1'b1}} << `ABD_TIME_LANE_BASE;
+
+  // EVENT TIME MODE
+  // An event is in time mode when the bank of its epoch has TIME_MODE set, taken at its first word
+  logic word_time_mode;
+  logic event_time_mode_reg[SEQS];
+  logic unp_time_mode;
+
+  assign word_time_mode = unp_epoch ? cfg_scalars1[`ABD_CS_TIME_MODE] :
+      cfg_scalars0[`ABD_CS_TIME_MODE];
+  assign unp_time_mode = unp_first ? word_time_mode : event_time_mode_reg[unp_seq];
+
+  always_ff @(posedge clk) begin
+    if (!rst && unp_valid && unp_first) begin
+      event_time_mode_reg[unp_seq] <= word_time_mode;
+    end
+  end
+
+  // Only events that entered unp since the last core reset reach acc and out, so every entry read
+  // below was written first
+  function automatic logic seq_time_mode(input logic [`ABD_SEQ_WIDTH-1:0] seq);
+    return event_time_mode_reg[seq];
+  endfunction
+
+  // CELL TOA ON THE UNP BUS
+  logic [`ABD_RECORDS_PER_CYCLE-1:0] cell_timed;
+
+  always_comb begin
+    for (int slot = 0; slot < `ABD_RECORDS_PER_CYCLE; slot++)
+    cell_timed[slot] = unp_cell_toa[slot*`ABD_TOA_WIDTH+:`ABD_TOA_WIDTH] != '0;
+  end
+
+  // A timed cell is a cell, and no cell is timed with time mode clear
+  a_toa_only_on_cells :
+  assert property (@(posedge clk) disable iff (rst)
+      unp_valid |-> (cell_timed & ~unp_cell_valid) == '0);
+
+  a_no_toa_without_time_mode :
+  assert property (@(posedge clk) disable iff (rst)
+      unp_valid && !unp_time_mode |-> cell_timed == '0);
+
+  a_toa_zero_off_valid :
+  assert property (@(posedge clk) disable iff (rst) !unp_valid |-> cell_timed == '0);
+
+  // The time lanes of a time-mode event carry no cell
+  a_time_lanes_carry_no_cell :
+  assert property (@(posedge clk) disable iff (rst)
+      unp_valid && unp_time_mode |-> unp_cell_valid[`ABD_RECORDS_PER_CYCLE-1:TIMED_SLOTS] == '0);
+
+  // CLUSTER TIME SUMS
+  logic [3:0] lane_et_above_e;
+  logic [3:0] lane_et_nonzero;
+  logic [3:0] lane_ett_nonzero;
+  logic [3:0] lane_partly_timed;
+  logic [3:0] lane_all_timed;
+  logic       acc_time_mode;
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      automatic logic [`ABD_CSUM_WIDTH-1:0] sums = acc_csum[lane*`ABD_CSUM_WIDTH+:`ABD_CSUM_WIDTH];
+      automatic logic [`ABD_SUM_ET_WIDTH-1:0] timed_energy = sums[`ABD_CSUM_ET];
+      automatic logic [`ABD_SUM_ET_WIDTH-1:0] energy = sums[`ABD_CSUM_E];
+      lane_et_above_e[lane] = acc_lane_valid[lane] && timed_energy > energy;
+      lane_et_nonzero[lane] = acc_lane_valid[lane] && timed_energy != '0;
+      lane_ett_nonzero[lane] = acc_lane_valid[lane] && sums[`ABD_CSUM_ETT] != '0;
+      lane_partly_timed[lane] = lane_et_nonzero[lane] && timed_energy < energy;
+      lane_all_timed[lane] = lane_et_nonzero[lane] && timed_energy == energy;
+    end
+  end
+
+  assign acc_time_mode = seq_time_mode(acc_seq);
+
+  a_timed_energy_within_energy :
+  assert property (@(posedge clk) disable iff (rst) acc_valid |-> lane_et_above_e == '0);
+
+  a_no_time_sums_without_time_mode :
+  assert property (@(posedge clk) disable iff (rst)
+      acc_valid && !acc_time_mode |-> lane_et_nonzero == '0 && lane_ett_nonzero == '0);
+
+  a_time_sum_needs_timed_energy :
+  assert property (@(posedge clk) disable iff (rst)
+      acc_valid |-> (lane_ett_nonzero & ~lane_et_nonzero) == '0);
+
+  // OUTPUT RECORDS
+  logic frame_reg;
+  logic frame_time_mode_reg;
+  logic record_word;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      frame_reg <= 1'b0;
+      frame_time_mode_reg <= 1'b0;
+    end else if (m_out_sof) begin
+      frame_reg <= 1'b1;
+      frame_time_mode_reg <= m_out_data[`ABD_FH_TIME_MODE];
+    end
+  end
+
+  assign record_word = m_out_valid && !m_out_sof && frame_reg;
+
+  a_no_record_time_without_time_mode :
+  assert property (@(posedge clk) disable iff (rst)
+      record_word && !frame_time_mode_reg
+      |-> !m_out_data[`ABD_REC_TIME_VALID] && m_out_data[`ABD_REC_TIME] == '0);
+
+  a_record_time_needs_time_valid :
+  assert property (@(posedge clk) disable iff (rst)
+      record_word && !m_out_data[`ABD_REC_TIME_VALID] |-> m_out_data[`ABD_REC_TIME] == '0);
+
+  // A mean ToA lies within the ToA range 1 to 1023, give or take the 1 LSB of the rounding
+  a_record_time_in_range :
+  assert property (@(posedge clk) disable iff (rst)
+      record_word && m_out_data[`ABD_REC_TIME_VALID]
+      |-> m_out_data[`ABD_REC_TIME] >= 16'd63 && m_out_data[`ABD_REC_TIME] <= 16'hFFC1);
+
+  // COVER CONDITIONS
+  // The groups with a timed cell so far in the event on the unp bus, kept by sequence number for
+  // its event end
+  logic [`ABD_TIME_GROUPS-1:0] word_groups_timed;
+  logic [`ABD_TIME_GROUPS-1:0] groups_timed_reg;
+  logic [`ABD_TIME_GROUPS-1:0] groups_timed_next;
+  logic [`ABD_TIME_GROUPS-1:0] groups_timed_by_seq_reg    [SEQS];
+  logic [`ABD_TIME_GROUPS-1:0] event_groups_timed;
+  logic                        record_lane_unusable_timed;
+  logic [      `ABD_LANES-1:0] time_lane_errors;
+
+  always_comb begin
+    for (int group = 0; group < `ABD_TIME_GROUPS; group++) begin
+      word_groups_timed[group] =
+          cell_timed[group*2*`ABD_TIME_GROUP_LANES+:2*`ABD_TIME_GROUP_LANES] != '0;
+    end
+  end
+
+  assign groups_timed_next = word_groups_timed | (unp_first ? '0 : groups_timed_reg);
+
+  always_ff @(posedge clk) begin
+    if (rst) groups_timed_reg <= '0;
+    else if (unp_valid) groups_timed_reg <= groups_timed_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst && unp_valid) groups_timed_by_seq_reg[unp_seq] <= groups_timed_next;
+  end
+
+  assign event_groups_timed = unp_valid && unp_seq == unp_event_seq ? groups_timed_next :
+      groups_timed_by_seq_reg[unp_event_seq];
+
+  // A record lane not usable in the event while its group, with a usable time lane, has timed cells
+  always_comb begin
+    record_lane_unusable_timed = 1'b0;
+    for (int lane = 0; lane < `ABD_RECORD_LANES_TIMED; lane++) begin
+      if (!unp_event_usable[lane] &&
+          unp_event_usable[`ABD_TIME_LANE_BASE+lane/`ABD_TIME_GROUP_LANES] &&
+          event_groups_timed[lane/`ABD_TIME_GROUP_LANES])
+        record_lane_unusable_timed = 1'b1;
+    end
+  end
+
+  assign time_lane_errors = unp_event_error_lanes & TIME_LANES;
+
+  // COVER POINTS
+  cover_time_event_full :
+  cover property (@(posedge clk) disable iff (rst)
+      unp_valid && unp_time_mode && unp_cell_valid[TIMED_SLOTS-1:0] == '1);
+
+  cover_time_event_all_timed_cycle :
+  cover property (@(posedge clk) disable iff (rst)
+      unp_valid && unp_time_mode && cell_timed[TIMED_SLOTS-1:0] == '1);
+
+  cover_cluster_partly_timed :
+  cover property (@(posedge clk) disable iff (rst) acc_valid && lane_partly_timed != '0);
+
+  cover_cluster_all_timed :
+  cover property (@(posedge clk) disable iff (rst) acc_valid && lane_all_timed != '0);
+
+  cover_cluster_untimed_in_time_mode :
+  cover property (@(posedge clk) disable iff (rst)
+      acc_valid && acc_time_mode && (acc_lane_valid & ~lane_et_nonzero) != '0);
+
+  // A new-mode event enters unp while clusters of an old-mode event leave acc
+  cover_time_mode_set_in_flight :
+  cover property (@(posedge clk) disable iff (rst)
+      unp_valid && unp_first && word_time_mode && acc_valid && !acc_time_mode);
+
+  cover_time_mode_clear_in_flight :
+  cover property (@(posedge clk) disable iff (rst)
+      unp_valid && unp_first && !word_time_mode && acc_valid && acc_time_mode);
+
+  cover_time_frame_after_clear_frame :
+  cover property (@(posedge clk) disable iff (rst)
+      m_out_sof && frame_reg && m_out_data[`ABD_FH_TIME_MODE] && !frame_time_mode_reg);
+
+  cover_clear_frame_after_time_frame :
+  cover property (@(posedge clk) disable iff (rst)
+      m_out_sof && frame_reg && !m_out_data[`ABD_FH_TIME_MODE] && frame_time_mode_reg);
+
+  cover_time_lane_unusable :
+  cover property (@(posedge clk) disable iff (rst) unp_event_valid && seq_time_mode(
+      unp_event_seq
+  ) && (~unp_event_usable & TIME_LANES) != '0);
+
+  cover_time_lane_lost :
+  cover property (@(posedge clk) disable iff (rst) unp_event_valid && seq_time_mode(
+      unp_event_seq
+  ) && unp_event_flags[`ABD_FLAG_ALIGN] && time_lane_errors != '0 &&
+      (unp_event_error_lanes & ~TIME_LANES) == '0);
+
+  // A failed pairing check sets the time lane in the error lanes and no flag
+  cover_time_check_failed :
+  cover property (@(posedge clk) disable iff (rst) unp_event_valid && seq_time_mode(
+      unp_event_seq
+  ) && unp_event_flags == '0 && (time_lane_errors & unp_event_usable) != '0);
+
+  cover_time_lane_crc_error :
+  cover property (@(posedge clk) disable iff (rst) unp_event_valid && seq_time_mode(
+      unp_event_seq
+  ) && unp_event_flags[`ABD_FLAG_CRC] && time_lane_errors != '0 &&
+      (unp_event_error_lanes & ~TIME_LANES) == '0);
+
+  cover_record_lane_unusable_group_timed :
+  cover property (@(posedge clk) disable iff (rst) unp_event_valid && seq_time_mode(
+      unp_event_seq
+  ) && record_lane_unusable_timed);
+
+  cover_time_record_valid :
+  cover property (@(posedge clk) disable iff (rst)
+      record_word && frame_time_mode_reg && m_out_data[`ABD_REC_TIME_VALID]);
+
+  cover_core_reset_in_time_mode :
+  cover property (@(posedge clk) unp_valid && unp_time_mode ##1 rst);
+
+  cover_apb_reset_in_time_mode :
+  cover property (@(posedge clk) disable iff (rst) unp_valid && unp_time_mode && !presetn);
+
+endmodule
+
+bind abd_ctp abd_ctp_time_checker u_abd_ctp_time_checker (.*);
