@@ -104,12 +104,14 @@ the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
 ``rdo_depth15`` and ``rdo_l1a_latency1000``, and ``trees_random``,
 ``trees_saturate``, ``trees_commit``, ``towers_full_p24`` and ``towers_p6``, and
 the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
-``apb_pclk_div32`` (``clk``/32, the slowest supported). The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
+``apb_pclk_div32`` (``clk``/32, the slowest supported), and the time-mode cases
+``time_occupancy_p6``, ``_p12`` and ``_p24`` (three orbits, as above),
+``time_mode_change``, ``time_lane_faults``, ``time_lane_mask`` and ``time_resets``. The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
 ``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``.
 
-``make soak`` runs the three occupancy cases whole (2,000 events each) and the
-readout soak runs, outside CI. On the data of one run of each, the three-orbit
+``make soak`` runs the six occupancy cases (time mode clear and set) whole,
+2,000 events each, and the readout soak runs, outside CI. On the data of one run of each, the three-orbit
 cases of ``make test`` hit exactly the same line, branch and cover points of
 the RTL and the checkers as the 2,000-event runs (2,495, 2,501 and 2,505 points
 at P = 6, 12 and 24), and every output word is compared in both.
@@ -537,6 +539,100 @@ checker, and every test that binds the checker runs it.
      - ``write_register_follows_store``, ``no_read_of_word_in_write_register``,
        ``no_payload_read_of_word_in_write_register``
      - ``abd_clu_checker``
+
+Time mode
+---------
+
+The time-mode cases run on ``tb_ctp`` like every other top-level case. The
+model draws each cell's ToA uniformly over 0 to 1023, so about one cell in a
+thousand has a ToA of 0 and stays untimed, and forms the time words of lanes 12
+to 15 with their index and fold. The testbench plays a time word as any TC word
+and compares every frame word, with the time valid bit and ``T``, on its cycle.
+``abd_ctp_time_checker`` is bound to ``abd_ctp`` and watches the ``unp_*`` and
+``acc_*`` buses and the output frames. It takes an event's time mode from the
+bank of its epoch at its first word on the ``unp_*`` bus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule or case
+     - checked by
+     - cover point
+   * - every output word on its fixed cycle in time mode, over 2,000 events from
+       empty to full (216 records per crossing) at P = 6, 12 and 24
+     - ``make soak`` (``soak-time_occupancy_p6``, ``_p12``, ``_p24``), and the
+       first three orbits of each in ``test-top-time_occupancy_p6``, ``_p12``,
+       ``_p24``
+     - ``cover_time_event_full``, ``cover_time_event_all_timed_cycle``,
+       ``cover_cluster_partly_timed``, ``cover_cluster_all_timed``,
+       ``cover_cluster_untimed_in_time_mode``, ``cover_time_record_valid``
+   * - a commit that sets time mode and one that clears it at P = 12 with
+       full events, so three events are in flight and old-epoch words wait in
+       the clu FIFO when the banks swap
+     - ``test-top-time_mode_change``
+     - ``cover_time_mode_set_in_flight``, ``cover_time_mode_clear_in_flight``,
+       ``cover_time_frame_after_clear_frame``,
+       ``cover_clear_frame_after_time_frame``
+   * - time lane 13 masked for an orbit, then record lane 7 masked while its
+       group stays timed by the index check, with the statistics of both lanes
+     - ``test-top-time_lane_mask``
+     - ``cover_time_lane_unusable``, ``cover_record_lane_unusable_group_timed``
+   * - time lane 12 down for 20 cycles from word 30 (alignment lost
+       mid-event), time lane 13 with a TC section of 40 words against 100 on its
+       record lanes, a CRC error and a header error on time lane 14, a word lost
+       on time lane 15 (word 30) and on time lane 13 (word 60), and a word lost
+       on record lane 4 (word 30), the lost words in full events at P = 12; the
+       time check, CRC, header and alignment counts are read
+     - ``test-top-time_lane_faults``
+     - ``cover_time_lane_lost``, ``cover_time_lane_crc_error``,
+       ``cover_time_check_failed``, ``cover_time_lane_unusable``
+   * - an APB reset and a core reset in time-mode traffic, each followed by an
+       access on its first cycle; ``TIME_MODE`` reads 1 after the APB reset and
+       0 after the core reset
+     - ``test-top-time_resets``
+     - ``cover_apb_reset_in_time_mode``, ``cover_core_reset_in_time_mode``
+   * - ``Et <= E`` for every cluster, ``E*t`` zero when ``Et`` is, and no time
+       sum in an event with ``TIME_MODE`` clear (``acc_*`` bus)
+     - ``a_timed_energy_within_energy``, ``a_time_sum_needs_timed_energy``,
+       ``a_no_time_sums_without_time_mode`` in every ``tb_ctp`` run
+     - ``cover_cluster_partly_timed``, ``cover_cluster_all_timed``
+   * - no nonzero ``unp_cell_toa`` in an event with ``TIME_MODE`` clear, a ToA
+       only on a valid cell, and no cell on the time lanes of a time-mode event
+     - ``a_no_toa_without_time_mode``, ``a_toa_only_on_cells``,
+       ``a_toa_zero_off_valid``, ``a_time_lanes_carry_no_cell``
+     - ``cover_time_event_all_timed_cycle``
+   * - no time valid bit and no ``T`` in the records of a frame whose header has
+       time mode clear, ``T`` zero without time valid, and ``T`` between 63 and
+       ``0xFFC1`` with it
+     - ``a_no_record_time_without_time_mode``,
+       ``a_record_time_needs_time_valid``, ``a_record_time_in_range``
+     - ``cover_time_record_valid``
+
+The time-mode findings of the design review are covered as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - finding
+     - covering test or run
+   * - 18, a ToA matched to its record only by word position
+     - ``test-top-time_lane_faults`` (words lost on time lanes 13 and 15 and on
+       record lane 4 inside full events, every word compared with the model,
+       ``LANE_STAT[13][7]`` and ``LANE_STAT[15][7]`` read) and
+       ``test-top-time_lane_mask`` (a masked record lane whose group stays
+       timed)
+   * - 19, the clu word FIFO does not hold the time lanes' words
+     - ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` (clusters whose cells
+       are all timed, ``cover_cluster_all_timed``) and
+       ``test-top-time_mode_change`` (time mode set and cleared with old-epoch
+       words in the FIFO)
+   * - 20, time mode carries fewer than 288 cells per crossing
+     - ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` and their soaks at
+       216 records per crossing, beside ``test-top-occupancy_p6``, ``_p12``,
+       ``_p24`` at 288
+   * - 21, the growth of the acc cluster store
+     - acc's synthesis and layout with the time sums, which this plan does not
+       run; the time sums through the banks are compared in every time-mode case
 
 Cover point results
 -------------------

@@ -1,5 +1,7 @@
 // Time-mode invariants of abd_ctp across unp, acc and the output frames.
 `include "abd_ctp_defs.vh"
+// The checker takes whole buses by name for the bind and reads a few fields of each.
+/* verilator lint_off UNUSEDSIGNAL */
 module abd_ctp_time_checker (
     input logic                                             clk,
     input logic                                             rst,
@@ -263,5 +265,6 @@ module abd_ctp_time_checker (
   cover property (@(posedge clk) disable iff (rst) unp_valid && unp_time_mode && !presetn);
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
 
 bind abd_ctp abd_ctp_time_checker u_abd_ctp_time_checker (.*);
