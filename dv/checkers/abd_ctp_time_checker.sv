@@ -155,6 +155,7 @@ module abd_ctp_time_checker (
   logic [`ABD_TIME_GROUPS-1:0] event_groups_timed;
   logic                        record_lane_unusable_timed;
   logic [      `ABD_LANES-1:0] time_lane_errors;
+  logic                        group_check_failed;
 
   always_comb begin
     for (int group = 0; group < `ABD_TIME_GROUPS; group++) begin
@@ -190,6 +191,16 @@ module abd_ctp_time_checker (
 
   assign time_lane_errors = unp_event_error_lanes & TIME_LANES;
 
+  always_comb begin
+    group_check_failed = 1'b0;
+    for (int lane = 0; lane < `ABD_RECORD_LANES_TIMED; lane++) begin
+      if (unp_event_error_lanes[lane] &&
+          time_lane_errors[`ABD_TIME_LANE_BASE+lane/`ABD_TIME_GROUP_LANES] &&
+          unp_event_usable[`ABD_TIME_LANE_BASE+lane/`ABD_TIME_GROUP_LANES])
+        group_check_failed = 1'b1;
+    end
+  end
+
   // COVER POINTS
   cover_time_event_full :
   cover property (@(posedge clk) disable iff (rst)
@@ -209,14 +220,14 @@ module abd_ctp_time_checker (
   cover property (@(posedge clk) disable iff (rst)
       acc_valid && acc_time_mode && (acc_lane_valid & ~lane_et_nonzero) != '0);
 
-  // A new-mode event enters unp while clusters of an old-mode event leave acc
+  // Words of a new-mode event on the unp bus while clusters of an old-mode event leave acc
   cover_time_mode_set_in_flight :
   cover property (@(posedge clk) disable iff (rst)
-      unp_valid && unp_first && word_time_mode && acc_valid && !acc_time_mode);
+      unp_valid && unp_time_mode && acc_valid && !acc_time_mode);
 
   cover_time_mode_clear_in_flight :
   cover property (@(posedge clk) disable iff (rst)
-      unp_valid && unp_first && !word_time_mode && acc_valid && acc_time_mode);
+      unp_valid && !unp_time_mode && acc_valid && acc_time_mode);
 
   cover_time_frame_after_clear_frame :
   cover property (@(posedge clk) disable iff (rst)
@@ -237,11 +248,12 @@ module abd_ctp_time_checker (
   ) && unp_event_flags[`ABD_FLAG_ALIGN] && time_lane_errors != '0 &&
       (unp_event_error_lanes & ~TIME_LANES) == '0);
 
-  // A failed pairing check sets the time lane in the error lanes and no flag
+  // A fault on a record lane that fails its group's fold check sets the group's time lane in
+  // the error lanes beside the record lane
   cover_time_check_failed :
   cover property (@(posedge clk) disable iff (rst) unp_event_valid && seq_time_mode(
       unp_event_seq
-  ) && unp_event_flags == '0 && (time_lane_errors & unp_event_usable) != '0);
+  ) && !unp_event_flags[`ABD_FLAG_ALIGN] && group_check_failed);
 
   cover_time_lane_crc_error :
   cover property (@(posedge clk) disable iff (rst) unp_event_valid && seq_time_mode(

@@ -603,7 +603,7 @@ module tb_ctp
     forever begin
       u_reader.next_event(seq, frame, cells, clustered, counted, ok);
       if (!ok) break;
-      u_scoreboard.events[seq] = '{frame, cells, clustered, counted};
+      u_scoreboard.events[frame] = '{seq, frame, cells, clustered, counted};
     end
     last_expected = u_scoreboard.expected.size() > 0 ?
         u_scoreboard.expected[$].cycle : 0;

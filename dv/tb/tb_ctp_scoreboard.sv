@@ -7,6 +7,7 @@ module tb_ctp_scoreboard
   localparam int SHOWN_MAX = 6;
 
   typedef struct {
+    int seq;
     int frame;
     int cells;
     int clustered;
@@ -14,7 +15,7 @@ module tb_ctp_scoreboard
   } event_t;
 
   word_t expected[$];
-  event_t events[int];  // model bookkeeping by seq
+  event_t events[int];  // model bookkeeping by frame header cycle, since seq restarts at a reset
   int frame_latency[$];  // per observed frame, -1 when its crossing was not seen
   int frame_epoch[$];
   int frame_cycle[$];
@@ -125,12 +126,12 @@ module tb_ctp_scoreboard
       if (received == slots && balance != total && balance_errors++ < SHOWN_MAX)
         $display("frame seq %0d at cycle %0d: energy balance 0x%08h, input total 0x%08h", seq,
                  observed[index].cycle, balance, total);
-      if (events.exists(seq)) begin
-        event_t model = events[seq];
+      if (events.exists(observed[index].cycle)) begin
+        event_t model = events[observed[index].cycle];
         if ((model.clustered != model.counted || model.counted > model.cells ||
              sent_cells > model.counted) && cell_errors++ < SHOWN_MAX)
-          $display("frame seq %0d: %0d cells, %0d clustered, %0d in clusters, %0d sent", seq,
-                   model.cells, model.clustered, model.counted, sent_cells);
+          $display("frame seq %0d (model seq %0d): %0d cells, %0d clustered, %0d in clusters, %0d sent",
+                   seq, model.seq, model.cells, model.clustered, model.counted, sent_cells);
       end
       index++;
     end
