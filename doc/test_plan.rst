@@ -567,8 +567,9 @@ bank of its epoch at its first word on the ``unp_*`` bus.
        ``cover_cluster_partly_timed``, ``cover_cluster_all_timed``,
        ``cover_cluster_untimed_in_time_mode``, ``cover_time_record_valid``
    * - a commit that sets time mode and one that clears it at P = 12 with
-       full events, so three events are in flight and old-epoch words wait in
-       the clu FIFO when the banks swap
+       full events and an orbit of 86 whole slots (1,032 crossings), so three
+       events are in flight, old-epoch words wait in the clu FIFO when the banks
+       swap and the first new-epoch words follow the last old ones at once
      - ``test-top-time_mode_change``
      - ``cover_time_mode_set_in_flight``, ``cover_time_mode_clear_in_flight``,
        ``cover_time_frame_after_clear_frame``,
@@ -585,7 +586,7 @@ bank of its epoch at its first word on the ``unp_*`` bus.
        time check, CRC, header and alignment counts are read
      - ``test-top-time_lane_faults``
      - ``cover_time_lane_lost``, ``cover_time_lane_crc_error``,
-       ``cover_time_check_failed``, ``cover_time_lane_unusable``
+       ``cover_record_fault_fails_group``, ``cover_time_lane_unusable``
    * - an APB reset and a core reset in time-mode traffic, each followed by an
        access on its first cycle; ``TIME_MODE`` reads 1 after the APB reset and
        0 after the core reset

@@ -220,14 +220,14 @@ module abd_ctp_time_checker (
   cover property (@(posedge clk) disable iff (rst)
       acc_valid && acc_time_mode && (acc_lane_valid & ~lane_et_nonzero) != '0);
 
-  // Words of a new-mode event on the unp bus while clusters of an old-mode event leave acc
+  // Words of a new-mode event on the unp bus while records of an old-mode frame leave the chip
   cover_time_mode_set_in_flight :
   cover property (@(posedge clk) disable iff (rst)
-      unp_valid && unp_time_mode && acc_valid && !acc_time_mode);
+      unp_valid && unp_time_mode && record_word && !frame_time_mode_reg);
 
   cover_time_mode_clear_in_flight :
   cover property (@(posedge clk) disable iff (rst)
-      unp_valid && !unp_time_mode && acc_valid && acc_time_mode);
+      unp_valid && !unp_time_mode && record_word && frame_time_mode_reg);
 
   cover_time_frame_after_clear_frame :
   cover property (@(posedge clk) disable iff (rst)
@@ -250,10 +250,10 @@ module abd_ctp_time_checker (
 
   // A fault on a record lane that fails its group's fold check sets the group's time lane in
   // the error lanes beside the record lane
-  cover_time_check_failed :
+  cover_record_fault_fails_group :
   cover property (@(posedge clk) disable iff (rst) unp_event_valid && seq_time_mode(
       unp_event_seq
-  ) && !unp_event_flags[`ABD_FLAG_ALIGN] && group_check_failed);
+  ) && group_check_failed);
 
   cover_time_lane_crc_error :
   cover property (@(posedge clk) disable iff (rst) unp_event_valid && seq_time_mode(
