@@ -23,19 +23,27 @@ ADDR_LAYER = 0x100
 ADDR_TYPE = 0x140
 ADDR_ROW = 0x180
 ADDR_LANE_STAT = 0x200
+STAT_DROPPED = 5
+STAT_TIME_CHECK = 7
+
+# Time mode: group g is record lanes 3g to 3g+2 with time lane 12+g
+TIME_GROUPS = 4
+TIME_BASE = 12
+TOA_WIDTH = 10
 
 STIM_FIELDS = [
     ("rst", 1), ("valid", 1), ("word", 8), ("first", 1), ("last", 1), ("seq", 16), ("epoch", 1),
     ("p", 5), ("bunch", 12), ("orbit", 32), ("data", 1024), ("usable", 16), ("tc", 16),
     ("tower", 16), ("tc_max", 8), ("header_error", 16), ("crc_error", 16), ("align_error", 16),
     ("cfg_valid", 1), ("cfg_write", 1), ("cfg_addr", 14), ("cfg_wdata", 32), ("cfg_bank", 1),
-    ("cfg_copy", 1), ("stat_clear", 1), ("scalars0", 134), ("scalars1", 134),
+    ("cfg_copy", 1), ("stat_clear", 1), ("scalars0", 135), ("scalars1", 135),
 ]
 
 EXPECT_FIELDS = [
     ("check", 1), ("misaligned", 16), ("valid", 1), ("word", 8), ("first", 1), ("last", 1),
     ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1), ("open_row", 7), ("open_next", 7),
-    ("pair", 6), ("cell_valid", 32), ("cell", 32 * 54), ("tower_valid", 32),
+    ("pair", 6), ("cell_valid", 32), ("cell", 32 * 54), ("cell_toa", 32 * TOA_WIDTH),
+    ("tower_valid", 32),
     ("tower_index", 32 * 11), ("tower_energy", 32 * 16), ("event_valid", 1), ("event_seq", 16),
     ("event_epoch", 1), ("event_p", 5), ("event_bunch", 12), ("event_orbit", 32),
     ("event_total", 32), ("event_flags", 10), ("event_usable", 16), ("event_error_lanes", 16),
@@ -57,7 +65,22 @@ def scalar_vector(cfg):
     return (cfg.p | cfg.latency << 5 | cfg.out_count << 12 | cfg.lane_mask << 20
             | cfg.orbit_length << 36 | cfg.l1a_latency << 48 | cfg.throttle_depth << 58
             | cfg.rows << 62 | cfg.phi_bins << 69 | cfg.seed_threshold << 77
-            | cfg.out_threshold << 99 | cfg.tree_count << 128)
+            | cfg.out_threshold << 99 | cfg.tree_count << 128 | time_mode(cfg) << 134)
+
+
+def time_mode(cfg):
+    return getattr(cfg, "time_mode", 0)
+
+
+def parity_fold(words):
+    """Bit 0: XOR of the even-numbered bits of the words, bit 1: of the odd-numbered bits."""
+    even = 0
+    odd = 0
+    for word in words:
+        for bit in range(0, 64, 2):
+            even ^= (word >> bit) & 1
+            odd ^= (word >> (bit + 1)) & 1
+    return odd << 1 | even
 
 
 def tc_record(row, phi, layer, kind, energy):
@@ -210,6 +233,46 @@ def random_cells(rng, rows, per_row, phi_bins=192, bad_layer=0.0):
     return cells
 
 
+# TIME LANES
+def time_config(cfg, on, lane_mask=None):
+    changed = cfg.copy()
+    changed.time_mode = on
+    if lane_mask is not None:
+        changed.lane_mask = lane_mask
+    return changed
+
+
+def add_time_lanes(event, rng, groups, counts=None, zero=0.2):
+    """Fills the time lanes of the groups with ToA words for their record lanes' words 1 to T,
+    T being the record lanes' T unless counts gives the time lane its own."""
+    counts = counts or {}
+    record_t = event.tc_max
+    for group in groups:
+        lane = TIME_BASE + group
+        count = counts.get(group, record_t)
+        for word in range(1, count + 1):
+            toas = [0 if rng.random() < zero else rng.randrange(1, 1024) for _ in range(6)]
+            time_word = sum(toa << (TOA_WIDTH * field) for field, toa in enumerate(toas))
+            fold = parity_fold(event.data[word][3 * group + member] for member in range(3))
+            event.data[word][lane] = time_word | (word % 4) << 60 | fold << 62
+            event.tc[word] |= 1 << lane
+        for word in range(event.length()):
+            event.usable[word] |= 1 << lane
+        event.tc_max = max(event.tc_max, count)
+    return event
+
+
+def add_time_tower(event, lane, tower, energy):
+    """A tower partial on a time lane's first word after its TC section."""
+    word = max(index for index in range(event.length()) if event.tc[index] >> lane & 1) + 1
+    slot = (tower // 16) % 2
+    filler = tower_record(0, 0, 0)
+    pair = [filler, filler]
+    pair[slot] = tower_record(tower, energy)
+    event.data[word][lane] = pair[1] << 32 | pair[0]
+    event.tower[word] |= 1 << lane
+
+
 # MODEL OF THE UNPACKER AT THE LINK BUS
 class EventState:
     pass
@@ -226,6 +289,8 @@ class Model:
         self.scalars = [Config(), Config()]
         self.dropped = [0] * LANES
         self.pending_drops = [0] * LANES
+        self.time_checks = [0] * TIME_GROUPS
+        self.pending_checks = [0] * TIME_GROUPS
         self.state = None
 
     def out(self, cycle):
@@ -252,7 +317,8 @@ class Model:
             answer["cfg_hit"] = int(hit)
             answer["cfg_rdata"] = data if hit and not stim["cfg_write"] else 0
 
-        drops = self.word(cycle, stim) if stim["valid"] else [0] * LANES
+        drops, checks = self.word(cycle, stim) if stim["valid"] else ([0] * LANES,
+                                                                       [0] * TIME_GROUPS)
 
         # Counters take the increments of the previous word; a clear wins
         for lane in range(LANES):
@@ -261,6 +327,13 @@ class Model:
             else:
                 self.dropped[lane] = min(self.dropped[lane] + self.pending_drops[lane], 0xFFFFFFFF)
         self.pending_drops = drops
+        for group in range(TIME_GROUPS):
+            if stim["stat_clear"]:
+                self.time_checks[group] = 0
+            else:
+                self.time_checks[group] = min(self.time_checks[group] + self.pending_checks[group],
+                                              0xFFFFFFFF)
+        self.pending_checks = checks
 
         if stim["cfg_copy"]:
             bank = stim["cfg_bank"]
@@ -277,8 +350,11 @@ class Model:
             return True, table.type_weight[addr - ADDR_TYPE]
         if ADDR_ROW <= addr < ADDR_ROW + 64:
             return True, table.prescale[addr - ADDR_ROW]
-        if ADDR_LANE_STAT <= addr < ADDR_LANE_STAT + 8 * LANES and addr % 8 == 5:
+        if ADDR_LANE_STAT <= addr < ADDR_LANE_STAT + 8 * LANES and addr % 8 == STAT_DROPPED:
             return True, self.dropped[(addr - ADDR_LANE_STAT) // 8]
+        if ADDR_LANE_STAT <= addr < ADDR_LANE_STAT + 8 * LANES and addr % 8 == STAT_TIME_CHECK:
+            lane = (addr - ADDR_LANE_STAT) // 8
+            return True, self.time_checks[lane - TIME_BASE] if lane >= TIME_BASE else 0
         return False, 0
 
     def cfg_write(self, addr, bank, data):
@@ -307,6 +383,8 @@ class Model:
             state.drop_lanes = 0
             state.misaligned = 0
             state.total = 0
+            state.failed = [False] * TIME_GROUPS
+            state.time_errors = 0
             self.state = state
         state = self.state
 
@@ -317,9 +395,33 @@ class Model:
 
         data = stim["data"]
         lanes_word = [(data >> (64 * lane)) & ((1 << 64) - 1) for lane in range(LANES)]
-        voting = [lane for lane in range(LANES)
-                  if stim["usable"] >> lane & 1 and stim["tc"] >> lane & 1
-                  and not state.mask >> lane & 1]
+        # A lane is usable on this word when lnk says so and the vote has not masked it
+        usable_now = [lane for lane in range(LANES)
+                      if stim["usable"] >> lane & 1 and not state.mask >> lane & 1]
+        in_tc = [lane for lane in usable_now if stim["tc"] >> lane & 1]
+        time_on = time_mode(self.scalars[epoch])
+        time_lanes = range(TIME_BASE, TIME_BASE + TIME_GROUPS) if time_on else []
+        voting = [lane for lane in in_tc if lane not in time_lanes]
+
+        # Pairing check and timed groups
+        checks = [0] * TIME_GROUPS
+        timed_groups = []
+        for group in range(TIME_GROUPS if time_on else 0):
+            time_lane = TIME_BASE + group
+            if time_lane not in in_tc:
+                continue
+            time_word = lanes_word[time_lane]
+            members = [3 * group + member for member in range(3)]
+            passed = (time_word >> 60) & 3 == stim["word"] % 4
+            if all(member in usable_now for member in members):
+                fold = parity_fold(lanes_word[member] for member in members)
+                passed = passed and (time_word >> 62) & 3 == fold
+            if not passed and not state.failed[group]:
+                state.failed[group] = True
+                checks[group] = 1
+                state.time_errors |= 1 << time_lane
+            if not state.failed[group]:
+                timed_groups.append(group)
         towering = [lane for lane in range(LANES)
                     if stim["usable"] >> lane & 1 and stim["tower"] >> lane & 1
                     and not state.mask >> lane & 1]
@@ -327,9 +429,10 @@ class Model:
 
         open_before = state.open_row
         out.update(valid=1, word=stim["word"], first=first, last=stim["last"], seq=stim["seq"],
-                   epoch=epoch, open_row=open_before, tc=int(bool(voting)))
+                   epoch=epoch, open_row=open_before, tc=int(bool(in_tc)))
         cell_valid = 0
         cell_bits = 0
+        cell_toa = 0
         misaligned = 0
         if voting:
             step = vote(open_before, records)
@@ -348,6 +451,11 @@ class Model:
                                      | cell.H << 36 | cell.region << 52)
                             cell_bits |= value << (54 * index)
                             state.total += cell.E
+                            group = lane // 3
+                            if group in timed_groups:
+                                field = 2 * (lane - 3 * group) + slot
+                                toa = (lanes_word[TIME_BASE + group] >> (TOA_WIDTH * field)) & 0x3FF
+                                cell_toa |= toa << (TOA_WIDTH * index)
                         else:
                             drops[lane] += 1
                 if lane in step.disagree:
@@ -355,6 +463,9 @@ class Model:
                     if state.disagreements[lane] == DISAGREE_LIMIT:
                         misaligned |= 1 << lane
         else:
+            # A time lane alone in its TC section makes a TC cycle with no voting lane
+            if in_tc:
+                out["pair"] = open_before
             open_after = open_before
         if stim["word"] == state.t_max:
             open_after = ROW_CLOSED
@@ -363,6 +474,7 @@ class Model:
         out["open_next"] = open_after
         out["cell_valid"] = cell_valid
         out["cell"] = cell_bits
+        out["cell_toa"] = cell_toa
 
         tower_valid = 0
         tower_index = 0
@@ -407,9 +519,10 @@ class Model:
                        event_total=state.total, event_flags=flags,
                        event_usable=state.usable0,
                        event_error_lanes=(state.header | stim["crc_error"] | stim["align_error"]
-                                          | state.misaligned | state.drop_lanes))
+                                          | state.misaligned | state.drop_lanes
+                                          | state.time_errors))
         self.last_misaligned = misaligned
-        return drops
+        return drops, checks
 
 
 # TEST SEQUENCE
@@ -720,6 +833,130 @@ def main():
     bench.idle(32)
     cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 10))
     bench.run_event(bench.new_event(p=6, epoch=1, usable=all_lanes, cells=cells))
+    bench.idle(12)
+
+    # TIME MODE
+    # Epoch 0 runs in time mode from here on, epoch 1 keeps it clear
+    record_lanes = 0x0FFF
+    bench.scalars[0] = time_config(bench.scalars[0], 1, all_lanes)
+    bench.scalars[1] = time_config(Config(), 0)
+    all_groups = range(TIME_GROUPS)
+
+    def time_event(cells, p=6, usable=record_lanes, groups=all_groups, counts=None, zero=0.2,
+                   epoch=0, **kwargs):
+        event = bench.new_event(p=p, epoch=epoch, usable=usable, cells=cells, **kwargs)
+        return add_time_lanes(event, rng, groups, counts, zero)
+
+    def time_reads(delay):
+        for group in all_groups:
+            bench.cfg(delay + group, cfg_valid=1,
+                      cfg_addr=ADDR_LANE_STAT + 8 * (TIME_BASE + group) + STAT_TIME_CHECK)
+        bench.cfg(delay + 4, cfg_valid=1, cfg_addr=ADDR_LANE_STAT + 8 * 2 + STAT_TIME_CHECK)
+
+    # Full record lanes, timed and untimed cells, 24 records per cycle, a tower on a time lane
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(8, 12))
+    event = time_event(cells)
+    add_time_tower(event, 13, 13 + 16 * 5, 777)
+    bench.run_event(event)
+
+    # A word lost on time lane 13 fails the index check from word 10
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(6, 10))
+    event = time_event(cells, zero=0.0)
+    for word in range(10, event.tc_max):
+        event.data[word][13] = event.data[word + 1][13]
+    bench.run_event(event)
+
+    # A wrong fold on time lane 14 at word 7, and a word lost on record lane 1 in group 0
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(6, 10))
+    event = time_event(cells, zero=0.0)
+    event.data[7][14] ^= 1 << 62
+    for word in range(event.tc_max, 12, -1):
+        event.data[word][1] = event.data[word - 1][1]
+    time_reads(40)
+    bench.run_event(event)
+
+    # Record lane 4 inactive and record lane 7 lost at word 15: the fold check stops in their
+    # groups, so wrong folds there fail nothing and the index check keeps the groups timed
+    bench.scalars[0] = time_config(bench.scalars[0], 1, all_lanes & ~(1 << 4))
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    event = time_event(cells, usable=record_lanes & ~(1 << 4))
+    for word in range(1, event.tc_max + 1):
+        event.data[word][13] ^= 1 << 63
+        if word >= 15:
+            event.data[word][14] ^= 1 << 62
+    lose_lane(event, 7, 15)
+    bench.run_event(event)
+
+    # Time lane 15 inactive: its group is untimed and its wrong index words count nothing
+    bench.scalars[0] = time_config(bench.scalars[0], 1, all_lanes & ~(1 << 15))
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    event = time_event(cells, groups=[0, 1, 2])
+    for word in range(1, event.tc_max + 1):
+        event.data[word][15] = rng.getrandbits(64)
+    time_reads(30)
+    bench.run_event(event)
+    bench.scalars[0] = time_config(bench.scalars[0], 1, all_lanes)
+
+    # Time lane 12 ends its TC section at word 10, time lane 13 runs 3 words past its record
+    # lanes (TC cycles with no voting lane, folds over their tower and idle words), and time
+    # lane 14 is lost at word 20
+    cells = random_cells(rng, range(40), lambda row: rng.randrange(4, 8))
+    event = bench.new_event(p=8, usable=record_lanes, cells=cells)
+    record_t = event.tc_max
+    add_time_lanes(event, rng, all_groups, {0: 10, 1: record_t + 3})
+    lose_lane(event, 14, 20)
+    bench.run_event(event)
+
+    # Only a time lane inside its TC section on one cycle, with no cells at all
+    event = time_event([], tc_words=0, groups=[2], counts={2: 4})
+    bench.run_event(event)
+
+    # TIME_MODE clear on epoch 1 right behind a time-mode event, with time words on lanes 12 to 15
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    bench.run_event(time_event(cells))
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    event = bench.new_event(p=6, epoch=1, usable=all_lanes, cells=cells)
+    bench.run_event(event)
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    bench.run_event(time_event(cells))
+    time_reads(20)
+    bench.idle(10)
+
+    # Random time-mode events with lost words on any lane, some back to back with epoch 1
+    for index in range(8):
+        epoch = 1 if index % 4 == 3 else 0
+        usable = record_lanes if epoch == 0 else all_lanes
+        cells = random_cells(rng, sorted(rng.sample(range(64), rng.randrange(8, 64))),
+                             lambda row: rng.randrange(0, 8))
+        p = rng.choice([6, 7, 9])
+        budget = 2 * bin(usable).count("1") * (9 * p - 3) // 3
+        cells = cells[:budget]
+        if epoch == 0:
+            event = time_event(cells, p=p, zero=rng.random() * 0.5)
+        else:
+            event = bench.new_event(p=p, epoch=1, usable=usable, cells=cells)
+        if rng.random() < 0.7 and event.tc_max > 8:
+            lane = rng.randrange(LANES)
+            start = rng.randrange(2, event.tc_max)
+            for word in range(start, event.tc_max):
+                event.data[word][lane] = event.data[word + 1][lane]
+        if rng.random() < 0.3:
+            event.data[rng.randrange(1, max(2, event.tc_max))][TIME_BASE + rng.randrange(4)] ^= \
+                1 << rng.randrange(60, 64)
+        bench.run_event(event)
+    time_reads(2)
+    bench.idle(8)
+
+    # Statistics clear, then the counters read zero and count again
+    bench.cfg(0, stat_clear=1)
+    time_reads(2)
+    bench.idle(8)
+    cells = random_cells(rng, range(64), lambda row: rng.randrange(4, 8))
+    event = time_event(cells, zero=0.0)
+    event.data[5][15] ^= 1 << 60
+    event.data[9][15] ^= 1 << 61
+    bench.run_event(event)
+    time_reads(2)
     bench.idle(12)
 
     os.makedirs(path, exist_ok=True)
