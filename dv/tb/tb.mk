@@ -29,7 +29,7 @@ TOP_CASES += lane_mask out_threshold zero_energy rdo_reset_busy smoke
 TOP_CASES += apb_pclk_equal apb_pclk_div32
 TOP_CASES += time_occupancy_p12 time_occupancy_p24 time_occupancy_p6 time_mode_change \
   time_lane_faults time_lane_mask time_resets
-TOP_LATENCY_CASES := latency_p6 latency_p12
+TOP_LATENCY_CASES := latency_p6 latency_p12 time_latency_p6 time_latency_p12
 
 # The occupancy cases, with time mode clear and set, hold 2,000 events each and run whole as soaks
 # outside CI (make soak). make test runs them over their first 3,100 crossings, which is three
