@@ -7,6 +7,16 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Limits of the sign-off
 ----------------------
 
+- The time mode's sign-off outside CI is not complete. ``make synth UNIT=<unit>`` met 360 MHz at
+  WC for unp, clu, acc, prp, out and rdo on its RTL (``syn/README.rst``, Units), but these were
+  not run on it: ``make pnr`` of acc (with its 32 added macros), prp, unp, clu, out and rdo's
+  register file; ``make gate-reset`` of those unit netlists; the joined chip (``make synth
+  SYN_REPAIR=0``); and the whole-chip netlist case (``make gate-smoke-split``) with a time-mode
+  event in its case. The layout and gate rows of those units in ``syn/README.rst`` and
+  ``dv/gate/README.rst`` are of the release RTL. The layouts take 0.5 to 2.5 hours each, one at a
+  time, and the split netlist case about 3.3 hours of library builds. prp's reduced layout size
+  now carries the time path as well, so its cell count will be larger than the release figure.
+
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
   either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu, acc and out (at their layout
   sizes), hst's slice modules, merge, smoothing window and row engine, and
@@ -78,6 +88,24 @@ branches and the exclusions are in ``doc/test_plan.rst``.
 
 Deviations and weaknesses
 -------------------------
+
+- In time mode a word lost or repeated on a record lane is found only by the two-bit fold, which
+  a slipped word still matches with probability 1/4 on each word, and never where the slipped
+  words are equal (idle words past the TC section). The records between the loss and the first
+  failed fold keep the ToA of the time words they were read with. The specification states this.
+- clu selects the layout of a stored word by the time mode of its epoch's bank at the write and
+  again at the release. This relies on the rule that a bank keeps its values until the last
+  frame of its epoch has ended; clu does not check it itself.
+- ``test-bdt`` never sends a record with time valid or a nonzero ``T``, so bdt's pass-through of
+  those bits is checked only by the whole-chip time-mode cases.
+- The whole-chip mode-change case does not observe directly that old-epoch words sit in the clu
+  FIFO when the new time mode takes effect. Its cover points see new-mode words on the ``unp_*``
+  bus while an old-mode frame's records are still leaving the chip, and ``test-clu`` has both
+  layouts in its FIFO at once.
+- ``make test-clu SEED=2`` fails at time 1 in the ``abd_ram_1r1w`` checker
+  (``write_address_in_range``): under reset the wrapper's registered write valid and address
+  start random, and that checker has no reset disable. CI runs seed 1; release 1.0 fails the
+  same way.
 
 - L_MIN is 115 (``ABD_LATENCY_MIN``). ``make test-latency`` found 114 failing
   at P = 12 with the constant still at 106, and at P = 6 every value down to the

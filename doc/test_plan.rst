@@ -80,7 +80,8 @@ Tests
    * - ``test-top-directed-<name>``
      - ``tb_ctp`` on ``top_directed`` with one lane fault selected by name
    * - ``test-latency``
-     - the smallest passing L by bisection on the two latency cases
+     - the smallest passing L by bisection on the two latency cases, and on
+       the same cases with time mode set (``top_time_latency_p6``, ``_p12``)
    * - ``make formal``
      - the readout proofs at reduced sizes and the APB handshake proofs, as
        listed in the interface specification (readout proofs, APB transfers)

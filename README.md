@@ -49,17 +49,31 @@ last input word. The RTL is Verilog-2005 for ASAP7 at 360 MHz (nine cycles per
   the queue and the copy backlog exactly.
 - APB register file with shadow and active banks, commit at an orbit boundary
   with the transition gap, and the two-domain reset protocol.
+- Time mode (`TIME_MODE`, off by default): lanes 12 to 15 carry the front end's
+  10-bit time of arrival for lanes 0 to 11, checked word by word against its
+  records, and every cluster gets its energy-weighted time `T` (u10.6) and a
+  time-valid bit. In time mode the chip carries 216 records per crossing, not
+  288, because a record with its time needs 42 bits and 16 lanes carry 9,216
+  bits per crossing. This is a limit of the mode; with time mode clear the chip
+  carries 288 records per crossing exactly as in release 1.0.
 
 The specification is `doc/interface.rst`; design notes are in
 `doc/architecture.rst` and the review findings in `doc/design_review.rst`.
 Software sees the registers through `include/abd_ctp_regs.h`. Everything that
 is not built, missed or weak is listed in `doc/known_issues.rst`.
 
-## Status: release 1.0
+## Status: release 1.0 and the time mode
 
-This is release 1.0. Every feature of the requirements is built and runs at the top level, and
-`make lint`, `test`, `elab`, `coverage`, `formal` and `mutants` run in CI (`.ci/run`). The checks
-of a release outside CI passed on main's RTL:
+Release 1.0 was declared on commit c98aff0. Every feature of the requirements is built and runs at
+the top level, and `make lint`, `test`, `elab`, `coverage`, `formal` and `mutants` run in CI
+(`.ci/run`). Since then the time mode has been added, and lnk takes a vote pulse on the cycle of a
+deferred header error, as the specification says. With `TIME_MODE` clear every release 1.0 test
+passes unchanged. The time mode is built in unp, clu, acc, prp, out and rdo's register file and
+tested at the top level against the model, but its sign-off outside CI is not complete: the
+layouts of the six units it changes, the whole-chip netlist case and the joined chip's synthesis
+have not been run on its RTL (`doc/known_issues.rst`). The checks of a release outside CI passed
+on the release RTL, and where a unit changed since, its row in `syn/README.rst` says which run is
+of which RTL:
 
 - `make pnr` routed every unit at its layout size and every part of hst and rdo, with every net
   routed, no DRC violation and no negative setup or hold slack at WC and BC. Blocks above 40,000
@@ -67,13 +81,14 @@ of a release outside CI passed on main's RTL:
   row there names its commit. Where that is not main's, the unit's RTL is unchanged since, or
   differs only by input ports that drove nothing, with the same netlist at the layout size (bdt's
   proved equal by Yosys).
-- `make synth UNIT=<unit>`: each of the twelve units meets 360 MHz at WC alone at full size.
+- `make synth UNIT=<unit>`: each of the twelve units meets 360 MHz at WC alone at full size, the
+  six that the time mode changes also on its RTL.
 - `make gate-reset GATE_UNIT=<unit>`: every unit netlist leaves reset from X in Icarus with every
   control output known.
 - `make gate-smoke-split`: the synthesized netlist of the whole chip passes the smoke case word
   for word against the model.
 
-The joined chip of main's RTL meets 360 MHz at the slow corner before placement without
+The joined chip of the release RTL (commit 9bf5669) meets 360 MHz at the slow corner before placement without
 `repair_design` (`make synth SYN_REPAIR=0`). The run with the repair did not end within its
 90-minute limit on the 5.7 million cells, so the chip has no repaired figure, and it has no figure
 after placement.
@@ -96,10 +111,11 @@ produced it, and the last column gives the requirement or goal it is held agains
 
 | figure | make target | result | target |
 |---|---|---|---|
-| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 (main's RTL) with the same figures | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
-| smallest L with every word matching | `make test-latency` | L_MIN = 115 (`ABD_LATENCY_MIN`): at P = 12, 114 failed while the chip's floor was still 106, and at P = 6 every value down to 106 passed; with the floor at 115 a smaller L is refused, so the runs on commits 96ceec5 and a418ca6 give 115 at both P | at most 126 |
+| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 with the same figures; in time mode (soak-time_occupancy_p6, _p12, _p24, 216 records per crossing at full occupancy) 2,008, 2,004 and 2,001 frames at L = 126, 120 and 126, every output word matching, on the time-mode RTL of commit fcbb934 | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
+| smallest L with every word matching | `make test-latency` | L_MIN = 115 (`ABD_LATENCY_MIN`): at P = 12, 114 failed while the chip's floor was still 106, and at P = 6 every value down to 106 passed; with the floor at 115 a smaller L is refused, so the runs on commits 96ceec5 and a418ca6 give 115 at both P; the same two cases with time mode set give 115 at both P on commit 07f9da6, where 114 is refused | at most 126 |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB | 1 LSB |
 | widths against double precision | `make test-prp` | worst error 1 LSB | 2 LSB |
+| cluster time `T` against double precision | `make test-prp` | worst error 1 LSB over the edge clusters and 20,000 random clusters (20,085 in all) | 1 LSB |
 | worst clu FIFO occupancy | `make test-clu` | 51 of 96 words | no cell lost |
 | readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 23 readout cases, with no lost, duplicated, refused or overflow record where the sender obeys throttle | every word and the throttle of every crossing |
 | throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5, and `make soak-readout` passed again on a418ca6 and on d85a5f4, main's RTL, with 1,548, 584 and 245 L1As held back by throttle; `make throttle-duty` was not run again); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
@@ -108,10 +124,10 @@ produced it, and the last column gives the requirement or goal it is held agains
 | deliberate test bugs | `make mutants` | 40 rows; 36 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
 | line, branch and cover point coverage | `make coverage` | lines 99.79% (3,889 of 3,897; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,060 of 2,063, each RTL branch counted once; lcov's count per instance 97.13%), 72 of 72 cover points, on commit 4d892bc (the same on a1af997) | 90%, every cover point |
 | full-chip synthesis and timing | `make synth SYN_REPAIR=0` | 5,708,941 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit on commit cc6d0f6 and not made again); only reset crosses kept modules with more than 64 loads; main's RTL (commit 9bf5669), see `syn/README.rst` | 360 MHz at the slow corner |
-| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on main's RTL (commit 9bf5669); lnk again on commit 27101b9 after its lane change, +483.1 ps and 264,428 cells; see `syn/README.rst` | 360 MHz at WC |
-| layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 56,291 cells, worst setup +344.1 ps at WC in out, worst hold +1.0 ps at BC in prp), out with its inputs timed from 410 ps, the smallest leaf of its own tree; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. hst's row engine (`PHI_BINS 13 RECORDS_PER_CYCLE 2`, setup +592.5 ps at WC) and rdo's readout part (`DERAND_WORDS 2048`, setup +200.3 ps at WC, inputs timed from 450 ps) routed too. lnk laid out again on commit 27101b9 after its lane change (setup +656.4 ps at WC, hold +23.2 ps at BC); `syn/README.rst` gives the commit of every row | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
-| netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of main's RTL (commit 9bf5669; hst: 14.4 GiB in Icarus, alone on the machine), and for lnk's netlist of commit 27101b9, which also passes the smoke case alone in the RTL chip (`make gate-smoke GATE_SMOKE_UNITS=lnk`); see `dv/gate/README.rst` | every control output known |
-| synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the twelve unit netlists and the glue netlist of main's RTL, each unit built as a library of its own (11,446 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case word for word: 476 words in 28 frames and six readout packets of 446 words; two-state Verilator from random initial values, no bound checkers and no cell delays; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
+| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on commit 9bf5669; lnk again on commit 27101b9 after its lane change, +483.1 ps and 264,428 cells; unp, clu, acc, prp, out and rdo again on the time-mode RTL, from +320.7 ps (acc, 1,527,017 cells with 320 macros) to +1,344.2 ps (prp); see `syn/README.rst` | 360 MHz at WC |
+| layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 56,291 cells, worst setup +344.1 ps at WC in out, worst hold +1.0 ps at BC in prp), out with its inputs timed from 410 ps, the smallest leaf of its own tree; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. hst's row engine (`PHI_BINS 13 RECORDS_PER_CYCLE 2`, setup +592.5 ps at WC) and rdo's readout part (`DERAND_WORDS 2048`, setup +200.3 ps at WC, inputs timed from 450 ps) routed too. lnk laid out again on commit 27101b9 after its lane change (setup +656.4 ps at WC, hold +23.2 ps at BC); `syn/README.rst` gives the commit of every row. unp, clu, acc, prp, out and rdo's register file have not been laid out on the time-mode RTL, so their rows are of the release RTL | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
+| netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of main's RTL (commit 9bf5669; hst: 14.4 GiB in Icarus, alone on the machine), and for lnk's netlist of commit 27101b9, which also passes the smoke case alone in the RTL chip (`make gate-smoke GATE_SMOKE_UNITS=lnk`); the netlists of the six units that the time mode changes were not checked again; see `dv/gate/README.rst` | every control output known |
+| synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the twelve unit netlists and the glue netlist of main's RTL, each unit built as a library of its own (11,446 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case word for word: 476 words in 28 frames and six readout packets of 446 words; two-state Verilator from random initial values, no bound checkers and no cell delays; not run again on the time-mode RTL; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
 | CI wall time | `.ci/run` (`make lint test elab formal mutants`, then `make coverage`) | 818 s from a clean clone of commit 4d892bc with an empty HOME, alone on the machine, lcov installed by the run, every target passing (92 tests); 1,829 s on commit a1af997, held to four cores beside two layout routes and gate-level library builds | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
