@@ -22,6 +22,8 @@ module abd_unp_checker #(
     input logic [LANES/4-1:0] time_fail,
     input logic [LANES/4-1:0] time_failed,
     input logic time_first,
+    input logic [LANES/4-1:0] time_lane_checked,
+    input logic [LANES/4-1:0] time_timed,
     input logic [2*LANES-1:0] m_unp_tower_valid,
     input logic m_unp_event_valid,
     input logic event_dropped,
@@ -99,6 +101,13 @@ module abd_unp_checker #(
         time_fail[group] |-> time_first || !time_failed[group]);
   end
 
+  // A group is timed only on a word whose time lane was checked in the stage before
+  for (genvar group = 0; group < LANES / 4; group++) begin : g_timed
+    timed_after_check :
+    assert property (@(posedge clk) disable iff (rst)
+        time_timed[group] |-> $past(time_lane_checked[group]));
+  end
+
   // Misalignment is reported once per lane per event
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     misaligned_once :
@@ -161,6 +170,8 @@ bind abd_unp abd_unp_checker #(
     .time_fail(time_fail),
     .time_failed(u_time.failed_reg),
     .time_first(u_time.first1_reg),
+    .time_lane_checked(u_time.time_lane1_reg),
+    .time_timed(u_time.m_timed),
     .m_unp_tower_valid(m_unp_tower_valid),
     .m_unp_event_valid(m_unp_event_valid),
     .event_dropped(m_unp_event_flags[`ABD_FLAG_DROP]),
