@@ -100,7 +100,7 @@ coincidence of cycles around a lane's loss of alignment (a second BC0 header wit
 after a loss on an empty read, with no vote): the lane then realigns an orbit late.
 `test-lnk-second-bc0` and `test-top-gapless-alone_second_bc0` have the case and fail. The rest
 are sign-off limits (reduced layout sizes, one whole-chip case on the netlist, a single estimate
-for the input clock latency), gaps in what some tests check, a mutant table with 27 of its 40 rows
+for the input clock latency), gaps in what some tests check, a mutant table with 31 of its 48 rows
 in control logic rather than half and two mutants waived without a proof, and weaknesses found by
 reasoning, each with its reason.
 
@@ -121,7 +121,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5, and `make soak-readout` passed again on a418ca6 and on d85a5f4, main's RTL, with 1,548, 584 and 245 L1As held back by throttle; `make throttle-duty` was not run again); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
 | readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
 | APB wait for PREADY | `make formal` (handshake:prove, div4, div32), `make test` (test-top-apb_pclk_equal, _div32) | proved by PDR: at most 15 wait cycles for any `pclk` from `clk` down to `clk`/32, drifting, and every handshake step within its edge count; at most 7 at `clk`/4 and 5 at `clk`/32; the cover reaches 15 at `pclk` equal to `clk`; both whole-chip cases pass with the bound asserted | PREADY within 5 `pclk` plus 10 `clk` periods of the setup phase |
-| deliberate test bugs | `make mutants` | 40 rows; 36 killed by their unit tests, 2 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv` | at least 30, every one killed or proved, at most 2 waived |
+| deliberate test bugs | `make mutants` | 48 rows; 43 killed by their unit tests, 3 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv`; rows 50 to 57, drawn on the lines the time mode added or changed, ran on commit bcc8289 (row 57 is killed by the unp checker's assertion that a group is timed only after its time lane was checked) | at least 30, every one killed or proved, at most 2 waived |
 | line, branch and cover point coverage | `make coverage` | lines 99.79% (3,889 of 3,897; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,060 of 2,063, each RTL branch counted once; lcov's count per instance 97.13%), 72 of 72 cover points, on commit 4d892bc (the same on a1af997) | 90%, every cover point |
 | full-chip synthesis and timing | `make synth SYN_REPAIR=0` | 5,708,941 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit on commit cc6d0f6 and not made again); only reset crosses kept modules with more than 64 loads; main's RTL (commit 9bf5669), see `syn/README.rst` | 360 MHz at the slow corner |
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on commit 9bf5669; lnk again on commit 27101b9 after its lane change, +483.1 ps and 264,428 cells; unp, clu, acc, prp, out and rdo again on the time-mode RTL, from +320.7 ps (acc, 1,527,017 cells with 320 macros) to +1,344.2 ps (prp); see `syn/README.rst` | 360 MHz at WC |
