@@ -222,8 +222,9 @@ Deviations and weaknesses
   every event's first row overwrites. A proof of either needs two units
   together and was not written. Rows 6 and 11 are proved equivalent by eqy
   inside ``make mutants``.
-- The mutant table holds 40 rows, 27 in control logic and 13 in data logic by
-  the table's name rule, not half and half, because the first draws used a rule
+- The mutant table holds 48 rows, 31 in control logic and 17 in data logic by
+  the table's name rule, not half and half (the eight time-mode rows are half
+  and half), because the first draws used a rule
   that missed register names with underscores and rows are never removed for
   that. Row 18 left the table when its line moved into the carry-save tree that
   hst and out now share (``rtl/common/abd_csa_tree.v``), and no row was drawn in
