@@ -53,15 +53,16 @@ module abd_unp_time #(
   end
 
   // CHECK, STAGE 1
-  reg [GROUPS-1:0] index_ok1_reg;
-  reg [GROUPS-1:0] fold_ok1_reg;
-  reg [GROUPS-1:0] time_lane1_reg;
-  reg              first1_reg;
-  reg [GROUPS-1:0] failed_reg;
-  reg [GROUPS-1:0] fold_on;
-  reg [GROUPS-1:0] check_fail;
-  reg [GROUPS-1:0] failed_before;
-  reg [GROUPS-1:0] failed_next;
+  reg     [GROUPS-1:0] index_ok1_reg;
+  reg     [GROUPS-1:0] fold_ok1_reg;
+  reg     [GROUPS-1:0] time_lane1_reg;
+  reg                  first1_reg;
+  reg     [GROUPS-1:0] failed_reg;
+  reg     [GROUPS-1:0] fold_on;
+  reg     [GROUPS-1:0] check_fail;
+  reg     [GROUPS-1:0] failed_before;
+  reg     [GROUPS-1:0] failed_next;
+  integer              fold_group;
 
   always @(posedge clk) begin
     index_ok1_reg <= index_ok;
@@ -80,7 +81,8 @@ module abd_unp_time #(
 
   // A record lane that is not usable stops the fold check without failing it
   always @* begin
-    for (group = 0; group < GROUPS; group = group + 1) fold_on[group] = &s_usable[3*group+:3];
+    for (fold_group = 0; fold_group < GROUPS; fold_group = fold_group + 1)
+    fold_on[fold_group] = &s_usable[3*fold_group+:3];
     check_fail = time_lane1_reg & (~index_ok1_reg | fold_on & ~fold_ok1_reg);
     failed_before = first1_reg ? {GROUPS{1'b0}} : failed_reg;
     failed_next = failed_before | check_fail;
