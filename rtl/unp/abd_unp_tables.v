@@ -146,6 +146,7 @@ module abd_unp_tables #(
   reg     [32*GROUPS-1:0] check_next;
   reg     [         32:0] check_sum;
   integer                 group;
+  integer                 read_group;
 
   always @* begin
     for (group = 0; group < GROUPS; group = group + 1) begin
@@ -166,8 +167,9 @@ module abd_unp_tables #(
 
   always @* begin
     check_count = 32'd0;
-    for (group = 0; group < GROUPS; group = group + 1)
-    if (stat_lane == TIME_BASE + group[LANE_WIDTH-1:0]) check_count = check_reg[32*group+:32];
+    for (read_group = 0; read_group < GROUPS; read_group = read_group + 1)
+    if (stat_lane == TIME_BASE + read_group[LANE_WIDTH-1:0])
+      check_count = check_reg[32*read_group+:32];
   end
 
   // READ BACK
