@@ -11,10 +11,13 @@ Limits of the sign-off
   WC for unp, clu, acc, prp, out and rdo on its RTL (``syn/README.rst``, Units), but these were
   not run on it: ``make pnr`` of acc (with its 32 added macros), prp, unp, clu, out and rdo's
   register file; ``make gate-reset`` of those unit netlists; the joined chip (``make synth
-  SYN_REPAIR=0``); and the whole-chip netlist case (``make gate-smoke-split``) with a time-mode
-  event in its case. The layout and gate rows of those units in ``syn/README.rst`` and
-  ``dv/gate/README.rst`` are of the release RTL. The layouts take 0.5 to 2.5 hours each, one at a
-  time, and the split netlist case about 3.3 hours of library builds. prp's reduced layout size
+  SYN_REPAIR=0``); and the whole-chip netlist case (``make gate-smoke-split``), whose case now
+  ends with seven time-mode events. The layout and gate rows of those units in ``syn/README.rst``
+  and ``dv/gate/README.rst`` are of the release RTL. The layouts take 0.5 to 2.5 hours each, one
+  at a time, and the split netlist case about 3.3 hours of library builds. Its run will also take
+  longer than the 48 s measured before, because the time-mode commit can only take effect at the
+  first orbit boundary, so the case grew from 3,900 to 12,000 cycles. The case never clears time
+  mode again, so a commit that clears it is not run on the netlist. prp's reduced layout size
   now carries the time path as well, so its cell count will be larger than the release figure.
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
@@ -61,7 +64,8 @@ Limits of the sign-off
   smallest leaf is 268.5 ps there), so hold at BC is checked against a later launch than a
   neighbouring unit would give.
 - The synthesized netlist of the whole chip passed one whole-chip case, the smoke case (``make
-  gate-smoke-split``, twelve unit libraries and the glue netlist of main's RTL). It runs in
+  gate-smoke-split``, twelve unit libraries and the glue netlist of main's RTL), as it was before
+  its time-mode events were added. It runs in
   two-state Verilator from random initial values, without the bound checkers and without cell
   delays, and it is the only case run on the netlist. ``make gate-smoke GATE_SMOKE_UNITS=<unit>``
   (one unit netlist in the otherwise RTL chip) was last run on the netlists of commit cc6d0f6,

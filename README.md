@@ -86,7 +86,7 @@ of which RTL:
 - `make gate-reset GATE_UNIT=<unit>`: every unit netlist leaves reset from X in Icarus with every
   control output known.
 - `make gate-smoke-split`: the synthesized netlist of the whole chip passes the smoke case word
-  for word against the model.
+  for word against the model (the case as it was before its time-mode events were added).
 
 The joined chip of the release RTL (commit 9bf5669) meets 360 MHz at the slow corner before placement without
 `repair_design` (`make synth SYN_REPAIR=0`). The run with the repair did not end within its
@@ -127,7 +127,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on commit 9bf5669; lnk again on commit 27101b9 after its lane change, +483.1 ps and 264,428 cells; unp, clu, acc, prp, out and rdo again on the time-mode RTL, from +320.7 ps (acc, 1,527,017 cells with 320 macros) to +1,344.2 ps (prp); see `syn/README.rst` | 360 MHz at WC |
 | layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 56,291 cells, worst setup +344.1 ps at WC in out, worst hold +1.0 ps at BC in prp), out with its inputs timed from 410 ps, the smallest leaf of its own tree; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. hst's row engine (`PHI_BINS 13 RECORDS_PER_CYCLE 2`, setup +592.5 ps at WC) and rdo's readout part (`DERAND_WORDS 2048`, setup +200.3 ps at WC, inputs timed from 450 ps) routed too. lnk laid out again on commit 27101b9 after its lane change (setup +656.4 ps at WC, hold +23.2 ps at BC); `syn/README.rst` gives the commit of every row. unp, clu, acc, prp, out and rdo's register file have not been laid out on the time-mode RTL, so their rows are of the release RTL | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of main's RTL (commit 9bf5669; hst: 14.4 GiB in Icarus, alone on the machine), and for lnk's netlist of commit 27101b9, which also passes the smoke case alone in the RTL chip (`make gate-smoke GATE_SMOKE_UNITS=lnk`); the netlists of the six units that the time mode changes were not checked again; see `dv/gate/README.rst` | every control output known |
-| synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the twelve unit netlists and the glue netlist of main's RTL, each unit built as a library of its own (11,446 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case word for word: 476 words in 28 frames and six readout packets of 446 words; two-state Verilator from random initial values, no bound checkers and no cell delays; not run again on the time-mode RTL; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
+| synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the twelve unit netlists and the glue netlist of main's RTL, each unit built as a library of its own (11,446 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case as it was before its time-mode events were added, word for word: 476 words in 28 frames and six readout packets of 446 words; two-state Verilator from random initial values, no bound checkers and no cell delays; not run again on the time-mode RTL; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
 | CI wall time | `.ci/run` (`make lint test elab formal mutants`, then `make coverage`) | 818 s from a clean clone of commit 4d892bc with an empty HOME, alone on the machine, lcov installed by the run, every target passing (92 tests); 1,829 s on commit a1af997, held to four cores beside two layout routes and gate-level library builds | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
