@@ -100,8 +100,6 @@ Deviations and weaknesses
 - clu selects the layout of a stored word by the time mode of its epoch's bank at the write and
   again at the release. This relies on the rule that a bank keeps its values until the last
   frame of its epoch has ended; clu does not check it itself.
-- ``test-bdt`` never sends a record with time valid or a nonzero ``T``, so bdt's pass-through of
-  those bits is checked only by the whole-chip time-mode cases.
 - The whole-chip mode-change case does not observe directly that old-epoch words sit in the clu
   FIFO when the new time mode takes effect. Its cover points see new-mode words on the ``unp_*``
   bus while an old-mode frame's records are still leaving the chip, and ``test-clu`` has both

@@ -60,7 +60,8 @@ Tests
        unit on stimulus from the model, with one cluster for each of the 256
        entries of the reciprocal seed table
    * - ``test-bdt``
-     - bdt alone: random tables, saturation, tree counts and table writes
+     - bdt alone: random tables, saturation, tree counts and table writes, with
+       time valid and ``T`` passed through in records with and without a time
    * - ``test-out``
      - out alone: ranking, threshold, slot count (``OUT_COUNT`` up to 255) and
        arrival order

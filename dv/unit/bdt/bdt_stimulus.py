@@ -14,6 +14,8 @@ CS_WIDTH = 134
 CS_TREE_COUNT = 128         # low bit of TREE_COUNT in the scalar vector
 RECORD_BITS = 256
 SCORE_LOW = 64              # lane 1, bits 15:0
+TIME_VALID_BIT = 55         # lane 0
+TIME_LARGEST = 1023 << 6    # T of a cluster whose every timed cell has ToA 1023
 
 
 # TREE RULES
@@ -126,13 +128,24 @@ def random_fields(rng):
     }
 
 
+def time_fields(rng):
+    """Time valid and T of a cluster record: a random u10.6 time from ToA 1 to 1023, with its
+    ends, or both zero as in a cluster without a timed cell."""
+    if rng.random() < 0.4:
+        return {"time_valid": 0, "time": 0}
+    time = rng.choice([rng.randrange(1 << 6, TIME_LARGEST + 1), 1 << 6, TIME_LARGEST])
+    return {"time_valid": 1, "time": time}
+
+
 def record_word(fields):
     lanes = [
-        (1 << 63) | (fields["id"] << 56) | (fields["count"] << 32) | fields["energy"],
+        (1 << 63) | (fields["id"] << 56) | (fields.get("time_valid", 0) << TIME_VALID_BIT)
+        | (fields["count"] << 32) | fields["energy"],
         (fields["mean_row"] << 48) | (fields["mean_phi"] << 32) | (fields["mean_layer"] << 16),
         (fields["frac0"] << 48) | (fields["frac1"] << 32) | (fields["frac2"] << 16)
         | (fields["first"] << 6) | fields["last"],
-        (fields["width_row"] << 48) | (fields["width_phi"] << 32) | (fields["width_layer"] << 16),
+        (fields["width_row"] << 48) | (fields["width_phi"] << 32) | (fields["width_layer"] << 16)
+        | fields.get("time", 0),
     ]
     return sum(lane << (64 * index) for index, lane in enumerate(lanes))
 
@@ -200,8 +213,9 @@ class Line:
 
 
 class Builder:
-    def __init__(self, rng):
+    def __init__(self, rng, time_rng):
         self.rng = rng
+        self.time_rng = time_rng
         self.lines = []
         self.pool = [random_fields(rng) for _ in range(64)]
         self.counts = [0, 0]        # TREE_COUNT of each bank, per line
@@ -252,6 +266,7 @@ class Builder:
                 if lane_valid >> lane & 1:
                     fields = self.fields()
                     fields["id"] = (base + lane) & 0x7F
+                    fields.update(time_fields(self.time_rng))
                     records.append(fields)
                 else:
                     records.append(self.rng.getrandbits(RECORD_BITS) & ~(1 << 63))
@@ -305,6 +320,12 @@ def reference(builder, stats):
                     else:
                         stats["last_above"] += 1
                     stats["epoch%d" % epoch] += 1
+                    if fields.get("time_valid"):
+                        stats["timed"] += 1
+                        stats["time_ones"] |= fields["time"]
+                        stats["time_zeros"] |= ~fields["time"] & 0xFFFF
+                    else:
+                        stats["untimed"] += 1
                     stats["count%d" % counts[epoch]] = stats.get("count%d" % counts[epoch], 0) + 1
                 else:
                     words.append(fields)
@@ -382,8 +403,8 @@ def expected_text(out, answers):
 
 
 # SCENARIO
-def build(rng):
-    builder = Builder(rng)
+def build(rng, time_rng):
+    builder = Builder(rng, time_rng)
     builder.filler = [rng.getrandbits(CS_WIDTH), rng.getrandbits(CS_WIDTH)]
     pool = builder.pool
 
@@ -489,10 +510,12 @@ def main():
     parser.add_argument("folder")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
+    # The time fields have a generator of their own, so the other draws of a seed stay the same
     rng = random.Random(args.seed)
-    builder = build(rng)
+    builder = build(rng, random.Random("time %d" % args.seed))
     stats = {"equal": 0, "positive": 0, "negative": 0, "records": 0, "writes": 0, "reads": 0,
-             "epoch0": 0, "epoch1": 0, "last_below": 0, "last_equal": 0, "last_above": 0}
+             "epoch0": 0, "epoch1": 0, "last_below": 0, "last_equal": 0, "last_above": 0,
+             "timed": 0, "untimed": 0, "time_ones": 0, "time_zeros": 0}
     out, answers = reference(builder, stats)
     folder = pathlib.Path(args.folder)
     folder.mkdir(parents=True, exist_ok=True)
@@ -502,9 +525,12 @@ def main():
     for name in sorted(stats):
         print("  %-10s %d" % (name, stats[name]))
     for name in ("equal", "positive", "negative", "count0", "count1", "count17", "count32",
-                 "epoch0", "epoch1", "last_below", "last_equal", "last_above"):
+                 "epoch0", "epoch1", "last_below", "last_equal", "last_above", "timed",
+                 "untimed"):
         if not stats.get(name):
             print("FAIL no case of %s" % name)
+    if stats["time_ones"] != 0xFFFF or stats["time_zeros"] != 0xFFFF:
+        print("FAIL not every bit of T is both set and clear in a timed record")
 
 
 if __name__ == "__main__":
