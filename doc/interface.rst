@@ -382,11 +382,12 @@ discarded.
   FIFO (link down or a missing word), on a FIFO overflow, or when the row vote
   declares it misaligned (below). Its remaining words of the event are ignored,
   it counts an alignment loss, and it hunts for the next BC0 header.
-* A lane declared misaligned hunts the words that arrive from the cycle of the
-  judged TC word on. It keeps a BC0 header that arrived then, also when it has
-  already read that header while the vote was pending (a lane that lost words
-  runs ahead of its packet), and it becomes aligned at word 0 of the next
-  bunch-0 slot as above.
+* A lane declared misaligned hunts the words that arrive from the cycle on which
+  the judged TC word is read (``T(b) + j``) on, that cycle included. It keeps a
+  BC0 header that arrived then, also when it has already read that header while
+  the vote was pending (a lane that lost words runs ahead of its packet), and it
+  becomes aligned at word 0 of the next bunch-0 slot as above. A word with the
+  marker and BC0 flag that arrived before that cycle is never taken by the hunt.
 * An alignment loss is counted once per loss. A lane that realigns after a vote
   loss and then fails the check of the header it realigned on counts two.
 * The CRC is checked at word ``9P - 1`` of an aligned lane. A mismatch counts a
