@@ -33,6 +33,7 @@ START = 200
 MASK = (0x7FFF, 0xBFFF)  # lane mask of epoch 0 and epoch 1
 P_OF_EPOCH = (6, 7)
 HUNT, WAIT, ALIGNED = 0, 1, 2
+TWO_BC0_LANES = (3, 1)
 
 # Statistic indices
 WORDS, PACKETS, HEADER_ERRORS, CRC_ERRORS, LOSSES, STATUS = 0, 1, 2, 3, 4, 6
@@ -147,6 +148,8 @@ class Model:
         self.status = {}       # cycle -> per-lane status bits seen by a read on that cycle
         self.override = {}     # (cycle, lane) -> status bits the unit still shows
         self.late_check = {}   # lane -> cycle on which its realigned header is checked
+        self.taken = []        # (lane, judged read, strobe of its own loss or None, kind of loss)
+        self.realigned = []    # (lane, read, arrival of the header it aligns on)
         self.reset_lanes()
 
     def reset_lanes(self):
@@ -157,6 +160,7 @@ class Model:
         self.usable_hold = [False] * LANES
         self.vote_losses = set()
         self.alone = {}        # lane -> strobe cycle of its last loss without a vote
+        self.alone_kind = {}   # lane -> empty, header or overflow, for the case checks
         self.vote_only = {}    # lane -> pulse cycle up to which its realignment is the vote's
 
     def flush(self, lane):
@@ -220,10 +224,12 @@ class Model:
                 else:
                     self.count(strobe, lane, LOSSES, active)
                     self.alone[lane] = strobe
+                    self.alone_kind[lane] = "empty"
                     self.flush(lane)
             elif (self.state[lane] == WAIT and sch and sch[1] and sch[6] == 0
                   and fifo and fifo[0][0] <= c - 2):
-                values[lane] = fifo.popleft()[1]
+                arrival, values[lane] = fifo.popleft()
+                self.realigned.append((lane, c, arrival))
                 read_ok[lane] = True
                 aligned[lane] = True
                 self.state[lane] = ALIGNED
@@ -257,6 +263,8 @@ class Model:
                 self.override[(pulse, lane)] = 0
                 self.late_check[lane] = pulse
         alone = None if late or replaced else self.alone_before_pulse(c, lane, before)
+        own = self.alone[lane] if late else alone
+        self.taken.append((lane, judged, own, self.alone_kind.get(lane) if own else None))
         for cycle in range(c + 3, pulse + 1):
             shown = self.status[c + 2][lane] if alone is None or cycle <= alone else 0
             self.override.setdefault((cycle, lane), shown)
@@ -286,15 +294,18 @@ class Model:
             if sch and sch[1] and sch[6] == 0:
                 return None
             if not (fifo and fifo[0][0] <= read - 2):
+                self.alone_kind[lane] = "empty"
                 return read + SCH_OFFSET
             value = fifo.popleft()[1]
             if sch and sch[1]:
                 active = bool(MASK[sch[4]] >> lane & 1)
                 if active and not header_good(value, sch[6], sch[5]):
+                    self.alone_kind[lane] = "header"
                     return read + SCH_OFFSET + 1
             if read in self.s.lanes[lane]:
                 fifo.append((read, self.s.lanes[lane][read]))
                 if len(fifo) > DEPTH:
+                    self.alone_kind[lane] = "overflow"
                     return read + 3
         return None
 
@@ -312,6 +323,7 @@ class Model:
                 mask = MASK[sch[4]] if sch else self.mask_hold
                 self.count(c + 3, lane, LOSSES, bool(mask >> lane & 1))
                 self.alone[lane] = c + 3
+                self.alone_kind[lane] = "overflow"
             self.flush(lane)
 
     def word(self, c, sch, mask, values, read_ok, aligned):
@@ -407,7 +419,7 @@ class Model:
         return True, value
 
 
-def build(seed, second_bc0=False):
+def build(seed, second_bc0=False, two_bc0_pulse=False):
     rng = random.Random(seed)
     s = Scenario(rng)
 
@@ -432,6 +444,10 @@ def build(seed, second_bc0=False):
     # Word 9P - 2 of the last slot of orbit 9 looks like a BC0 header on lane 5
     if second_bc0:
         faults[(9, 32, 5)] = "bc0_tail"
+    # and on lanes 1 and 3
+    if two_bc0_pulse:
+        for lane in TWO_BC0_LANES:
+            faults[(9, 32, lane)] = "bc0_tail"
     # BC0 headers of orbit 12 that lanes 1 and 3 hold only because a vote may still come
     for lane in (1, 3):
         faults[(12, 0, lane)] = "counts"
@@ -495,6 +511,12 @@ def build(seed, second_bc0=False):
     # the loss.
     if second_bc0:
         lost2.setdefault(5, []).append(s.crossing(10, 0) - 3 - skews2[5])
+    # Lanes 1 and 3 (skew 2) lose the CRC word of the last slot of orbit 9 and read an empty FIFO
+    # on the cycle before the BC0 word 0 read of orbit 10. The look-alike and the BC0 header of
+    # orbit 10 arrived three and one cycles before that read.
+    if two_bc0_pulse:
+        for lane in TWO_BC0_LANES:
+            lost2.setdefault(lane, []).append(s.crossing(10, 0) - 1 - skews2[lane])
     # Lane 10 (skew 4) reads the BC0 header of orbit 10 one word early and fails word 0
     slip(10, 10, 1)
     s.send(skews2, switch, s.crossing(13, 0), lost2)
@@ -544,6 +566,12 @@ def build(seed, second_bc0=False):
     # The pulse for lane 10 comes on the cycle its deferred word 0 error takes effect. Its header
     # arrived before the judged word, so the pulse does not realign it.
     vote(9, 32, 69, 10)
+    # The pulses for lanes 3 and 1 judge the reads of words 9P - 3 and 9P - 2, between the two
+    # arrivals, and come two and three cycles after the BC0 word 0 read. A hunt from either judged
+    # read finds the header of orbit 10 first, so the lane aligns on it at that word 0.
+    if two_bc0_pulse:
+        vote(9, 32, 69, 3)
+        vote(9, 32, 70, 1)
 
     s.resets.update(range(0, 4))
     s.resets.update(range(reset_at, reset_at + 4))
@@ -582,17 +610,51 @@ def build(seed, second_bc0=False):
     return s, cycles
 
 
+def check_two_bc0_pulse(model, s, lane):
+    """Confirms from the model run that the lane reaches the case of two BC0 headers in its last
+    four words before it loses alignment alone, a bunch-0 word 0 read before the pulse, and a
+    judged read between the two headers, and that the model aligns on the second at that read.
+    Cycles are read cycles (strobe minus 2)."""
+    last_slot = s.crossing(9, 32)
+    taken = [item for item in model.taken if item[0] == lane and item[2] is not None
+             and last_slot <= item[1] < s.crossing(10, 0)]
+    if len(taken) != 1:
+        raise SystemExit(f"FAIL gen_lnk: lane {lane} takes {len(taken)} pulses after a loss alone "
+                         "in the last slot of orbit 9")
+    _, judged, strobe, kind = taken[0]
+    loss = strobe - SCH_OFFSET
+    pulse = judged + 5
+    headers = [a for a in range(loss - 4, loss)
+               if a in s.lanes[lane] and s.lanes[lane][a] >> 56 == MARKER
+               and s.lanes[lane][a] >> 55 & 1]
+    word0 = [c for c in range(loss + 1, pulse)
+             if (s.sch.get(c + SCH_OFFSET) or (0, False))[1] and s.sch[c + SCH_OFFSET][6] == 0]
+    aligned = [item for item in model.realigned if item[0] == lane and item[1] in word0]
+    print(f"lane {lane}: judged read {judged}, own {kind} read {loss}, BC0 headers arrived on "
+          f"{headers} of {loss - 4}..{loss - 1}, bunch-0 word 0 read {word0}, pulse read {pulse}, "
+          f"aligned {aligned}")
+    if not (kind == "empty" and judged < loss and len(headers) == 2
+            and headers[0] < judged <= headers[1] and len(word0) == 1
+            and aligned == [(lane, word0[0], headers[1])]):
+        raise SystemExit(f"FAIL gen_lnk: lane {lane} misses the two-header case")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--second-bc0", action="store_true",
                         help="add the lane lost alone with a second BC0 header close behind")
+    parser.add_argument("--two-bc0-pulse", action="store_true",
+                        help="add the lanes lost alone with two BC0 headers held and a pulse")
     args = parser.parse_args()
 
-    s, cycles = build(args.seed, args.second_bc0)
+    s, cycles = build(args.seed, args.second_bc0, args.two_bc0_pulse)
     model = Model(s, cycles)
     model.run()
+    if args.two_bc0_pulse:
+        for lane in TWO_BC0_LANES:
+            check_two_bc0_pulse(model, s, lane)
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
