@@ -145,12 +145,13 @@ test-latency: $(BUILD)/tb/obj/tb_ctp
 # that the BC0 slot follows the last slot of an orbit without a tail gap. A name gives the words
 # that the lane runs ahead, its skew and the word of its vote, then the fault of the BC0 header.
 # The vote_* tests put the lane's own empty read and the BC0 header's arrival, in the order named,
-# between the judged read and the vote. alone_second_bc0 and vote_header_before_judged are the
-# two realignment corners named after their stimulus in tb_ctp.sv.
+# between the judged read and the vote. alone_second_bc0, vote_header_before_judged and
+# vote_between_two_bc0 are the realignment corners named after their stimulus in tb_ctp.sv.
 TOP_GAPLESS := lead1_skew3_vote49 lead2_skew4_vote49 lead2_skew4_vote50 lead3_skew5_vote49 \
   lead0_skew3_vote51_badtag lead1_skew3_vote50_badtag lead2_skew4_vote50_badtag \
   lead1_skew3_vote50_badlength $(addprefix vote_bc0_then_missing_skew,2 3 4 5) \
-  vote_missing_then_bc0 vote_late_then_bc0 alone_second_bc0 vote_header_before_judged
+  vote_missing_then_bc0 vote_late_then_bc0 alone_second_bc0 vote_header_before_judged \
+  vote_between_two_bc0
 TESTS := $(addprefix test-top-gapless-,$(TOP_GAPLESS)) $(TESTS)
 
 $(TB_CASES)/gapless_%/case.txt: $(BUILD)/tb/obj/tb_ctp dv/tests/cases/top_directed_gapless.json \

@@ -357,6 +357,25 @@ module tb_ctp
     lane_stat_windows();
   endtask
 
+  // Lane 4 at skew 2 has a word with the header marker and BC0 flag as word 52 of slot 170 and
+  // loses the CRC word, so it reads its FIFO empty on the cycle before word 0 of slot 171 with
+  // that word and the BC0 header of slot 171 among its last four words. The vote on word 51,
+  // read between their arrivals, is known two cycles after that word 0. A hunt from the judged
+  // read finds the BC0 header first, so the lane must align on it at word 0 with one loss.
+  task automatic vote_between_two_bc0();
+    u_lanes.use_event(GAPLESS_LAST, "full", 705);
+    u_lanes.set_skew(4, 2);
+    u_lanes.rows_outside(GAPLESS_LAST, 4, DIRECTED_CRC_WORD - 5);
+    u_lanes.bc0_word(GAPLESS_LAST, 4, DIRECTED_CRC_WORD - 1);
+    u_lanes.silence(GAPLESS_LAST, 4, DIRECTED_CRC_WORD, 1);
+    u_lanes.expect_lane(GAPLESS_LAST, 4, "vote", DIRECTED_CRC_WORD - 2);
+    u_lanes.expect_window(GAPLESS_LAST, 4, "two_headers");
+    u_lanes.expect_lane(GAPLESS_LAST + 1, 4, "usable", 0);
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, HEADER_ERRORS));
+    u_lanes.expect_stat(GAPLESS_READ, lane_stat(4, ALIGNMENT_LOSSES));
+    lane_stat_windows();
+  endtask
+
   // The lane loses the last skew - 1 words of slot 170, so the BC0 header arrives 5 - skew cycles
   // after the judged read and the next read finds only that header, too new to be read
   task automatic bc0_then_missing(input int skew);
@@ -464,6 +483,7 @@ module tb_ctp
 
       "alone_second_bc0": alone_second_bc0();
       "vote_header_before_judged": vote_header_before_judged();
+      "vote_between_two_bc0": vote_between_two_bc0();
 
       default: begin
         bit found;

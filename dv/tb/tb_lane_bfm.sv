@@ -120,7 +120,8 @@ module tb_lane_bfm
   endtask
 
   // The lane's own empty read and a BC0 header arrival both fall between its judged read and the
-  // vote; order is header_first or loss_first
+  // vote; order is header_first, loss_first, or two_headers for header_first with a second BC0
+  // header held from before the judged read
   task automatic expect_window(input int index, input int lane, input string order);
     if (plan_file != 0) $fdisplay(plan_file, "window %0d %0d %0s", index, lane, order);
   endtask

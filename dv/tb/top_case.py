@@ -95,12 +95,40 @@ def check_lanes(model, expectations):
     return failures
 
 
-def check_windows(model, expectations):
+def check_two_headers(model, stimulus, index, lane, window):
+    """Confirms that the four cycles before the lane's empty read bring two BC0 headers, the first
+    before its judged read and the second from it on, and that the model's lane takes the second
+    at a bunch-0 word 0 read between the empty read and the vote."""
+    loss = window.empty_read
+    arrivals = stimulus.lanes[lane]
+    held = [cycle for cycle in range(loss - 4, loss)
+            if cycle in arrivals and chip.is_bc0_header(arrivals[cycle])]
+    following = model.events[index + 1] if index + 1 < len(model.events) else None
+    word0 = None
+    taken = None
+    if following is not None and following.bunch == 0 and following.result is not None:
+        word0 = following.start
+        words = following.result.lanes[lane].words
+        taken = words[0] if words else None
+    print("event %d lane %d: BC0 headers arrived on cycles %s of %d to %d, bunch-0 word 0 read on "
+          "cycle %s takes %s" % (index, lane, " ".join(str(cycle) for cycle in held) or "none",
+                                 loss - 4, loss - 1, word0,
+                                 "none" if taken is None else "%016x" % taken))
+    if not (len(held) == 2 and held[0] < window.judged <= held[1] and word0 is not None
+            and loss < word0 < window.known and taken == arrivals[held[1]]):
+        print("FAIL plan: event %d lane %d expected two BC0 headers around its judged read and "
+              "a bunch-0 word 0 read of the second before the vote" % (index, lane))
+        return 1
+    return 0
+
+
+def check_windows(model, expectations, stimulus):
     """Confirms that a lane voted out reads an empty FIFO, and receives a BC0 header, after its
     judged read and before the vote is known.
 
     The order is header_first when the header arrives before the empty read and loss_first when
-    it arrives after it.
+    it arrives after it. two_headers is header_first with a second BC0 header that arrived before
+    the judged read, checked by check_two_headers.
     """
     failures = 0
     for index, lane, order in expectations:
@@ -124,12 +152,14 @@ def check_windows(model, expectations):
             continue
         headers = [cycle for cycle in window.headers if cycle < window.known]
         inside = [cycle for cycle in headers
-                  if (cycle < loss if order == "header_first" else cycle > loss)]
+                  if (cycle < loss if order in ("header_first", "two_headers") else cycle > loss)]
         if not inside:
             print("FAIL plan: event %d lane %d expected a BC0 header %s its empty read and "
                   "before the vote" % (index, lane,
-                                       "before" if order == "header_first" else "after"))
+                                       "after" if order == "loss_first" else "before"))
             failures += 1
+        elif order == "two_headers":
+            failures += check_two_headers(model, stimulus, index, lane, window)
     return failures
 
 
@@ -173,7 +203,8 @@ def main(argv=None):
             item.update(op="r", data=value, mask=0xFFFFFFFF)
             print("statistic 0x%04x at crossing %s: %d" % (int(str(item["addr"]), 0),
                                                          item.get("crossing"), value))
-    if plan and check_lanes(model, plan["expect"]) + check_windows(model, plan["windows"]):
+    if plan and (check_lanes(model, plan["expect"])
+                 + check_windows(model, plan["windows"], scenario.stimulus)):
         return 1
     run.write_files(scenario, model, args.folder)
 
