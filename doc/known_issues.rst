@@ -72,9 +72,10 @@ Limits of the sign-off
 Failing tests and missed coverage
 ---------------------------------
 
-``dv/tests/known_failing.txt`` lists ``test-lnk-second-bc0`` and
-``test-top-gapless-alone_second_bc0``, the realignment deviation below, which
-fail. ``test-top-gapless-vote_header_before_judged`` failed on the release RTL
+``dv/tests/known_failing.txt`` lists ``test-lnk-second-bc0``,
+``test-top-gapless-alone_second_bc0``, ``test-lnk-two-bc0-pulse`` and
+``test-top-gapless-vote_between_two_bc0``, the two realignment deviations
+below, which fail. ``test-top-gapless-vote_header_before_judged`` failed on the release RTL
 and passes since the lane takes a vote pulse on the cycle of a deferred header
 error. The ``.ci/run`` from a clean clone of
 commit 4d892bc, before they were added, passed the 92 tests of
@@ -155,8 +156,16 @@ Deviations and weaknesses
 - The same hold keeps only the first BC0 header among those words. With two BC0
   headers there and a pulse, after a bunch-0 word 0 read in the window, that
   judges a read between them, the lane read the first header at word 0 and the
-  pulse wants the second, so the lane aligns one orbit late. This was found by
-  reading the lane logic, and no test has it.
+  pulse wants the second, so the lane aligns one orbit late.
+  ``test-lnk-two-bc0-pulse`` has the case on lanes 3 and 1 at the start of
+  orbit 10 (skew 2, a look-alike as word 9P - 2 of the last slot of orbit 9,
+  the CRC word lost, and pulses judging words 9P - 3 and 9P - 2) and fails:
+  both lanes read the look-alike at word 0 and are usable in no slot of orbit
+  10. ``test-top-gapless-vote_between_two_bc0`` has it at the top level (lane 4
+  at skew 2, the look-alike in word 52 of slot 170, the CRC word lost and the
+  vote on word 51) and fails: lane 4 is not usable from slot 171 on, so every
+  frame from the BC0 slot on differs from the model and its ``LANE_STAT``
+  words, packets and status stop.
 - The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
   word (49 of the last slot of an orbit). Besides the frames and the exact loss and header error
   counts, they read the lane's losses, status, words and packets before and after the vote and

@@ -40,6 +40,10 @@ Tests
    * - ``test-lnk-second-bc0``
      - the lanes of ``test-lnk`` with one more lane lost alone near a second
        BC0 header, kept apart while it fails
+   * - ``test-lnk-two-bc0-pulse``
+     - the lanes of ``test-lnk`` with two more lanes lost alone with two BC0
+       headers in their last words and a pulse between them, kept apart while
+       it fails
    * - ``test-tfc``
      - tfc alone: fast-control spacing, BC0 errors, orbit wraps, L1A and RESYNC
        in one slot, commits near the orbit boundary and the transition gap
@@ -163,6 +167,14 @@ Lanes (lnk)
    * - a lane lost alone on an empty read with a BC0 header look-alike just
        before the loss and the BC0 header just after it, and no pulse
      - ``test-lnk-second-bc0`` (lane 5 at the start of orbit 10), failing
+     -
+   * - a lane lost alone on an empty read with a BC0 header look-alike three
+       cycles and the BC0 header one cycle before the loss, a bunch-0 word 0
+       read next, and a pulse after it that judges a read between the two
+       arrivals (or on the cycle of the second). The generator stops unless
+       its reference shows that cycle and aligns the lane on the second header.
+     - ``test-lnk-two-bc0-pulse`` (lanes 3 and 1 at the start of orbit 10),
+       failing
      -
    * - a lane lost in mid-event and on each of the last three words of its
        packet
@@ -516,6 +528,16 @@ Top level
        one alignment loss.
      - ``test-top-gapless-alone_second_bc0``
      - none, the frames and the lane statistics are compared
+   * - a lane at skew 2 whose word 52 of slot 170 has the header marker and BC0
+       flag and whose CRC word is lost, voted out on word 51, so it reads its
+       FIFO empty on the cycle before the BC0 slot with that word and the BC0
+       header of slot 171 among its last four words, and the vote is known two
+       cycles after word 0 of slot 171. The lane must align on the BC0 header
+       at that word 0 with one alignment loss. The plan run fails unless the
+       model shows both arrivals around the judged read and takes the second
+       at word 0 between the empty read and the vote.
+     - ``test-top-gapless-vote_between_two_bc0``, failing
+     - none, the frames and the lane statistics are compared
    * - a lane at skew 4 that loses the CRC word of slot 170 and fails the check
        of word 0 while the vote on its word 51 is pending. The BC0 header arrived
        a cycle before the judged read, so the lane hunts past it, with one
@@ -523,7 +545,7 @@ Top level
        in slot 171.
      - ``test-top-gapless-vote_header_before_judged``
      - none, the frames and the lane statistics are compared
-   * - ``LANE_STAT`` of the lane of the six vote window cases and the two cases
+   * - ``LANE_STAT`` of the lane of the six vote window cases and the three cases
        above: status read at crossing 1016 and losses at crossing 1022 (before
        slot 170's last words), losses at crossing 1027 and status, words and
        packets at crossing 1028 (after the vote), and words, packets and status
@@ -1097,8 +1119,8 @@ These cases have no test, or their point was not hit in the runs above:
 - The cycle on which a ``LANE_STAT`` count or status changes after a loss is
   checked exactly by ``test-lnk`` only, because the core cycle that samples a
   register read is not visible at the ports. The ``test-top-gapless`` reads of
-  lane 4 (the vote window cases, ``alone_second_bc0`` and
-  ``vote_header_before_judged``) accept any value that the model shows from 8
+  lane 4 (the vote window cases, ``alone_second_bc0``,
+  ``vote_header_before_judged`` and ``vote_between_two_bc0``) accept any value that the model shows from 8
   cycles before the first cycle of the access's setup phase to its PREADY
   cycle. The 8 cycles are the specification's bound on the fixed delay from a
   cause to the register. At the 100 MHz ``pclk`` of these cases

@@ -95,10 +95,12 @@ after placement.
 
 `doc/known_issues.rst` names what remains. It lists no data corruption, no missing feature and no
 hang while the APB reset lasts the eight `clk` cycles that the specification requires; a shorter
-APB reset can leave PREADY low for good. One deviation from the specification remains in lnk, at a
-coincidence of cycles around a lane's loss of alignment (a second BC0 header within four words
-after a loss on an empty read, with no vote): the lane then realigns an orbit late.
-`test-lnk-second-bc0` and `test-top-gapless-alone_second_bc0` have the case and fail. The rest
+APB reset can leave PREADY low for good. Two deviations from the specification remain in lnk, at
+coincidences of cycles around a lane's loss of alignment on an empty read: a second BC0 header
+within four words after the loss with no vote, and two BC0 headers in the four words before it
+with a vote that judges a read between them. In both the lane realigns an orbit late.
+`test-lnk-second-bc0`, `test-top-gapless-alone_second_bc0`, `test-lnk-two-bc0-pulse` and
+`test-top-gapless-vote_between_two_bc0` have the cases and fail. The rest
 are sign-off limits (reduced layout sizes, one whole-chip case on the netlist, a single estimate
 for the input clock latency), gaps in what some tests check, a mutant table with 31 of its 48 rows
 in control logic rather than half and two mutants waived without a proof, and weaknesses found by
