@@ -165,7 +165,11 @@ Deviations and weaknesses
   at skew 2, the look-alike in word 52 of slot 170, the CRC word lost and the
   vote on word 51) and fails: lane 4 is not usable from slot 171 on, so every
   frame from the BC0 slot on differs from the model and its ``LANE_STAT``
-  words, packets and status stop.
+  words, packets and status stop. The unit case does not read the losses or
+  status of lanes 1 and 3 on every cycle around the BC0 slot, because those
+  cycles read lane 12. The cycle on which their loss counts and they show as
+  aligned again is not checked, only the values in the sweep 20 crossings
+  later.
 - The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
   word (49 of the last slot of an orbit). Besides the frames and the exact loss and header error
   counts, they read the lane's losses, status, words and packets before and after the vote and
