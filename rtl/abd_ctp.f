@@ -9,6 +9,7 @@ rtl/tfc/abd_tfc_gap.v
 rtl/tfc/abd_tfc_frame.v
 rtl/tfc/abd_tfc.v
 rtl/lnk/abd_lnk_crc.v
+rtl/lnk/abd_lnk_second.v
 rtl/lnk/abd_lnk_lane.v
 rtl/lnk/abd_lnk.v
 rtl/unp/abd_unp_vote.v

@@ -193,7 +193,9 @@ module abd_lnk_lane_checker (
     input logic       stat_aligned,
     input logic [1:0] realign_late,
     input logic       lost_since,
-    input logic       tentative_count
+    input logic       tentative_count,
+    input logic       take_second,
+    input logic       take_aligned
 );
 
   localparam logic [1:0] STATE_HUNT = 2'd0;
@@ -209,10 +211,10 @@ module abd_lnk_lane_checker (
   fifo_occupancy_bound :
   assert property (occupancy <= `ABD_DESKEW_DEPTH);
 
-  // Every word is written, so a write on a full FIFO must empty it or move its read pointer
-  // back to a held header on the same edge
+  // Every word is written, so a write on a full FIFO must empty it, move its read pointer back to
+  // a held header or over to the second stream on the same edge
   fifo_write_when_full_flushes :
-  assert property (write_enable && full |-> flush || rewind);
+  assert property (write_enable && full |-> flush || rewind || take_aligned);
 
   fifo_no_read_when_empty :
   assert property (pop |-> !empty);
@@ -229,7 +231,8 @@ module abd_lnk_lane_checker (
   assert property (state_reg != 2'd3);
 
   lane_read_when_aligned :
-  assert property (read_ok |-> state_reg == STATE_ALIGNED || state_reg == STATE_WAIT);
+  assert property (read_ok |-> state_reg == STATE_ALIGNED || state_reg == STATE_WAIT
+      || take_aligned);
 
   lane_flush_leaves_alignment :
   assert property (flush |=> state_reg != STATE_ALIGNED);
@@ -328,12 +331,85 @@ module abd_lnk_lane_checker (
   tentative_relost_seen :
   cover property (tentative_count);
 
+  // The second stream is picked only while the hold lasts, and the lane then reads on from it
+  second_in_window :
+  assert property (take_second |-> tentative_reg != 0);
+
+  second_takes_lane :
+  assert property (take_aligned |=> state_reg == STATE_ALIGNED);
+
+  second_takes_no_flush :
+  assert property (take_aligned |-> !flush && !rewind && read_ok);
+
   // COVER POINTS
   cover_empty_read :
   cover property (@(posedge clk) disable iff (rst) empty_read);
 
   cover_fifo_overflow :
   cover property (@(posedge clk) disable iff (rst) overflow);
+
+endmodule
+
+module abd_lnk_second_checker #(
+    parameter int POINTER_WIDTH = 6
+) (
+    input logic                     clk,
+    input logic                     rst,
+    input logic [              2:0] age_reg,
+    input logic                     read,
+    input logic [POINTER_WIDTH-1:0] read_pointer,
+    input logic [POINTER_WIDTH-1:0] write_pointer,
+    input logic                     misaligned,
+    input logic                     take,
+    input logic                     take_aligned,
+    input logic                     fail,
+    input logic                     window_end
+);
+
+  localparam logic [POINTER_WIDTH-1:0] RECENT_DEPTH = 8;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  logic [POINTER_WIDTH-1:0] lag;
+  assign lag = write_pointer - read_pointer;
+
+  // The copy of the last writes still holds every word the stream reads
+  second_read_in_copy :
+  assert property (read |-> lag != 0 && lag < RECENT_DEPTH);
+
+  second_one_stream :
+  assert property ($onehot0(age_reg));
+
+  // The pulse or the window end always decides within three cycles
+  second_decided :
+  assert property (age_reg[2] |-> window_end || misaligned);
+
+  second_pick_is_live :
+  assert property (take |-> age_reg != 0);
+
+  second_failed_header_not_aligned :
+  assert property (fail && take |-> !take_aligned);
+
+  second_pick_check_seen :
+  cover property (take && age_reg[0]);
+
+  second_pick_usable_seen :
+  cover property (take && age_reg[1]);
+
+  second_pick_out_seen :
+  cover property (take && age_reg[2]);
+
+  second_pick_by_pulse_seen :
+  cover property (take && misaligned);
+
+  second_pick_by_end_seen :
+  cover property (take && !misaligned);
+
+  second_dropped_seen :
+  cover property (age_reg != 0 && (misaligned || window_end) && !take);
 
 endmodule
 
@@ -415,5 +491,23 @@ bind abd_lnk_lane abd_lnk_lane_checker u_checker (
     .stat_aligned(stat_aligned),
     .realign_late(realign_at[3:2]),
     .lost_since(lost_since),
-    .tentative_count(tentative_count)
+    .tentative_count(tentative_count),
+    .take_second(take_second),
+    .take_aligned(take_aligned)
+);
+
+bind abd_lnk_second abd_lnk_second_checker #(
+    .POINTER_WIDTH(POINTER_WIDTH)
+) u_checker (
+    .clk(clk),
+    .rst(rst),
+    .age_reg(age_reg),
+    .read(read),
+    .read_pointer(read_pointer),
+    .write_pointer(write_pointer),
+    .misaligned(misaligned),
+    .take(take),
+    .take_aligned(take_aligned),
+    .fail(fail),
+    .window_end(window_end)
 );

@@ -256,6 +256,29 @@ module abd_lnk_lane #(
   wire tentative = |tentative_reg;
   wire window_end = tentative_reg[HISTORY-1];
 
+  // SECOND HEADER
+  // The held header is right only for a pulse that judges a read before it. When the next BC0
+  // header was written before the bunch-0 word 0 read, its stream is read and checked as well,
+  // until the pulse or the window end picks one of the two.
+  wire second_live;
+  wire second_by_end;
+  wire take_second;
+  wire take_aligned;  // a failed second header flushes as any other
+  wire take_usable;  // its word 0 has left the check stage
+  wire take_out;  // its word 0 is in the out stage
+  wire [POINTER_WIDTH-1:0] second_pointer;
+  wire [`ABD_LANE_WIDTH-1:0] second_check_data;
+  wire second_check_pass;
+  wire [8:0] second_check_packet_words;
+  wire second_usable_word;
+  wire [`ABD_LANE_WIDTH-1:0] second_usable_data;
+  wire [7:0] second_usable_tc;
+  wire [8:0] second_usable_tower_end;
+  wire second_out_usable;
+  wire [`ABD_LANE_WIDTH-1:0] second_out_data;
+  wire [7:0] second_out_tc;
+  wire [8:0] second_out_tower_end;
+
   // A pulse judges an aligned lane, also one whose deferred header error takes effect on the
   // pulse cycle, since that error came after the judged read. A lane that lost alignment since the
   // judged read takes the pulse as well: one that realigned on the header and lost it again counts
@@ -264,8 +287,8 @@ module abd_lnk_lane #(
   wire vote_kill = misaligned && pulse_takes;
   wire relost = vote_kill && !aligned && |realign_at[HISTORY-1:2];
   wire vote = vote_kill && !relost;
-  wire undo = window_end && !misaligned;
-  wire realigned = aligned ? |realign_at || |behind_at || two_ahead : realign_at[0];
+  wire undo = window_end && !misaligned && !second_by_end;
+  wire realigned = take_second || (aligned ? |realign_at || |behind_at || two_ahead : realign_at[0]);
   wire vote_drop = vote && !realigned;
 
   // Holds of a lane that read its header one or two words early
@@ -277,11 +300,11 @@ module abd_lnk_lane #(
   // Read steered to the header, or to the word after it for a lane two ahead
   wire redirect = vote && realign_at[0] || advance_two;
   wire [POINTER_WIDTH-1:0] redirect_pointer = two_ahead ? hunt_next : hunt_header;
-  wire [ADDR_WIDTH-1:0] read_address = redirect ? redirect_pointer[ADDR_WIDTH-1:0]
-                                                 : read_pointer_reg[ADDR_WIDTH-1:0];
+  wire [ADDR_WIDTH-1:0] read_address = take_second ? second_pointer[ADDR_WIDTH-1:0] :
+      redirect ? redirect_pointer[ADDR_WIDTH-1:0] : read_pointer_reg[ADDR_WIDTH-1:0];
 
   wire pop_aligned = aligned && !empty;
-  wire pop_bc0_header = pop_aligned && !hold && !redirect &&
+  wire pop_bc0_header = pop_aligned && !hold && !redirect && !take_second &&
       bc0_entry_reg[read_pointer_reg[ADDR_WIDTH-1:0]];
 
   always @(posedge clk) begin
@@ -322,11 +345,11 @@ module abd_lnk_lane #(
   // deferred error, or the first since a loss whose tentative hold saw no pulse
   wire rewind_held = vote_drop && hunt_found || deferred_keep || undo && recent_found;
 
-  wire overflow = word_valid && full && !header_fail && !rewind_held;
+  wire overflow = word_valid && full && !header_fail && !rewind_held && !take_second;
   wire pop_align = waiting && bc0_slot_read && !empty;
   wire pop = pop_aligned || pop_align;
-  wire pop_read = pop && !hold || redirect;
-  wire empty_read = aligned && empty && !hold && !redirect;
+  wire pop_read = pop && !hold || redirect || take_second;
+  wire empty_read = aligned && empty && !hold && !redirect && !take_second;
   wire hunt_on_hand = header_fail || vote_drop && !hunt_found || undo && !recent_found;
   wire flush = overflow || empty_read || hunt_on_hand;
 
@@ -344,11 +367,11 @@ module abd_lnk_lane #(
   // held header, and after any other loss it is dropped
   wire keep_on_hand = word_valid && header_seen && (hunt_on_hand || hunting && !flush);
   wire skip_on_hand = word_valid && !keep_on_hand;
-  wire read_ok = read_valid && pop_read && !flush && !rewind;
+  wire read_ok = read_valid && (take_aligned || pop_read && !flush && !rewind);
 
   // Aligned at this read. An overflow or a vote pulse that flushes the lane here was decided
   // before the read, and the model counts the lane as hunting from that point.
-  wire read_aligned = (aligned || pop_align || redirect) && !overflow && !vote_drop;
+  wire read_aligned = take_aligned || (aligned || pop_align || redirect) && !overflow && !vote_drop;
 
   // A loss without a pulse opens the window in which a pulse may still judge the old alignment
   wire lost_alone = aligned && !tentative && !vote && (flush || rewind);
@@ -379,13 +402,16 @@ module abd_lnk_lane #(
       read_pointer_reg  <= {(ADDR_WIDTH + 1) {1'b0}};
     end else begin
       write_pointer_reg <= write_pointer_reg + {{ADDR_WIDTH{1'b0}}, write_enable};
-      if (rewind) read_pointer_reg <= rewind_pointer;
+      if (take_aligned) read_pointer_reg <= second_pointer + 1'b1;
+      else if (rewind) read_pointer_reg <= rewind_pointer;
       else if (flush || hunting && !redirect)
         read_pointer_reg <= write_pointer_reg + {{ADDR_WIDTH{1'b0}}, skip_on_hand};
       else if (redirect) read_pointer_reg <= redirect_pointer + 1'b1;
       else read_pointer_reg <= read_pointer_reg + {{ADDR_WIDTH{1'b0}}, pop_read};
 
-      if (rewind) begin
+      if (take_aligned) begin
+        state_reg <= STATE_ALIGNED;
+      end else if (rewind) begin
         state_reg <= STATE_WAIT;
       end else if (flush) begin
         state_reg <= keep_on_hand ? STATE_WAIT : STATE_HUNT;
@@ -416,6 +442,50 @@ module abd_lnk_lane #(
       .read_enable(pop_read),
       .read_address(read_address),
       .read_data(read_data)
+  );
+
+  // SECOND STREAM
+  abd_lnk_second #(
+      .DEPTH(DEPTH),
+      .POINTER_WIDTH(POINTER_WIDTH)
+  ) u_second (
+      .clk(clk),
+      .rst(rst),
+      .write_data(word),
+      .write_enable(write_enable),
+      .write_pointer(write_pointer_reg),
+      .held_pointer(read_pointer_reg),
+      .bc0_entry(bc0_entry_reg),
+      .hold_read(pop_align && tentative),
+      .window_end(window_end),
+      .misaligned(misaligned),
+      .pulse_found(hunt_found),
+      .pulse_header(hunt_header),
+      .end_found(recent_found),
+      .end_header(recent_header),
+      .check_active(check_active),
+      .check_bunch(check_bunch),
+      .check_limit(check_limit),
+      .usable_first(usable_first),
+      .usable_active(usable_active),
+      .live(second_live),
+      .by_end(second_by_end),
+      .take(take_second),
+      .take_aligned(take_aligned),
+      .take_usable(take_usable),
+      .take_out(take_out),
+      .pointer(second_pointer),
+      .check_data(second_check_data),
+      .check_pass(second_check_pass),
+      .check_packet_words(second_check_packet_words),
+      .usable_word(second_usable_word),
+      .usable_data(second_usable_data),
+      .usable_tc(second_usable_tc),
+      .usable_tower_end(second_usable_tower_end),
+      .out_usable(second_out_usable),
+      .out_data(second_out_data),
+      .out_tc(second_out_tc),
+      .out_tower_end(second_out_tower_end)
   );
 
   // HEADER CHECK
@@ -463,9 +533,14 @@ module abd_lnk_lane #(
       out_data_reg[`ABD_HDR_TAG_RANGE] == check_bunch &&
       out_packet_words <= {1'b0, check_limit};
   wire behind_pass = two_ahead ? out_header_pass : usable_header_pass;
-  wire [`ABD_LANE_WIDTH-1:0] behind_data = two_ahead ? out_data_reg : usable_data_reg;
 
-  wire header_error = check_first && (check_read_ok_reg && !header_pass && !kill_check ||
+  // The second stream has the behind CRC to itself, because no lane in the tentative hold is
+  // held back
+  wire [`ABD_LANE_WIDTH-1:0] behind_data = second_live ? second_check_data :
+      two_ahead ? out_data_reg : usable_data_reg;
+
+  wire header_error = check_first && (take_second ? !second_check_pass :
+      check_read_ok_reg && !header_pass && !kill_check ||
       (hold_usable && usable_read_ok_reg || advance_two && out_read_ok_reg) && !behind_pass);
 
   // Header errors of inactive lanes are not events, so they cost no alignment
@@ -505,7 +580,7 @@ module abd_lnk_lane #(
 
   always @(posedge clk) begin
     if (check_valid) begin
-      crc_reg        <= hold || advance_two ? crc_behind_next : crc_next;
+      crc_reg        <= hold || advance_two || take_second ? crc_behind_next : crc_next;
       crc_behind_reg <= crc_behind_next;
     end
   end
@@ -521,15 +596,24 @@ module abd_lnk_lane #(
       usable_read_ok_reg <= 1'b0;
       out_read_ok_reg    <= 1'b0;
     end else begin
-      if (advance_two) usable_read_ok_reg <= out_read_ok_reg;
+      if (take_second) usable_read_ok_reg <= 1'b1;
+      else if (advance_two) usable_read_ok_reg <= out_read_ok_reg;
       else if (!hold_usable && !hold_out) usable_read_ok_reg <= check_read_ok_reg && !kill_check;
-      if (!hold_out) out_read_ok_reg <= usable_read_ok_reg;
+      if (take_usable) out_read_ok_reg <= 1'b1;
+      else if (!hold_out) out_read_ok_reg <= usable_read_ok_reg;
     end
   end
 
   always @(posedge clk) begin
     usable_header_error_reg <= header_error && !hold_out;
-    if (hold_usable || hold_out) begin
+    if (take_second) begin
+      usable_pass_reg      <= second_check_pass;
+      usable_mismatch_reg  <= 1'b0;
+      usable_tc_reg        <= second_check_data[`ABD_HDR_TC_COUNT_RANGE];
+      usable_tower_end_reg <= second_check_packet_words;
+      usable_data_reg      <= second_check_data;
+      usable_aligned_reg   <= 1'b1;
+    end else if (hold_usable || hold_out) begin
       usable_pass_reg     <= behind_pass;
       usable_mismatch_reg <= 1'b0;
     end else if (advance_two) begin
@@ -554,6 +638,7 @@ module abd_lnk_lane #(
 
   always @(posedge clk) begin
     if (rst) usable_event_reg <= 1'b0;
+    else if (take_usable) usable_event_reg <= second_usable_word;
     else if (hold_out) usable_event_reg <= behind_pass_reg && usable_active;
     else if (usable_valid) usable_event_reg <= usable_word;
   end
@@ -568,6 +653,7 @@ module abd_lnk_lane #(
 
   always @(posedge clk) begin
     if (rst) out_usable_reg <= 1'b0;
+    else if (take_usable) out_usable_reg <= second_usable_word;
     else if (hold_out) out_usable_reg <= behind_pass_reg && usable_active;
     else out_usable_reg <= usable_valid && usable_word;
   end
@@ -575,6 +661,7 @@ module abd_lnk_lane #(
   // A lane hunting at word 0 is not aligned there, so a vote loss that clears word 0 clears it
   always @(posedge clk) begin
     if (rst) event_aligned_reg <= 1'b0;
+    else if (take_out || take_usable && usable_first) event_aligned_reg <= 1'b1;
     else if (usable_valid && usable_first)
       event_aligned_reg <= usable_aligned_reg && (!kill_usable || hold_out);
     else if (out_valid && out_first && kill_out) event_aligned_reg <= 1'b0;
@@ -582,8 +669,18 @@ module abd_lnk_lane #(
 
   // A lane held back with its header here takes word 0 from the header it still holds
   always @(posedge clk) begin
-    out_mismatch_reg <= usable_mismatch_reg;
-    if (hold_out) begin
+    out_mismatch_reg <= usable_mismatch_reg && !take_usable;
+    if (take_usable) begin
+      out_header_error_reg <= 1'b0;
+      out_data_reg         <= second_usable_data;
+      if (usable_first) begin
+        event_tc_reg        <= second_usable_tc;
+        event_tower_end_reg <= second_usable_tower_end;
+      end else if (take_out) begin
+        event_tc_reg        <= second_out_tc;
+        event_tower_end_reg <= second_out_tower_end;
+      end
+    end else if (hold_out) begin
       out_header_error_reg <= !behind_pass_reg;
       event_tc_reg         <= out_data_reg[`ABD_HDR_TC_COUNT_RANGE];
       event_tower_end_reg  <= out_packet_words;
@@ -597,16 +694,19 @@ module abd_lnk_lane #(
     end
   end
 
-  wire usable_now = out_usable_reg && !kill_out;
+  // The second stream's word 0 leaves from its own out stage when the pick comes that late
+  wire usable_now = take_out ? second_out_usable : out_usable_reg && !kill_out;
+  wire [7:0] event_tc = take_out ? second_out_tc : event_tc_reg;
+  wire [8:0] event_tower_end = take_out ? second_out_tower_end : event_tower_end_reg;
 
-  assign out_data = out_data_reg;
+  assign out_data = take_out ? second_out_data : out_data_reg;
   assign out_usable = usable_now;
-  assign out_tc = usable_now && out_word != 0 && out_word <= event_tc_reg;
-  assign out_tower = usable_now && out_word > event_tc_reg && {1'b0, out_word} <= event_tower_end_reg;
+  assign out_tc = usable_now && out_word != 0 && out_word <= event_tc;
+  assign out_tower = usable_now && out_word > event_tc && {1'b0, out_word} <= event_tower_end;
   assign out_header_error = out_valid && out_first && out_active && out_header_error_reg && !kill_out;
   assign out_crc_error = out_valid && out_last && usable_now && out_mismatch_reg;
   assign out_align_error = out_valid && out_last && out_active && event_aligned_reg && !usable_now;
-  assign out_tc_count = out_valid && out_first && usable_now ? event_tc_reg : 8'd0;
+  assign out_tc_count = out_valid && out_first && usable_now ? event_tc : 8'd0;
 
   // The word behind the out stage was read after the judged one and has left the unit, so a vote
   // loss withdraws its CRC error and its word count
@@ -630,7 +730,7 @@ module abd_lnk_lane #(
   // that may realign the lane, and that count then stands for the vote. A realigned lane that
   // fails again on the pulse cycle counts both losses. A loss alone since the judged read also
   // stands for the vote, and the losses of a tentative alignment count only if the pulse keeps it.
-  wire tentative_void = tentative && !(vote && realigned);
+  wire tentative_void = tentative && !take_second && !(vote && realigned);
   wire vote_count = read_active && misaligned && !old_loss && (aligned && !deferred_reg || relost);
   wire tentative_count = read_active && relost && tentative_lost_reg;
   wire header_count = (header_fail_now || late_fail) && !tentative_void;
