@@ -132,44 +132,42 @@ module abd_lnk_lane #(
   wire bc0_slot_read = read_valid && read_bc0_slot;
   wire bc0_read = bc0_slot_read && (aligned || waiting) && !empty;
 
-  // First header written since the judged read, at most four entries
-  wire [POINTER_WIDTH-1:0] hunt_start = write_history_reg[(HISTORY-1)*POINTER_WIDTH+:POINTER_WIDTH];
-  wire [POINTER_WIDTH-1:0] hunt_count = write_pointer_reg - hunt_start;
-  reg hunt_found;
-  reg [POINTER_WIDTH-1:0] hunt_header;
-  integer entry;
-
-  always @* begin
-    hunt_found  = 1'b0;
-    hunt_header = hunt_start;
-    for (entry = HISTORY - 1; entry >= 0; entry = entry - 1) begin
-      if (entry < hunt_count && bc0_entry_reg[hunt_start[ADDR_WIDTH-1:0]+entry[ADDR_WIDTH-1:0]])
-      begin
-        hunt_found  = 1'b1;
-        hunt_header = hunt_start + entry[POINTER_WIDTH-1:0];
+  // First BC0 header among up to span entries written from start on, found flag on top
+  function automatic [POINTER_WIDTH:0] first_header;
+    input [DEPTH-1:0] entries;
+    input [POINTER_WIDTH-1:0] start;
+    input [POINTER_WIDTH-1:0] write_pointer;
+    input integer span;
+    integer offset;
+    reg [POINTER_WIDTH-1:0] count;
+    begin
+      count = write_pointer - start;
+      first_header = {1'b0, start};
+      for (offset = span - 1; offset >= 0; offset = offset - 1) begin
+        if (offset < count && entries[start[ADDR_WIDTH-1:0]+offset[ADDR_WIDTH-1:0]])
+          first_header = {1'b1, start + offset[POINTER_WIDTH-1:0]};
       end
     end
-  end
+  endfunction
+
+  // First header written since the judged read, at most four entries
+  wire [POINTER_WIDTH-1:0] hunt_start = write_history_reg[(HISTORY-1)*POINTER_WIDTH+:POINTER_WIDTH];
+  wire hunt_found;
+  wire [POINTER_WIDTH-1:0] hunt_header;
+
+  assign {hunt_found, hunt_header} = first_header(
+      bc0_entry_reg, hunt_start, write_pointer_reg, HISTORY
+  );
 
   // First header written in the last three cycles. A lane that loses alignment alone holds it in
   // case a pulse follows, and falls back to it when none does.
   wire [POINTER_WIDTH-1:0] recent_start = write_history_reg[2*POINTER_WIDTH+:POINTER_WIDTH];
-  wire [POINTER_WIDTH-1:0] recent_count = write_pointer_reg - recent_start;
-  reg recent_found;
-  reg [POINTER_WIDTH-1:0] recent_header;
-  integer recent_entry;
+  wire recent_found;
+  wire [POINTER_WIDTH-1:0] recent_header;
 
-  always @* begin
-    recent_found  = 1'b0;
-    recent_header = recent_start;
-    for (recent_entry = HISTORY - 2; recent_entry >= 0; recent_entry = recent_entry - 1) begin
-      if (recent_entry < recent_count &&
-          bc0_entry_reg[recent_start[ADDR_WIDTH-1:0]+recent_entry[ADDR_WIDTH-1:0]]) begin
-        recent_found  = 1'b1;
-        recent_header = recent_start + recent_entry[POINTER_WIDTH-1:0];
-      end
-    end
-  end
+  assign {recent_found, recent_header} = first_header(
+      bc0_entry_reg, recent_start, write_pointer_reg, HISTORY - 1
+  );
 
   // Realignment at a bunch-0 word 0 read 1 to 3 cycles ago at that header, the header having
   // been written before the read. Cycle 4 ago is the judged read's successor, written after.
@@ -288,7 +286,8 @@ module abd_lnk_lane #(
   wire relost = vote_kill && !aligned && |realign_at[HISTORY-1:2];
   wire vote = vote_kill && !relost;
   wire undo = window_end && !misaligned && !second_by_end;
-  wire realigned = take_second || (aligned ? |realign_at || |behind_at || two_ahead : realign_at[0]);
+  wire realigned = take_second ||
+      (aligned ? |realign_at || |behind_at || two_ahead : realign_at[0]);
   wire vote_drop = vote && !realigned;
 
   // Holds of a lane that read its header one or two words early
@@ -303,8 +302,9 @@ module abd_lnk_lane #(
   wire [ADDR_WIDTH-1:0] read_address = take_second ? second_pointer[ADDR_WIDTH-1:0] :
       redirect ? redirect_pointer[ADDR_WIDTH-1:0] : read_pointer_reg[ADDR_WIDTH-1:0];
 
+  wire read_moved = hold || redirect || take_second;  // read not at the read pointer
   wire pop_aligned = aligned && !empty;
-  wire pop_bc0_header = pop_aligned && !hold && !redirect && !take_second &&
+  wire pop_bc0_header = pop_aligned && !read_moved &&
       bc0_entry_reg[read_pointer_reg[ADDR_WIDTH-1:0]];
 
   always @(posedge clk) begin
@@ -341,16 +341,21 @@ module abd_lnk_lane #(
   // it. A header error belongs to the read before that word and has already emptied the FIFO.
   wire write_enable = word_valid;
 
-  // Rewind to a header already written: the first since the judged read, the one on hand after a
-  // deferred error, or the first since a loss whose tentative hold saw no pulse
-  wire rewind_held = vote_drop && hunt_found || deferred_keep || undo && recent_found;
+  // Rewinds to a header already written
+  wire rewind_vote = vote_drop && hunt_found;  // first since the judged read
+  wire rewind_undo = undo && recent_found;  // first since a loss that saw no pulse
+  wire rewind_held = rewind_vote || deferred_keep || rewind_undo;
+
+  // Hunts from the word on hand
+  wire hunt_vote = vote_drop && !hunt_found;  // no header since the judged read
+  wire hunt_undo = undo && !recent_found;  // no header since a loss that saw no pulse
 
   wire overflow = word_valid && full && !header_fail && !rewind_held && !take_second;
   wire pop_align = waiting && bc0_slot_read && !empty;
   wire pop = pop_aligned || pop_align;
   wire pop_read = pop && !hold || redirect || take_second;
-  wire empty_read = aligned && empty && !hold && !redirect && !take_second;
-  wire hunt_on_hand = header_fail || vote_drop && !hunt_found || undo && !recent_found;
+  wire empty_read = aligned && empty && !read_moved;
+  wire hunt_on_hand = header_fail || hunt_vote || hunt_undo;
   wire flush = overflow || empty_read || hunt_on_hand;
 
   // The hold is not taken next to a bunch-0 word 0 read, because a pulse for the alignment that
@@ -359,7 +364,7 @@ module abd_lnk_lane #(
   wire tentative_header = recent_found || word_valid && header_seen;
   wire tentative_start = aligned && !tentative && !misaligned && !deferred_reg && !header_fail &&
       (empty_read || word_valid && full) && !bc0_recent && tentative_header;
-  wire rewind = rewind_held || tentative_start;
+  wire rewind = rewind_held || tentative_start;  // or to the header held for a pulse
   wire [POINTER_WIDTH-1:0] rewind_pointer = vote_drop ? hunt_header : deferred_keep ? write_last :
       recent_found ? recent_header : write_pointer_reg;
 
@@ -374,7 +379,8 @@ module abd_lnk_lane #(
   wire read_aligned = take_aligned || (aligned || pop_align || redirect) && !overflow && !vote_drop;
 
   // A loss without a pulse opens the window in which a pulse may still judge the old alignment
-  wire lost_alone = aligned && !tentative && !vote && (flush || rewind);
+  wire aligned_lost = aligned && (flush || rewind);
+  wire lost_alone = aligned_lost && !tentative && !vote;
   wire tentative_resolve = misaligned && tentative;
   wire [HISTORY-1:0] tentative_next = {tentative_reg[HISTORY-2:0], tentative_start};
 
@@ -391,7 +397,7 @@ module abd_lnk_lane #(
       loss_history_reg <= {loss_history_reg[HISTORY-2:0], lost_alone};
       tentative_reg <= tentative_resolve ? {HISTORY{1'b0}} : tentative_next;
       tentative_lost_reg <= !tentative_resolve && |tentative_next &&
-          (tentative_lost_reg || aligned && tentative && (flush || rewind));
+          (tentative_lost_reg || aligned_lost && tentative);
     end
   end
 
