@@ -194,6 +194,7 @@ module abd_lnk_lane_checker (
     input logic [1:0] realign_late,
     input logic       lost_since,
     input logic       tentative_count,
+    input logic       second_live,
     input logic       take_second,
     input logic       take_aligned
 );
@@ -341,6 +342,13 @@ module abd_lnk_lane_checker (
   second_takes_no_flush :
   assert property (take_aligned |-> !flush && !rewind && read_ok);
 
+  second_live_in_window :
+  assert property (second_live |-> tentative_reg != 0);
+
+  // A pick of the second stream replaces the held one, so no held read is kept beside it
+  second_replaces_held :
+  assert property (take_second |-> !hold && !redirect && !advance_two);
+
   // COVER POINTS
   cover_empty_read :
   cover property (@(posedge clk) disable iff (rst) empty_read);
@@ -356,6 +364,8 @@ module abd_lnk_second_checker #(
     input logic                     clk,
     input logic                     rst,
     input logic [              2:0] age_reg,
+    input logic                     start,
+    input logic                     stay,
     input logic                     read,
     input logic [POINTER_WIDTH-1:0] read_pointer,
     input logic [POINTER_WIDTH-1:0] write_pointer,
@@ -392,6 +402,23 @@ module abd_lnk_second_checker #(
 
   second_failed_header_not_aligned :
   assert property (fail && take |-> !take_aligned);
+
+  // Each stream ends once, taken or dropped, within three cycles of its start, and a new one
+  // starts only when none is live
+  logic ends;
+  assign ends = age_reg != 0 && !stay;
+
+  second_starts_alone :
+  assert property (start |-> age_reg == 0);
+
+  second_ends_by_age_three :
+  assert property (age_reg[2] |-> ends);
+
+  second_take_ends :
+  assert property (take |-> ends);
+
+  second_ended_is_gone :
+  assert property (ends |=> age_reg == 0);
 
   second_pick_check_seen :
   cover property (take && age_reg[0]);
@@ -492,6 +519,7 @@ bind abd_lnk_lane abd_lnk_lane_checker u_checker (
     .realign_late(realign_at[3:2]),
     .lost_since(lost_since),
     .tentative_count(tentative_count),
+    .second_live(second_live),
     .take_second(take_second),
     .take_aligned(take_aligned)
 );
@@ -502,6 +530,8 @@ bind abd_lnk_second abd_lnk_second_checker #(
     .clk(clk),
     .rst(rst),
     .age_reg(age_reg),
+    .start(start),
+    .stay(stay),
     .read(read),
     .read_pointer(read_pointer),
     .write_pointer(write_pointer),
