@@ -103,7 +103,9 @@ module abd_lnk_second #(
   wire pick = misaligned ? by_pulse : picked_by_end;
 
   // READ
-  wire start = hold_read && !window_end && found;
+  // A pulse on the bunch-0 word 0 read has already steered the lane's own read, so no stream
+  // starts beside it
+  wire start = hold_read && !window_end && !misaligned && found;
   wire stay = ready && !fail && !misaligned && !window_end;
   wire read = start || stay;
   wire [POINTER_WIDTH-1:0] read_pointer = start ? header : pointer_reg;
