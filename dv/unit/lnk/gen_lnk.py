@@ -34,6 +34,7 @@ MASK = (0x7FFF, 0xBFFF)  # lane mask of epoch 0 and epoch 1
 P_OF_EPOCH = (6, 7)
 HUNT, WAIT, ALIGNED = 0, 1, 2
 TWO_BC0_LANES = (3, 1)
+FIRST_BC0_LANES = (5,)
 
 # Statistic indices
 WORDS, PACKETS, HEADER_ERRORS, CRC_ERRORS, LOSSES, STATUS = 0, 1, 2, 3, 4, 6
@@ -444,9 +445,9 @@ def build(seed, second_bc0=False, two_bc0_pulse=False):
     # Word 9P - 2 of the last slot of orbit 9 looks like a BC0 header on lane 5
     if second_bc0:
         faults[(9, 32, 5)] = "bc0_tail"
-    # and on lanes 1 and 3
+    # and on lanes 1, 3 and 5
     if two_bc0_pulse:
-        for lane in TWO_BC0_LANES:
+        for lane in TWO_BC0_LANES + FIRST_BC0_LANES:
             faults[(9, 32, lane)] = "bc0_tail"
     # BC0 headers of orbit 12 that lanes 1 and 3 hold only because a vote may still come
     for lane in (1, 3):
@@ -511,11 +512,11 @@ def build(seed, second_bc0=False, two_bc0_pulse=False):
     # the loss.
     if second_bc0:
         lost2.setdefault(5, []).append(s.crossing(10, 0) - 3 - skews2[5])
-    # Lanes 1 and 3 (skew 2) lose the CRC word of the last slot of orbit 9 and read an empty FIFO
+    # Lanes 1, 3 and 5 (skew 2) lose the CRC word of the last slot of orbit 9 and read an empty FIFO
     # on the cycle before the BC0 word 0 read of orbit 10. The look-alike and the BC0 header of
     # orbit 10 arrived three and one cycles before that read.
     if two_bc0_pulse:
-        for lane in TWO_BC0_LANES:
+        for lane in TWO_BC0_LANES + FIRST_BC0_LANES:
             lost2.setdefault(lane, []).append(s.crossing(10, 0) - 1 - skews2[lane])
     # Lane 10 (skew 4) reads the BC0 header of orbit 10 one word early and fails word 0
     slip(10, 10, 1)
@@ -569,9 +570,13 @@ def build(seed, second_bc0=False, two_bc0_pulse=False):
     # The pulses for lanes 3 and 1 judge the reads of words 9P - 3 and 9P - 2, between the two
     # arrivals, and come two and three cycles after the BC0 word 0 read. A hunt from either judged
     # read finds the header of orbit 10 first, so the lane aligns on it at that word 0.
+    # Lane 5 is lost the same way, but its pulse judges the read of word 9P - 4, on the cycle the
+    # look-alike arrives, and comes one cycle after the BC0 word 0 read. The hunt from the judged
+    # read takes the look-alike at that word 0.
     if two_bc0_pulse:
         vote(9, 32, 69, 3)
         vote(9, 32, 70, 1)
+        vote(9, 32, 68, 5)
 
     s.resets.update(range(0, 4))
     s.resets.update(range(reset_at, reset_at + 4))
@@ -610,11 +615,12 @@ def build(seed, second_bc0=False, two_bc0_pulse=False):
     return s, cycles
 
 
-def check_two_bc0_pulse(model, s, lane):
+def check_two_bc0_pulse(model, s, lane, first=False):
     """Confirms from the model run that the lane reaches the case of two BC0 headers in its last
     four words before it loses alignment alone, a bunch-0 word 0 read before the pulse, and a
     judged read between the two headers, and that the model aligns on the second at that read.
-    Cycles are read cycles (strobe minus 2)."""
+    With first set, the judged read is on or before the first arrival and the model must align on
+    the first header. Cycles are read cycles (strobe minus 2)."""
     last_slot = s.crossing(9, 32)
     taken = [item for item in model.taken if item[0] == lane and item[2] is not None
              and last_slot <= item[1] < s.crossing(10, 0)]
@@ -633,9 +639,10 @@ def check_two_bc0_pulse(model, s, lane):
     print(f"lane {lane}: judged read {judged}, own {kind} read {loss}, BC0 headers arrived on "
           f"{headers} of {loss - 4}..{loss - 1}, bunch-0 word 0 read {word0}, pulse read {pulse}, "
           f"aligned {aligned}")
-    if not (kind == "empty" and judged < loss and len(headers) == 2
-            and headers[0] < judged <= headers[1] and len(word0) == 1
-            and aligned == [(lane, word0[0], headers[1])]):
+    between = headers[0] < judged <= headers[1] if len(headers) == 2 else False
+    wanted = headers[0] if first else headers[-1]
+    if not (kind == "empty" and judged < loss and len(headers) == 2 and between != first
+            and len(word0) == 1 and aligned == [(lane, word0[0], wanted)]):
         raise SystemExit(f"FAIL gen_lnk: lane {lane} misses the two-header case")
 
 
@@ -655,6 +662,8 @@ def main():
     if args.two_bc0_pulse:
         for lane in TWO_BC0_LANES:
             check_two_bc0_pulse(model, s, lane)
+        for lane in FIRST_BC0_LANES:
+            check_two_bc0_pulse(model, s, lane, first=True)
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
