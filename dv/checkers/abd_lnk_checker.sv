@@ -420,6 +420,7 @@ module abd_lnk_second_checker #(
   second_ended_is_gone :
   assert property (ends |=> age_reg == 0);
 
+  // COVER POINTS
   second_pick_check_seen :
   cover property (take && age_reg[0]);
 
