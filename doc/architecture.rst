@@ -83,10 +83,23 @@ and ``m_lnk`` leaves four cycles after the read strobe.
 The row vote's pulse comes five cycles after the judged read, so each lane keeps
 four cycles of pointer history and hunts the entries written since that read,
 which a pop does not erase. Every arriving word is written, also while a lane
-hunts. A lane that loses alignment by itself within those cycles holds the BC0
-header among its last four words and may align on it at a bunch-0 word 0. That
-alignment stands only if the pulse comes, and it is hidden from the status until
-then. Without a pulse the lane falls back to the hunt from its loss.
+hunts. A lane that loses alignment by itself within those cycles holds the first
+BC0 header among its last four words and may align on it at a bunch-0 word 0.
+That alignment stands only if the pulse comes, and it is hidden from the status
+until then. Without a pulse the lane falls back to the hunt from its loss.
+
+The held header is the right one only for a pulse that judges a read before it.
+When a later BC0 header was written before that word 0, ``abd_lnk_second`` reads
+the later header's stream as well, from its own copy of the last eight FIFO
+writes (8 x 64 bits per lane), and carries it through a header check and its own
+usable and out stages. The pulse takes that stream when the hunt from the judged
+read finds the later header first, and the end of the window takes it when the
+later header is the first written since the loss. Either pick moves the lane's
+read pointer onto the stream and replaces the held words in whichever stage the
+stream's word 0 has reached. Any other outcome drops it. The CRC that runs one
+word behind is free in this window, so the stream uses it. A pulse on the
+bunch-0 word 0 read itself steers the lane's own read, so no stream starts
+then.
 
 Unpacker
 --------

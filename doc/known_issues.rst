@@ -76,10 +76,12 @@ Limits of the sign-off
 Failing tests and missed coverage
 ---------------------------------
 
-``dv/tests/known_failing.txt`` lists ``test-lnk-second-bc0``,
-``test-top-gapless-alone_second_bc0``, ``test-lnk-two-bc0-pulse`` and
-``test-top-gapless-vote_between_two_bc0``, the two realignment deviations
-below, which fail. ``test-top-gapless-vote_header_before_judged`` failed on the release RTL
+``dv/tests/known_failing.txt`` lists no test. ``test-lnk-second-bc0``,
+``test-lnk-two-bc0-pulse``, ``test-top-gapless-alone_second_bc0`` and
+``test-top-gapless-vote_between_two_bc0`` failed while a lane lost alone held
+only the first BC0 header among its last words, and pass since the lane
+carries the next header's stream beside it.
+``test-top-gapless-vote_header_before_judged`` failed on the release RTL
 and passes since the lane takes a vote pulse on the cycle of a deferred header
 error. The ``.ci/run`` from a clean clone of
 commit 4d892bc, before they were added, passed the 92 tests of
@@ -140,38 +142,16 @@ Deviations and weaknesses
   32 IDs above it has one) and on event spacing for its seed and end state,
   which holds two events; an assertion fires if either is broken, and there is
   no fallback path.
-- A lane that loses alignment by itself on an empty read holds a BC0 header
-  among its last four words for four cycles, in case a vote pulse for an
-  earlier word follows. When no pulse comes and a second BC0 header arrived in
-  the three cycles after the loss, a bunch-0 word 0 read in those four cycles
-  does not align the lane on the second header, and it aligns one orbit later
-  than the specification says. ``test-lnk-second-bc0`` has the case (lane 5 at
-  the start of orbit 10) and fails, and ``test-top-gapless-alone_second_bc0``
-  has it at the top level (lane 4 at skew 2, a word with the header marker and
-  BC0 flag in word 52 of the last slot of orbit 0 and word 51 lost) and fails:
-  lane 4 is not realigned in orbit 1, so every frame from the BC0 slot on
-  differs from the model and its ``LANE_STAT`` words, packets and status stop.
-  The bunch-0 word 0 read comes before the last pulse that could still choose
-  the first header, and a pulse and no pulse need different words read there,
-  so the fix needs both headers' words carried through the check stages until
-  the pulse is known.
-- The same hold keeps only the first BC0 header among those words. With two BC0
-  headers there and a pulse, after a bunch-0 word 0 read in the window, that
-  judges a read between them, the lane read the first header at word 0 and the
-  pulse wants the second, so the lane aligns one orbit late.
-  ``test-lnk-two-bc0-pulse`` has the case on lanes 3 and 1 at the start of
-  orbit 10 (skew 2, a look-alike as word 9P - 2 of the last slot of orbit 9,
-  the CRC word lost, and pulses judging words 9P - 3 and 9P - 2) and fails:
-  both lanes read the look-alike at word 0 and are usable in no slot of orbit
-  10. ``test-top-gapless-vote_between_two_bc0`` has it at the top level (lane 4
-  at skew 2, the look-alike in word 52 of slot 170, the CRC word lost and the
-  vote on word 51) and fails: lane 4 is not usable from slot 171 on, so every
-  frame from the BC0 slot on differs from the model and its ``LANE_STAT``
-  words, packets and status stop. The unit case does not read the losses or
-  status of lanes 1 and 3 on every cycle around the BC0 slot, because those
-  cycles read lane 12. The cycle on which their loss counts and they show as
-  aligned again is not checked, only the values in the sweep 20 crossings
-  later.
+- A lane lost alone on an empty read with two BC0 headers among its last words
+  reads both streams until the pulse or the end of the window picks one. The
+  unit case of a pulse between the two headers (``test-lnk-two-bc0-pulse``,
+  lanes 3 and 1, and lane 5 with the pulse on the first arrival) does not read
+  the losses or status of those lanes on every cycle around the BC0 slot,
+  because those cycles read lane 12. The cycle on which their loss counts and
+  they show as aligned again is not checked, only the values in the sweep 20
+  crossings later. No test has a pulse on the bunch-0 word 0 read itself while
+  a second header is held, where the lane's own read is steered and no second
+  stream starts.
 - The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
   word (49 of the last slot of an orbit). Besides the frames and the exact loss and header error
   counts, they read the lane's losses, status, words and packets before and after the vote and

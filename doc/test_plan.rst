@@ -39,11 +39,11 @@ Tests
        link down, lane mask and statistics
    * - ``test-lnk-second-bc0``
      - the lanes of ``test-lnk`` with one more lane lost alone near a second
-       BC0 header, kept apart while it fails
+       BC0 header
    * - ``test-lnk-two-bc0-pulse``
-     - the lanes of ``test-lnk`` with two more lanes lost alone with two BC0
-       headers in their last words and a pulse between them, kept apart while
-       it fails
+     - the lanes of ``test-lnk`` with three more lanes lost alone with two BC0
+       headers in their last words, two with a pulse between the headers and
+       one with a pulse on the first
    * - ``test-tfc``
      - tfc alone: fast-control spacing, BC0 errors, orbit wraps, L1A and RESYNC
        in one slot, commits near the orbit boundary and the transition gap
@@ -167,16 +167,21 @@ Lanes (lnk)
      -
    * - a lane lost alone on an empty read with a BC0 header look-alike just
        before the loss and the BC0 header just after it, and no pulse
-     - ``test-lnk-second-bc0`` (lane 5 at the start of orbit 10), failing
-     -
+     - ``test-lnk-second-bc0`` (lane 5 at the start of orbit 10)
+     - ``second_pick_by_end_seen``, ``second_pick_check_seen``
    * - a lane lost alone on an empty read with a BC0 header look-alike three
        cycles and the BC0 header one cycle before the loss, a bunch-0 word 0
        read next, and a pulse after it that judges a read between the two
        arrivals (or on the cycle of the second). The generator stops unless
        its reference shows that cycle and aligns the lane on the second header.
-     - ``test-lnk-two-bc0-pulse`` (lanes 3 and 1 at the start of orbit 10),
-       failing
-     -
+     - ``test-lnk-two-bc0-pulse`` (lanes 3 and 1 at the start of orbit 10)
+     - ``second_pick_by_pulse_seen``, ``second_pick_usable_seen``,
+       ``second_pick_out_seen``
+   * - the same loss with a pulse that judges the read on the cycle the
+       look-alike arrives. The generator stops unless its reference aligns the
+       lane on the look-alike at that word 0.
+     - ``test-lnk-two-bc0-pulse`` (lane 5 at the start of orbit 10)
+     - ``second_dropped_seen``
    * - a lane lost in mid-event and on each of the last three words of its
        packet
      - ``test-top-directed-lost_mid``, ``-misaligned_last1`` to ``_last3``,
@@ -537,7 +542,7 @@ Top level
        at that word 0 with one alignment loss. The plan run fails unless the
        model shows both arrivals around the judged read and takes the second
        at word 0 between the empty read and the vote.
-     - ``test-top-gapless-vote_between_two_bc0``, failing
+     - ``test-top-gapless-vote_between_two_bc0``
      - none, the frames and the lane statistics are compared
    * - a lane at skew 4 that loses the CRC word of slot 170 and fails the check
        of word 0 while the vote on its word 51 is pending. The BC0 header arrived

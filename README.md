@@ -93,14 +93,9 @@ The joined chip of the release RTL (commit 9bf5669) meets 360 MHz at the slow co
 90-minute limit on the 5.7 million cells, so the chip has no repaired figure, and it has no figure
 after placement.
 
-`doc/known_issues.rst` names what remains. It lists no data corruption, no missing feature and no
-hang while the APB reset lasts the eight `clk` cycles that the specification requires; a shorter
-APB reset can leave PREADY low for good. Two deviations from the specification remain in lnk, at
-coincidences of cycles around a lane's loss of alignment on an empty read: a second BC0 header
-within four words after the loss with no vote, and two BC0 headers in the four words before it
-with a vote that judges a read between them. In both the lane realigns an orbit late.
-`test-lnk-second-bc0`, `test-top-gapless-alone_second_bc0`, `test-lnk-two-bc0-pulse` and
-`test-top-gapless-vote_between_two_bc0` have the cases and fail. The rest
+`doc/known_issues.rst` names what remains. It lists no data corruption, no missing feature, no
+deviation from the specification and no hang while the APB reset lasts the eight `clk` cycles that
+the specification requires. A shorter APB reset can leave PREADY low for good. The other lines
 are sign-off limits (reduced layout sizes, one whole-chip case on the netlist, a single estimate
 for the input clock latency), gaps in what some tests check, a mutant table with 31 of its 48 rows
 in control logic rather than half and two mutants waived without a proof, and weaknesses found by
