@@ -20,6 +20,11 @@ Limits of the sign-off
   mode again, so a commit that clears it is not run on the netlist. prp's reduced layout size
   now carries the time path as well, so its cell count will be larger than the release figure.
 
+- lnk's layout, its ``make gate-reset`` and its ``make gate-smoke`` run are of commit 27101b9,
+  before each lane carried the stream of a second BC0 header in its tentative hold (an added
+  8 x 64-bit copy of the last FIFO writes per lane). lnk was not laid out or run as a netlist
+  again on the RTL with that stream.
+
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
   either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu, acc and out (at their layout
   sizes), hst's slice modules, merge, smoothing window and row engine, and

@@ -121,7 +121,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | deliberate test bugs | `make mutants` | 48 rows; 43 killed by their unit tests, 3 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv`; rows 50 to 57, drawn on the lines the time mode added or changed, ran on commit bcc8289 (row 57 is killed by the unp checker's assertion that a group is timed only after its time lane was checked) | at least 30, every one killed or proved, at most 2 waived |
 | line, branch and cover point coverage | `make coverage` | lines 99.79% (3,889 of 3,897; the 8 unhit lines are a constant function of out that only elaboration calls), branches 99.85% (2,060 of 2,063, each RTL branch counted once; lcov's count per instance 97.13%), 72 of 72 cover points, on commit 4d892bc (the same on a1af997) | 90%, every cover point |
 | full-chip synthesis and timing | `make synth SYN_REPAIR=0` | 5,708,941 cells and 724 macros; worst setup slack +307.3 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit on commit cc6d0f6 and not made again); only reset crosses kept modules with more than 64 loads; main's RTL (commit 9bf5669), see `syn/README.rst` | 360 MHz at the slow corner |
-| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on commit 9bf5669; lnk again on commit 27101b9 after its lane change, +483.1 ps and 264,428 cells; unp, clu, acc, prp, out and rdo again on the time-mode RTL, from +320.7 ps (acc, 1,527,017 cells with 320 macros) to +1,344.2 ps (prp); see `syn/README.rst` | 360 MHz at WC |
+| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on commit 9bf5669; lnk again on commit cda46ba with the second header's stream in each lane, +283.5 ps and 337,948 cells (264,428 cells and +483.1 ps on commit 27101b9); unp, clu, acc, prp, out and rdo again on the time-mode RTL, from +320.7 ps (acc, 1,527,017 cells with 320 macros) to +1,344.2 ps (prp); see `syn/README.rst` | 360 MHz at WC |
 | layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 56,291 cells, worst setup +344.1 ps at WC in out, worst hold +1.0 ps at BC in prp), out with its inputs timed from 410 ps, the smallest leaf of its own tree; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. hst's row engine (`PHI_BINS 13 RECORDS_PER_CYCLE 2`, setup +592.5 ps at WC) and rdo's readout part (`DERAND_WORDS 2048`, setup +200.3 ps at WC, inputs timed from 450 ps) routed too. lnk laid out again on commit 27101b9 after its lane change (setup +656.4 ps at WC, hold +23.2 ps at BC); `syn/README.rst` gives the commit of every row. unp, clu, acc, prp, out and rdo's register file have not been laid out on the time-mode RTL, so their rows are of the release RTL | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of main's RTL (commit 9bf5669; hst: 14.4 GiB in Icarus, alone on the machine), and for lnk's netlist of commit 27101b9, which also passes the smoke case alone in the RTL chip (`make gate-smoke GATE_SMOKE_UNITS=lnk`); the netlists of the six units that the time mode changes were not checked again; see `dv/gate/README.rst` | every control output known |
 | synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the twelve unit netlists and the glue netlist of main's RTL, each unit built as a library of its own (11,446 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case as it was before its time-mode events were added, word for word: 476 words in 28 frames and six readout packets of 446 words; two-state Verilator from random initial values, no bound checkers and no cell delays; not run again on the time-mode RTL; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
