@@ -403,3 +403,6 @@ bind abd_acc_send abd_acc_send_checker #(
 ) u_send_checker (
     .*
 );
+
+// Reset for the RAM wrapper checkers
+bind abd_acc_bank abd_ram_driver_reset u_ram_driver_reset (.rst(rst));

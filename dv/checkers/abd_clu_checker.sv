@@ -407,3 +407,6 @@ bind abd_clu abd_clu_checker u_checker (
     .m_clu_event_seq(m_clu_event_seq),
     .m_clu_q_cap(m_clu_q_cap)
 );
+
+// Reset for the RAM wrapper checkers
+bind abd_clu abd_ram_driver_reset u_ram_driver_reset (.rst(rst));

@@ -415,3 +415,6 @@ bind abd_hst_smooth_window abd_hst_smooth_checker #(
     .half_width_copy(m_half_width_copy),
     .row_inside_copy(m_row_inside_copy)
 );
+
+// Reset for the RAM wrapper checkers
+bind abd_hst_engine abd_ram_driver_reset u_ram_driver_reset (.rst(rst));

@@ -417,3 +417,6 @@ bind abd_lnk_lane abd_lnk_lane_checker u_checker (
     .lost_since(lost_since),
     .tentative_count(tentative_count)
 );
+
+// Reset for the RAM wrapper checkers
+bind abd_lnk_lane abd_ram_driver_reset u_ram_driver_reset (.rst(rst));

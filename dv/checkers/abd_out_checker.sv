@@ -256,3 +256,6 @@ bind abd_out abd_out_checker u_checker (
     .m_out_valid(m_out_valid),
     .m_out_sof(m_out_sof)
 );
+
+// Reset for the RAM wrapper checkers
+bind abd_out abd_ram_driver_reset u_ram_driver_reset (.rst(rst));

@@ -552,3 +552,7 @@ bind abd_rdo abd_rdo_checker u_checker (
     .tower_read_valid(tower_read_valid),
     .tower_read_bank(tower_read_addr[0])
 );
+
+// Reset for the RAM wrapper checkers
+bind abd_rdo_pointer abd_ram_driver_reset u_ram_driver_reset (.rst(rst));
+bind abd_rdo_ring abd_ram_driver_reset u_ram_driver_reset (.rst(rst));

@@ -356,3 +356,6 @@ bind abd_rdo_packet abd_rdo_packet_checker u_checker (
     .crc_pending_reg(crc_pending_reg),
     .at_header      (at_header)
 );
+
+// Reset for the RAM wrapper checkers
+bind abd_rdo_derand abd_ram_driver_reset u_ram_driver_reset (.rst(rst));

@@ -208,3 +208,6 @@ bind abd_twr abd_twr_checker #(
 );
 
 bind abd_twr_slot abd_twr_slot_checker u_checker (.*);
+
+// Reset for the RAM wrapper checkers
+bind abd_twr_slot abd_ram_driver_reset u_ram_driver_reset (.rst(rst));

@@ -4,6 +4,7 @@ TB_SOURCES := +incdir+rtl --timescale 1ps/1ps $(TB_DUT) \
   $(wildcard dv/checkers/*.sv) \
   dv/unit/common/abd_ram_1rw_checker.sv \
   dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/unit/common/abd_ram_driver_reset.sv \
   dv/unit/common/abd_sort_network_checker.sv \
   dv/tb/tb_ctp_pkg.sv \
   dv/tb/tb_ctp_reader.sv \

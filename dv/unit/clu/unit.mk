@@ -1,5 +1,6 @@
 CLU_SOURCES := -Irtl -f rtl/common/abd_common.f -f rtl/clu/abd_clu.f \
   dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/unit/common/abd_ram_driver_reset.sv \
   dv/checkers/abd_clu_checker.sv \
   dv/unit/clu/tb_clu.sv
 CLU_CASES := $(BUILD)/clu/cases-$(SEED)

@@ -3,6 +3,7 @@ module abd_ram_1rw_checker #(
     parameter int ADDR_WIDTH = 8
 ) (
     input logic clk,
+    input logic driver_reset,
     input logic enable,
     input logic [ADDR_WIDTH-1:0] address
 );
@@ -12,8 +13,19 @@ module abd_ram_1rw_checker #(
     else $error("abd_ram_1rw: DEPTH %0d does not fit ADDR_WIDTH %0d", DEPTH, ADDR_WIDTH);
   end
 
+  // DRIVER RESET
+  // Checks begin on the edge after the first one that sees the driving module's reset, as in
+  // abd_ram_1r1w_checker.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+    @(posedge clk iff driver_reset);
+    reset_seen <= 1'b1;
+  end
+
   address_in_range :
-  assert property (@(posedge clk) enable |-> 32'(address) < DEPTH);
+  assert property (@(posedge clk) reset_seen && enable |-> 32'(address) < DEPTH);
 
 endmodule
 
@@ -22,6 +34,7 @@ bind abd_ram_1rw abd_ram_1rw_checker #(
     .ADDR_WIDTH(ADDR_WIDTH)
 ) u_checker (
     .clk(clk),
+    .driver_reset(u_ram_driver_reset.rst),
     .enable(enable),
     .address(address)
 );

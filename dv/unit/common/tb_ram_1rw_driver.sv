@@ -32,6 +32,9 @@ module tb_ram_1rw_driver #(
       .read_data(read_data)
   );
 
+  // The initial block below drives the RAM from time zero, so its checker may start at once
+  abd_ram_driver_reset u_ram_driver_reset (.rst(1'b1));
+
   // MAPPING
 `ifdef ABD_RAM_MACROS
   localparam bit MACROS = 1'b1;

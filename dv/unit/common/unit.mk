@@ -1,6 +1,7 @@
 COMMON_TB_SOURCES := -f rtl/common/abd_common.f \
   dv/unit/common/abd_ram_1rw_checker.sv \
   dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/unit/common/abd_ram_driver_reset.sv \
   dv/unit/common/abd_sort_network_checker.sv \
   dv/unit/common/tb_sort_driver.sv \
   dv/unit/common/tb_ram_1rw_driver.sv \

@@ -1,5 +1,6 @@
 HST_SOURCES := -Irtl -f rtl/common/abd_common.f -f rtl/hst/abd_hst.f -f rtl/sed/abd_sed.f \
   dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/unit/common/abd_ram_driver_reset.sv \
   dv/checkers/abd_hst_checker.sv \
   dv/checkers/abd_sed_checker.sv \
   dv/unit/hst/tb_hst.sv

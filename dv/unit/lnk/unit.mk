@@ -1,5 +1,6 @@
 LNK_TB_SOURCES := +incdir+rtl -f rtl/lnk/abd_lnk.f \
   dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/unit/common/abd_ram_driver_reset.sv \
   dv/checkers/abd_lnk_checker.sv \
   dv/unit/lnk/tb_lnk.sv
 

@@ -1,5 +1,6 @@
 OUT_SOURCES := +incdir+rtl -f rtl/common/abd_common.f -f rtl/out/abd_out.f \
-  dv/unit/common/abd_ram_1r1w_checker.sv dv/checkers/abd_out_checker.sv dv/unit/out/tb_out.sv
+  dv/unit/common/abd_ram_1r1w_checker.sv dv/unit/common/abd_ram_driver_reset.sv \
+  dv/checkers/abd_out_checker.sv dv/unit/out/tb_out.sv
 
 TESTS += test-out
 

@@ -1,5 +1,6 @@
 RDO_READOUT_SOURCES := -f rtl/rdo/abd_rdo_readout.f \
   dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/unit/common/abd_ram_driver_reset.sv \
   dv/checkers/abd_rdo_readout_checker.sv \
   dv/unit/rdo_readout/tb_rdo_readout.sv
 

@@ -8,6 +8,7 @@ SOAK_SOURCES := --timescale 1ps/1ps -Irtl -f rtl/rdo/abd_rdo.f \
   dv/checkers/abd_rdo_readout_checker.sv \
   dv/unit/common/abd_ram_1rw_checker.sv \
   dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/unit/common/abd_ram_driver_reset.sv \
   dv/tb/tb_ctp_pkg.sv \
   dv/tb/tb_rdo_sink.sv \
   dv/unit/rdo_soak/tb_rdo_soak.sv

@@ -1,5 +1,6 @@
 TWR_SOURCES := +incdir+rtl -f rtl/common/abd_common.f -f rtl/twr/abd_twr.f \
-  dv/unit/common/abd_ram_1r1w_checker.sv dv/checkers/abd_twr_checker.sv dv/unit/twr/tb_twr.sv
+  dv/unit/common/abd_ram_1r1w_checker.sv dv/unit/common/abd_ram_driver_reset.sv \
+  dv/checkers/abd_twr_checker.sv dv/unit/twr/tb_twr.sv
 
 TESTS += test-twr
 
