@@ -1,4 +1,10 @@
-RDO_TB_SOURCES := -Irtl -f rtl/rdo/abd_rdo.f dv/checkers/abd_rdo_checker.sv dv/unit/rdo/tb_rdo.sv
+RDO_TB_SOURCES := -Irtl -f rtl/rdo/abd_rdo.f \
+  dv/unit/common/abd_ram_1rw_checker.sv \
+  dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/unit/common/abd_ram_driver_reset.sv \
+  dv/checkers/abd_rdo_checker.sv \
+  dv/checkers/abd_rdo_readout_checker.sv \
+  dv/unit/rdo/tb_rdo.sv
 
 TESTS += test-rdo
 
