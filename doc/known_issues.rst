@@ -11,10 +11,13 @@ Limits of the sign-off
   WC for unp, clu, acc, prp, out and rdo on its RTL (``syn/README.rst``, Units), but these were
   not run on it: ``make pnr`` of acc (with its 32 added macros), prp, unp, clu, out and rdo's
   register file; ``make gate-reset`` of those unit netlists; the joined chip (``make synth
-  SYN_REPAIR=0``); and the whole-chip netlist case (``make gate-smoke-split``) with a time-mode
-  event in its case. The layout and gate rows of those units in ``syn/README.rst`` and
-  ``dv/gate/README.rst`` are of the release RTL. The layouts take 0.5 to 2.5 hours each, one at a
-  time, and the split netlist case about 3.3 hours of library builds. prp's reduced layout size
+  SYN_REPAIR=0``); and the whole-chip netlist case (``make gate-smoke-split``), whose case now
+  ends with seven time-mode events. The layout and gate rows of those units in ``syn/README.rst``
+  and ``dv/gate/README.rst`` are of the release RTL. The layouts take 0.5 to 2.5 hours each, one
+  at a time, and the split netlist case about 3.3 hours of library builds. Its run will also take
+  longer than the 48 s measured before, because the time-mode commit can only take effect at the
+  first orbit boundary, so the case grew from 3,900 to 12,000 cycles. The case never clears time
+  mode again, so a commit that clears it is not run on the netlist. prp's reduced layout size
   now carries the time path as well, so its cell count will be larger than the release figure.
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
@@ -61,7 +64,8 @@ Limits of the sign-off
   smallest leaf is 268.5 ps there), so hold at BC is checked against a later launch than a
   neighbouring unit would give.
 - The synthesized netlist of the whole chip passed one whole-chip case, the smoke case (``make
-  gate-smoke-split``, twelve unit libraries and the glue netlist of main's RTL). It runs in
+  gate-smoke-split``, twelve unit libraries and the glue netlist of main's RTL), as it was before
+  its time-mode events were added. It runs in
   two-state Verilator from random initial values, without the bound checkers and without cell
   delays, and it is the only case run on the netlist. ``make gate-smoke GATE_SMOKE_UNITS=<unit>``
   (one unit netlist in the otherwise RTL chip) was last run on the netlists of commit cc6d0f6,
@@ -72,9 +76,10 @@ Limits of the sign-off
 Failing tests and missed coverage
 ---------------------------------
 
-``dv/tests/known_failing.txt`` lists ``test-lnk-second-bc0`` and
-``test-top-gapless-alone_second_bc0``, the realignment deviation below, which
-fail. ``test-top-gapless-vote_header_before_judged`` failed on the release RTL
+``dv/tests/known_failing.txt`` lists ``test-lnk-second-bc0``,
+``test-top-gapless-alone_second_bc0``, ``test-lnk-two-bc0-pulse`` and
+``test-top-gapless-vote_between_two_bc0``, the two realignment deviations
+below, which fail. ``test-top-gapless-vote_header_before_judged`` failed on the release RTL
 and passes since the lane takes a vote pulse on the cycle of a deferred header
 error. The ``.ci/run`` from a clean clone of
 commit 4d892bc, before they were added, passed the 92 tests of
@@ -96,8 +101,6 @@ Deviations and weaknesses
 - clu selects the layout of a stored word by the time mode of its epoch's bank at the write and
   again at the release. This relies on the rule that a bank keeps its values until the last
   frame of its epoch has ended; clu does not check it itself.
-- ``test-bdt`` never sends a record with time valid or a nonzero ``T``, so bdt's pass-through of
-  those bits is checked only by the whole-chip time-mode cases.
 - The whole-chip mode-change case does not observe directly that old-epoch words sit in the clu
   FIFO when the new time mode takes effect. Its cover points see new-mode words on the ``unp_*``
   bus while an old-mode frame's records are still leaving the chip, and ``test-clu`` has both
@@ -155,8 +158,20 @@ Deviations and weaknesses
 - The same hold keeps only the first BC0 header among those words. With two BC0
   headers there and a pulse, after a bunch-0 word 0 read in the window, that
   judges a read between them, the lane read the first header at word 0 and the
-  pulse wants the second, so the lane aligns one orbit late. This was found by
-  reading the lane logic, and no test has it.
+  pulse wants the second, so the lane aligns one orbit late.
+  ``test-lnk-two-bc0-pulse`` has the case on lanes 3 and 1 at the start of
+  orbit 10 (skew 2, a look-alike as word 9P - 2 of the last slot of orbit 9,
+  the CRC word lost, and pulses judging words 9P - 3 and 9P - 2) and fails:
+  both lanes read the look-alike at word 0 and are usable in no slot of orbit
+  10. ``test-top-gapless-vote_between_two_bc0`` has it at the top level (lane 4
+  at skew 2, the look-alike in word 52 of slot 170, the CRC word lost and the
+  vote on word 51) and fails: lane 4 is not usable from slot 171 on, so every
+  frame from the BC0 slot on differs from the model and its ``LANE_STAT``
+  words, packets and status stop. The unit case does not read the losses or
+  status of lanes 1 and 3 on every cycle around the BC0 slot, because those
+  cycles read lane 12. The cycle on which their loss counts and they show as
+  aligned again is not checked, only the values in the sweep 20 crossings
+  later.
 - The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
   word (49 of the last slot of an orbit). Besides the frames and the exact loss and header error
   counts, they read the lane's losses, status, words and packets before and after the vote and
