@@ -193,7 +193,9 @@ def stat_reads(timeline, cycle, address_offsets, truncated):
 
 def main():
     out = pathlib.Path(sys.argv[1])
-    rng = np.random.default_rng(11)
+    # Seed 1 gives the stimulus that CI has always run
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    rng = np.random.default_rng(10 + seed)
     timeline = Timeline()
     seq = 0xFFFC
 

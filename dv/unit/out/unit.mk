@@ -6,7 +6,7 @@ TESTS += test-out
 
 test-out:
 	@mkdir -p $(BUILD)/prp_out
-	@$(PYTHON) dv/unit/out/out_stimulus.py $(BUILD)/prp_out > $(BUILD)/prp_out/out_stimulus.log
+	@$(PYTHON) dv/unit/out/out_stimulus.py $(BUILD)/prp_out $(SEED) > $(BUILD)/prp_out/out_stimulus.log
 	$(call verilator_build,prp_out/out,tb_out,$(OUT_SOURCES))
 	$(call sim_run,prp_out/out,tb_out,+folder=$(BUILD)/prp_out)
 	$(call test_pass)

@@ -286,7 +286,9 @@ def timed_events(rng, seq, source, clusters):
 def main():
     out = pathlib.Path(sys.argv[1])
     events = int(sys.argv[2]) if len(sys.argv) > 2 else 60
-    rng = np.random.default_rng(7)
+    # Seed 1 gives the stimulus that CI has always run
+    seed = int(sys.argv[3]) if len(sys.argv) > 3 else 1
+    rng = np.random.default_rng(6 + seed)
     edges = list(edge_sums(rng))
     seq = int(rng.integers(0, 1 << 16))
     cycles, seq = spaced_events(rng, edges, seq, events)
@@ -294,7 +296,7 @@ def main():
     cycles += [Cycle() for _ in range(20)] + crowded
 
     # Timed clusters after the release cases, which keep Et = 0 as with TIME_MODE clear
-    time_rng = np.random.default_rng(1023)
+    time_rng = np.random.default_rng(1022 + seed)
     time_sums = list(time_edge_sums(time_rng)) + list(time_random_sums(time_rng, TIME_CLUSTERS)) \
         + list(time_limit_sums(time_rng, 400))
     timed, seq, timed_count = timed_events(time_rng, seq, iter(time_sums), len(time_sums))

@@ -8,7 +8,7 @@ test-prp:
 	@cd dv/unit/prp && $(PYTHON) prp_accuracy.py 20000 > ../../../$(BUILD)/prp_out/accuracy.log 2>&1 || \
 	  { cat ../../../$(BUILD)/prp_out/accuracy.log; echo "FAIL $@: accuracy"; exit 1; }
 	@grep -E "worst|PASS" $(BUILD)/prp_out/accuracy.log
-	@$(PYTHON) dv/unit/prp/prp_stimulus.py $(BUILD)/prp_out 60 | tee $(BUILD)/prp_out/stimulus.log
+	@$(PYTHON) dv/unit/prp/prp_stimulus.py $(BUILD)/prp_out 60 $(SEED) | tee $(BUILD)/prp_out/stimulus.log
 	$(call verilator_build,prp_out/prp,tb_prp,$(PRP_SOURCES))
 	$(call sim_run,prp_out/prp,tb_prp,+dir=$(BUILD)/prp_out)
 	$(call test_pass)

@@ -5,5 +5,5 @@ TESTS += test-unp
 
 test-unp:
 	@mkdir -p $(UNP_BUILD)
-	@$(PYTHON) dv/unit/unp/unp_vectors.py $(UNP_BUILD) > $(UNP_BUILD)/vectors.log
+	@$(PYTHON) dv/unit/unp/unp_vectors.py $(UNP_BUILD) $(SEED) > $(UNP_BUILD)/vectors.log
 	$(call verilator_test,unp_rdo/unp,tb_unp,$(UNP_TB_SOURCES),+vectors=$(UNP_BUILD))

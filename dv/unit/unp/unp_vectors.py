@@ -618,7 +618,9 @@ class Bench:
 
 def main():
     path = sys.argv[1]
-    bench = Bench(seed=20261220)
+    # Seed 1 gives the vectors that CI has always run
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    bench = Bench(seed=20261219 + seed)
     rng = bench.rng
     all_lanes = 0xFFFF
 
