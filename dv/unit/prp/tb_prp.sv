@@ -3,7 +3,7 @@ module tb_prp;
   localparam int LATENCY = 13;
   localparam int CSUM_BITS = 4 * `ABD_CSUM_WIDTH;
   localparam int RECORD_BITS = 4 * `ABD_OUT_WIDTH;
-  localparam int RESET_CYCLE = 1500;
+  localparam int RESET_CYCLE = 1500;  // earliest start of the reset in mid-traffic
   localparam int RESET_LENGTH = 3;
   localparam int WATCHDOG_CYCLES = 200000;
 
@@ -61,6 +61,7 @@ module tb_prp;
   int untimed_checked;
   int ends_checked;
   int dropped;
+  int reset_start;
   int back_to_back;
   int shared;
   bit reset_before;
@@ -74,6 +75,7 @@ module tb_prp;
     untimed_checked = 0;
     ends_checked = 0;
     dropped = 0;
+    reset_start = 0;
     back_to_back = 0;
     shared = 0;
     reset_before = 1'b1;
@@ -133,7 +135,19 @@ module tb_prp;
       s_acc_cluster_count = count;
       s_acc_unclustered   = unclustered;
       s_acc_event_flags   = flags;
-      rst = cycle + 1 >= RESET_CYCLE && cycle + 1 < RESET_CYCLE + RESET_LENGTH;
+
+      // The reset starts on the first cycle from RESET_CYCLE that still has a transfer in the
+      // pipeline, so it cuts traffic whatever the gaps of the stimulus. Transfers already queued
+      // that it catches are dropped.
+      if (reset_start == 0 && cycle + 1 >= RESET_CYCLE &&
+          (valid || event_end || (pending.size() != 0 && pending[$].due > cycle + 1))) begin
+        reset_start = cycle + 1;
+        while (pending.size() != 0 && pending[$].due > reset_start) begin
+          void'(pending.pop_back());
+          dropped++;
+        end
+      end
+      rst = reset_start != 0 && cycle + 1 < reset_start + RESET_LENGTH;
 
       // The transfer is sampled at the next rising edge, cycle + 1. An event end beside a group
       // belongs to the previous event, so it is taken first.
@@ -141,7 +155,7 @@ module tb_prp;
         if (kind == 0 ? valid : event_end) begin : expected_transfer
           item = read_expected(kind == 1);
           item.due = cycle + 1 + LATENCY;
-          if (cycle + 1 >= RESET_CYCLE - LATENCY + 1 && cycle + 1 < RESET_CYCLE + RESET_LENGTH) dropped++;
+          if (reset_start != 0 && cycle + 1 < reset_start + RESET_LENGTH) dropped++;
           else pending.push_back(item);
         end
       end
@@ -164,6 +178,7 @@ module tb_prp;
     end
     $display("prp: %0d cluster transfers and %0d event ends checked, %0d dropped by the reset",
              records_checked, ends_checked, dropped);
+    $display("prp: reset on cycles %0d to %0d", reset_start, reset_start + RESET_LENGTH - 1);
     $display("prp: %0d event ends right after another, %0d beside a cluster transfer", back_to_back,
              shared);
     $display("prp: %0d clusters with time valid and %0d without checked", timed_checked,
