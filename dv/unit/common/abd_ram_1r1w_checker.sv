@@ -27,6 +27,11 @@ module abd_ram_1r1w_checker #(
     reset_seen <= 1'b1;
   end
 
+  // A driver whose reset never came would leave every address unchecked, so the run fails
+  final
+    if (!reset_seen)
+      $display("FAIL %m: no reset of the driving module was seen, so no address was checked");
+
   write_address_in_range :
   assert property (@(posedge clk) reset_seen && write_enable |-> 32'(write_address) < DEPTH);
 
