@@ -60,7 +60,7 @@ TB_BUILD_JOBS ?= $(JOBS)
 TB_OPT ?= -O1
 $(BUILD)/tb/obj/tb_ctp: TEST_OPT = $(TB_OPT)
 
-$(BUILD)/tb/obj/tb_ctp: $(wildcard dv/tb/*.sv dv/checkers/*.sv rtl/*.vh rtl/*/*.v rtl/*/*.vh)
+$(BUILD)/tb/obj/tb_ctp: $(filter %.sv,$(TB_SOURCES)) $(wildcard rtl/*.vh rtl/*/*.v rtl/*/*.vh)
 	$(call verilator_build,tb,tb_ctp,--build-jobs $(TB_BUILD_JOBS) $(TB_SOURCES))
 
 $(TB_CASES)/%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)

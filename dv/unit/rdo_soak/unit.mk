@@ -17,8 +17,8 @@ SOAK_SOURCES := --timescale 1ps/1ps -Irtl -f rtl/rdo/abd_rdo.f \
 $(SOAK_BUILD)/obj/tb_rdo_soak: TEST_OPT = -O2
 $(SOAK_BUILD)/obj/tb_rdo_soak: VERILATOR_TEST_FLAGS := $(filter-out --coverage-line \
   --coverage-user $(COVERAGE_EXCLUSIONS),$(VERILATOR_TEST_FLAGS))
-$(SOAK_BUILD)/obj/tb_rdo_soak: $(wildcard rtl/*.vh rtl/rdo/*.v rtl/common/*.v dv/checkers/abd_rdo*.sv \
-  dv/tb/tb_ctp_pkg.sv dv/tb/tb_rdo_sink.sv dv/unit/rdo_soak/tb_rdo_soak.sv)
+$(SOAK_BUILD)/obj/tb_rdo_soak: $(filter %.sv,$(SOAK_SOURCES)) \
+  $(wildcard rtl/*.vh rtl/rdo/*.v rtl/common/*.v)
 	$(call verilator_build,rdo_soak,tb_rdo_soak,$(SOAK_SOURCES))
 
 .PHONY: soak-readout $(addprefix soak-,$(SOAK_CASES))
