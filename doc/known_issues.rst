@@ -105,10 +105,12 @@ Deviations and weaknesses
   FIFO when the new time mode takes effect. Its cover points see new-mode words on the ``unp_*``
   bus while an old-mode frame's records are still leaving the chip, and ``test-clu`` has both
   layouts in its FIFO at once.
-- ``make test-clu SEED=2`` fails at time 1 in the ``abd_ram_1r1w`` checker
-  (``write_address_in_range``): under reset the wrapper's registered write valid and address
-  start random, and that checker has no reset disable. CI runs seed 1; release 1.0 fails the
-  same way.
+- The RAM wrapper checkers take the reset of the module that drives the wrapper through the
+  upward name ``u_ram_driver_reset.rst``, which the checker files bind into each such module. A
+  wrapper in a submodule with no bind of its own would take the reset of the nearest enclosing
+  module that has one, and would still build. Every module that instantiates a wrapper today has
+  its bind, a wrapper with none above it fails to build, and a run in which a wrapper checker
+  never sees a reset fails.
 
 - L_MIN is 115 (``ABD_LATENCY_MIN``). ``make test-latency`` found 114 failing
   at P = 12 with the constant still at 106, and at P = 6 every value down to the

@@ -1142,3 +1142,79 @@ These cases have no test, or their point was not hit in the runs above:
 - The tie between equidistant seeds and the eight-candidate limit have directed
   cases in ``test-clu`` but no cover point, because neither is visible on the
   signals the clu checker sees.
+
+Seed sweep
+----------
+
+CI runs every test on ``SEED = 1``, and keeps doing so. ``SEED`` sets the
+Verilator seed of each simulation (``+verilator+seed``), which picks the random
+initial state and the testbench's ``$urandom`` draws, and it is passed to every
+stimulus script that draws at random. Seed 1 gives the stimulus that CI has
+always run.
+
+Unit tests
+~~~~~~~~~~
+
+We ran every unit target of ``make test`` (the targets other than
+``test-top-*``) once on each of seeds 2, 3 and 4, on commit ``59c48b8``, with
+
+.. code-block:: none
+
+   make -j3 -k test-acc test-bdt test-clu test-clu-macros test-common \
+     test-common-macros test-hst test-lnk test-lnk-second-bc0 \
+     test-lnk-two-bc0-pulse test-model test-out test-prp test-rdo \
+     test-rdo-accept test-rdo-readout test-tfc test-twr test-unp \
+     SEED=<seed> BUILD=build/final<seed>
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what the seed changes
+     - 2
+     - 3
+     - 4
+   * - ``test-acc``, ``test-bdt``, ``test-clu``, ``test-clu-macros``,
+       ``test-hst``, ``test-lnk``, ``test-rdo-accept``, ``test-rdo-readout``,
+       ``test-twr``
+     - stimulus script and simulation
+     - pass
+     - pass
+     - pass
+   * - ``test-out``, ``test-prp``, ``test-unp``
+     - stimulus script and simulation (the prp accuracy check keeps its own
+       fixed draws)
+     - pass
+     - pass
+     - pass
+   * - ``test-common``, ``test-common-macros``, ``test-tfc``, ``test-rdo``
+     - simulation only
+     - pass
+     - pass
+     - pass
+   * - ``test-model``
+     - nothing, because it runs no simulation and its draws are fixed
+     - pass
+     - pass
+     - pass
+   * - ``test-lnk-second-bc0``, ``test-lnk-two-bc0-pulse``
+     - stimulus script and simulation
+     - fail
+     - fail
+     - fail
+
+The two lnk cases fail on every seed as they do on seed 1, and they stay listed
+in ``dv/tests/known_failing.txt``. In every run the first mismatch is on cycle
+3806, where the usable mask lacks the lanes of the added cases (lane 5, and
+lanes 1 and 3). The runs count 808 to 897 and 1,181 to 1,198 mismatches.
+
+A first pass on commit ``4d537bc`` gave the same results, but the out, prp and
+unp stimulus scripts then drew from fixed seeds of their own, so those three
+tests ran the stimulus of seed 1 whatever ``SEED`` was. Once the seed reached
+them, ``test-prp`` failed on seeds 2 and 4 with "a kind of transfer was never
+checked". Its reset in mid-traffic started on the fixed cycle 1500, which fell
+in a gap of that stimulus, so no transfer was cut. This was a testbench fault.
+The reset now starts on the first cycle from 1500 that has a transfer in the
+pipeline, which on seed 1 is still cycle 1500 with the same 12 transfers
+dropped. ``make test-clu SEED=2``, which failed at time 1 in the RAM wrapper
+checker before that checker waited for the reset of the driving module, passes.
