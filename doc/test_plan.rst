@@ -1158,7 +1158,7 @@ Unit tests
 We ran every unit target of ``make test`` (the targets other than
 ``test-top-*``) once on each of seeds 2, 3 and 4, on commit ``59c48b8``, with
 
-.. code-block:: none
+.. code-block:: sh
 
    make -j3 -k test-acc test-bdt test-clu test-clu-macros test-common \
      test-common-macros test-hst test-lnk test-lnk-second-bc0 \
