@@ -156,9 +156,9 @@ def time_random_clusters(rng, total):
         yield cells, toa_draw(rng, cells.shape[0])
 
 
-def time_accuracy(total):
+def time_accuracy(total, seed):
     """Worst error of T against double precision, and the number of clusters checked."""
-    rng = np.random.default_rng(20261222)
+    rng = np.random.default_rng(20261221 + seed)
     worst = (0, 0)
     checked = 0
     for cells, toa in list(time_edge_clusters(rng)) + list(time_random_clusters(rng, total)):
@@ -175,7 +175,9 @@ def time_accuracy(total):
 
 def main():
     total = int(sys.argv[1]) if len(sys.argv) > 1 else 20000
-    rng = np.random.default_rng(20261220)
+    # Seed 1 gives the clusters that CI has always checked
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    rng = np.random.default_rng(20261219 + seed)
     worst = {}
     checked = 0
     for cells in list(edge_clusters(rng)) + list(random_clusters(rng, total)):
@@ -203,7 +205,7 @@ def main():
         failed |= status == "FAIL"
         print("%-12s worst error %+d LSB (limit %d, cluster of %d cells) %s" % (name, error, limit, count, status))
     print("%d clusters checked" % checked)
-    (error, count), timed = time_accuracy(total)
+    (error, count), timed = time_accuracy(total, seed)
     status = "ok" if abs(error) <= 1 else "FAIL"
     failed |= status == "FAIL"
     print("%-12s worst error %+d LSB (limit 1, cluster of %d cells) %s"

@@ -5,7 +5,7 @@ TESTS += test-prp
 test-prp:
 	@mkdir -p $(BUILD)/prp_out
 	@echo "RUN   prp accuracy"
-	@cd dv/unit/prp && $(PYTHON) prp_accuracy.py 20000 > ../../../$(BUILD)/prp_out/accuracy.log 2>&1 || \
+	@cd dv/unit/prp && $(PYTHON) prp_accuracy.py 20000 $(SEED) > ../../../$(BUILD)/prp_out/accuracy.log 2>&1 || \
 	  { cat ../../../$(BUILD)/prp_out/accuracy.log; echo "FAIL $@: accuracy"; exit 1; }
 	@grep -E "worst|PASS" $(BUILD)/prp_out/accuracy.log
 	@$(PYTHON) dv/unit/prp/prp_stimulus.py $(BUILD)/prp_out 60 $(SEED) | tee $(BUILD)/prp_out/stimulus.log
