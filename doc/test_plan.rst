@@ -1182,8 +1182,7 @@ We ran every unit target of ``make test`` (the targets other than
      - pass
      - pass
    * - ``test-out``, ``test-prp``, ``test-unp``
-     - stimulus script and simulation (the prp accuracy check keeps its own
-       fixed draws)
+     - stimulus script and simulation, and for prp the accuracy check
      - pass
      - pass
      - pass
@@ -1216,5 +1215,9 @@ checked". Its reset in mid-traffic started on the fixed cycle 1500, which fell
 in a gap of that stimulus, so no transfer was cut. This was a testbench fault.
 The reset now starts on the first cycle from 1500 that has a transfer in the
 pipeline, which on seed 1 is still cycle 1500 with the same 12 transfers
-dropped. ``make test-clu SEED=2``, which failed at time 1 in the RAM wrapper
-checker before that checker waited for the reset of the driving module, passes.
+dropped. We then passed the seed to the prp accuracy check as well, and ran
+``test-prp`` again on seeds 1 to 4 on commit ``bd26b8c``. Each run passed, and
+seed 1 printed the same accuracy figures as before.
+
+``make test-clu SEED=2``, which failed at time 1 in the RAM wrapper checker
+before that checker waited for the reset of the driving module, passes.
