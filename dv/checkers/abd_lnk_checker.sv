@@ -542,3 +542,6 @@ bind abd_lnk_second abd_lnk_second_checker #(
     .fail(fail),
     .window_end(window_end)
 );
+
+// Reset for the RAM wrapper checkers
+bind abd_lnk_lane abd_ram_driver_reset u_ram_driver_reset (.rst(rst));

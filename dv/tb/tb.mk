@@ -4,6 +4,7 @@ TB_SOURCES := +incdir+rtl --timescale 1ps/1ps $(TB_DUT) \
   $(wildcard dv/checkers/*.sv) \
   dv/unit/common/abd_ram_1rw_checker.sv \
   dv/unit/common/abd_ram_1r1w_checker.sv \
+  dv/unit/common/abd_ram_driver_reset.sv \
   dv/unit/common/abd_sort_network_checker.sv \
   dv/tb/tb_ctp_pkg.sv \
   dv/tb/tb_ctp_reader.sv \
@@ -59,7 +60,7 @@ TB_BUILD_JOBS ?= $(JOBS)
 TB_OPT ?= -O1
 $(BUILD)/tb/obj/tb_ctp: TEST_OPT = $(TB_OPT)
 
-$(BUILD)/tb/obj/tb_ctp: $(wildcard dv/tb/*.sv dv/checkers/*.sv rtl/*.vh rtl/*/*.v rtl/*/*.vh)
+$(BUILD)/tb/obj/tb_ctp: $(filter %.sv,$(TB_SOURCES)) $(wildcard rtl/*.vh rtl/*/*.v rtl/*/*.vh)
 	$(call verilator_build,tb,tb_ctp,--build-jobs $(TB_BUILD_JOBS) $(TB_SOURCES))
 
 $(TB_CASES)/%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
