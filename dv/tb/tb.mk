@@ -1,5 +1,8 @@
 TB_DUT ?= -f rtl/abd_ctp.f
-TB_CASES := $(BUILD)/tb/cases
+# A SEED other than 1 draws the cases' events, skews, Poisson L1As and readout backpressure afresh
+# (top_case.py --seed), so its cases and logs are kept apart from those of SEED 1
+TB_SEED_SUFFIX := $(if $(filter-out 1,$(SEED)),_seed$(SEED))
+TB_CASES := $(BUILD)/tb/cases$(TB_SEED_SUFFIX)
 TB_SOURCES := +incdir+rtl --timescale 1ps/1ps $(TB_DUT) \
   $(wildcard dv/checkers/*.sv) \
   dv/unit/common/abd_ram_1rw_checker.sv \
@@ -66,10 +69,10 @@ $(TB_CASES)/%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard d
 	@echo "MODEL $*"
 	@mkdir -p $(TB_CASES)
 	@TOP_CROSSINGS=$(if $(filter $*,$(OCCUPANCY_SOAKS)),$(SHORT_CROSSINGS)) \
-	  $(PYTHON) dv/tb/top_case.py $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
+	  $(PYTHON) dv/tb/top_case.py --seed $(SEED) $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
 
 $(addprefix test-top-,$(TOP_CASES)): test-top-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES)/%/case.txt
-	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/$*,$*)
+	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/$*,$*$(TB_SEED_SUFFIX))
 	$(call readout_check,$(TB_CASES)/$*)
 	$(call test_pass)
 
@@ -80,10 +83,10 @@ soak: $(addprefix soak-,$(OCCUPANCY_SOAKS)) soak-readout
 $(TB_CASES)/soak_%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard dv/model/abd_model/*.py)
 	@echo "MODEL soak $*"
 	@mkdir -p $(TB_CASES)
-	@$(PYTHON) dv/tb/top_case.py $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
+	@$(PYTHON) dv/tb/top_case.py --seed $(SEED) $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
 
 $(addprefix soak-,$(OCCUPANCY_SOAKS)): soak-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES)/soak_%/case.txt
-	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/soak_$*,soak_$*)
+	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/soak_$*,soak_$*$(TB_SEED_SUFFIX))
 	$(call readout_check,$(TB_CASES)/soak_$*)
 	$(call test_pass)
 
@@ -97,12 +100,12 @@ define plan_case
 	@echo "test-top-$(1)-$* $(@D)/plan.coverage.dat" >> $(COVERAGE_RUNS)
 	@$(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +verilator+coverage+file+$(@D)/plan.coverage.dat +test=$* \
 	  +plan=$(@D)/plan.txt > $(@D)/plan.log 2>&1 || { cat $(@D)/plan.log; exit 1; }
-	@$(PYTHON) dv/tb/top_case.py --plan $(@D)/plan.txt $(2) $(@D) > $(@D).log 2>&1 || \
+	@$(PYTHON) dv/tb/top_case.py --seed $(SEED) --plan $(@D)/plan.txt $(2) $(@D) > $(@D).log 2>&1 || \
 	  { cat $(@D).log; exit 1; }
 endef
 
 define plan_test
-$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/$(1)_$* +test=$*,$(1)_$*)
+$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/$(1)_$* +test=$*,$(1)_$*$(TB_SEED_SUFFIX))
 $(call readout_check,$(TB_CASES)/$(1)_$*,--plan $(TB_CASES)/$(1)_$*/plan.txt)
 $(call test_pass)
 endef
@@ -122,7 +125,7 @@ test-latency: $(BUILD)/tb/obj/tb_ctp
 	@mkdir -p $(TB_CASES)/latency
 	@run_case() { \
 	  folder=$(TB_CASES)/latency/$$1-$$2; \
-	  TOP_LATENCY=$$2 $(PYTHON) dv/tb/top_case.py dv/tests/cases/top_$$1.json $$folder \
+	  TOP_LATENCY=$$2 $(PYTHON) dv/tb/top_case.py --seed $(SEED) dv/tests/cases/top_$$1.json $$folder \
 	    > $$folder.log 2>&1 || return 1; \
 	  $(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +verilator+coverage+file+$$folder/coverage.dat +case=$$folder \
 	    > $$folder/run.log 2>&1 || true; \

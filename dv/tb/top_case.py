@@ -3,6 +3,7 @@ import argparse
 import json
 import os
 import pickle
+import random
 import sys
 
 from abd_model import chip, frontend, run, stimulus
@@ -163,11 +164,57 @@ def check_windows(model, expectations, stimulus):
     return failures
 
 
+def reseed(value, seed):
+    """The generator seed that a case's own seed value takes under the run's SEED, so that SEED 1
+    keeps every case exactly as written."""
+    if seed == 1:
+        return value
+    return random.Random("%d %d" % (seed, value)).randrange(1, 1 << 31)
+
+
+def apply_seed(case, seed):
+    """Draws the events, lane skews, Poisson L1As and readout backpressure of the case from new
+    generators under SEED. Explicit skews, listed L1As and every other key are kept."""
+    if seed == 1:
+        return
+    for spec in case.get("events", []):
+        if spec.get("kind") != "empty":
+            spec["seed"] = reseed(spec.get("seed", 1), seed)
+    if "skew" not in case:
+        case["skew_seed"] = reseed(case.get("skew_seed", 7), seed)
+    l1a = case.get("l1a")
+    if l1a is not None and l1a.get("mode") == "poisson":
+        l1a["seed"] = reseed(l1a.get("seed", 1), seed)
+    ready = case.setdefault("rdo_ready", {})
+    ready["seed"] = reseed(ready.get("seed", 1), seed)
+
+
+def check_time_mode(case, model, cycles):
+    """Fails a case whose change of time mode reaches no event with a complete frame in the run,
+    because its time-mode events would be lost without a mismatch."""
+    failures = 0
+    for change in case.get("changes", []):
+        if "time_mode" not in change["config"]:
+            continue
+        value = change["config"]["time_mode"]
+        taken = [event for event in model.events
+                 if event.crossing >= change["crossing"] and event.cfg.time_mode == value
+                 and event.clusters is not None and event.frame_end < cycles]
+        print("time mode %d written at crossing %d: %d events with a frame in the run"
+              % (value, change["crossing"], len(taken)))
+        if not taken:
+            print("FAIL case: time mode %d written at crossing %d takes effect on no event "
+                  "with a frame in the run" % (value, change["crossing"]))
+            failures += 1
+    return failures
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the files of one top-level case")
     parser.add_argument("case")
     parser.add_argument("folder")
     parser.add_argument("--plan", help="skews and faults listed by a directed test")
+    parser.add_argument("--seed", type=int, default=1, help="SEED of the run, 1 for the case as written")
     args = parser.parse_args(argv)
 
     with open(args.case) as handle:
@@ -179,6 +226,7 @@ def main(argv=None):
     plan = read_plan(args.plan) if args.plan else None
     if plan:
         place_events(case, plan["events"])
+    apply_seed(case, args.seed)
     scenario = stimulus.build(case, plan)
     lock = scenario.lock_cycle
 
@@ -205,6 +253,8 @@ def main(argv=None):
                                                          item.get("crossing"), value))
     if plan and (check_lanes(model, plan["expect"])
                  + check_windows(model, plan["windows"], scenario.stimulus)):
+        return 1
+    if check_time_mode(case, model, scenario.stimulus.cycles):
         return 1
     run.write_files(scenario, model, args.folder)
 
