@@ -174,7 +174,8 @@ def reseed(value, seed):
 
 def apply_seed(case, seed):
     """Draws the events, lane skews, Poisson L1As and readout backpressure of the case from new
-    generators under SEED. Explicit skews, listed L1As and every other key are kept."""
+    generators under SEED, and lets an event that does not fit its packets be drawn again.
+    Explicit skews, listed L1As and every other key are kept."""
     if seed == 1:
         return
     for spec in case.get("events", []):
@@ -187,6 +188,7 @@ def apply_seed(case, seed):
         l1a["seed"] = reseed(l1a.get("seed", 1), seed)
     ready = case.setdefault("rdo_ready", {})
     ready["seed"] = reseed(ready.get("seed", 1), seed)
+    case["fit_redraws"] = 20
 
 
 def check_time_mode(case, model, cycles):
@@ -229,6 +231,9 @@ def main(argv=None):
     apply_seed(case, args.seed)
     scenario = stimulus.build(case, plan)
     lock = scenario.lock_cycle
+    for spec, taken in scenario.redraws:
+        print("event %s does not fit its packets, drawn again from seed %d"
+              % (json.dumps(spec, sort_keys=True), taken))
 
     # Core resets are not part of the model's case keys yet, so they are added here
     for item in case.get("resets", []):

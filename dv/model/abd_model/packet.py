@@ -91,6 +91,10 @@ class SenderError(Exception):
     pass
 
 
+class FitError(SenderError):
+    """The event's records or towers do not fit in its packets."""
+
+
 @dataclass
 class SentEvent:
     lanes: list                     # 16 lists of 9P words
@@ -120,7 +124,7 @@ def plan_tc(cells, voting_at, t_max, p, placement=None):
         if t_max is not None and k > t_max:
             break
         if k > 9 * p - 2:
-            raise SenderError("cells do not fit in the TC section")
+            raise FitError("cells do not fit in the TC section")
         voting = voting_at(k)
         records = {}
         if voting:
@@ -159,7 +163,7 @@ def plan_tc(cells, voting_at, t_max, p, placement=None):
             raise SenderError("cycle %d closes row %d before its cells" % (k, remaining[0].row))
         cycles.append(records)
     if remaining:
-        raise SenderError("%d cells left after the TC section" % len(remaining))
+        raise FitError("%d cells left after the TC section" % len(remaining))
     return cycles
 
 
@@ -220,7 +224,7 @@ def send_event(cells, p, bunch, lane_mask=0xFFFF, towers=(), tc_counts=None, cfg
             record0, record1 = cycles[k].get(lane, (padding_record(0), padding_record(0)))
             tc_words.append(word(record0, record1))
         if 2 + len(tc_words) + len(tower_words) > 9 * p:
-            raise SenderError("lane %d packet overflows" % lane)
+            raise FitError("lane %d packet overflows" % lane)
         lanes.append(packet(p, bunch, tc_words, tower_words))
 
     # Time words follow the record lanes' finished words, which their fold covers
@@ -228,7 +232,7 @@ def send_event(cells, p, bunch, lane_mask=0xFFFF, towers=(), tc_counts=None, cfg
         group = lane - frontend.TIME_LANE_BASE
         words = [time_word(group, k, placement, lanes) for k in range(1, counts[lane] + 1)]
         if 2 + len(words) + len(lanes[lane]) > 9 * p:
-            raise SenderError("lane %d packet overflows" % lane)
+            raise FitError("lane %d packet overflows" % lane)
         time_words[lane] = words
         lanes[lane] = packet(p, bunch, words, lanes[lane])
 

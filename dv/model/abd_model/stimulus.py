@@ -274,6 +274,7 @@ class Scenario:
     first_read: int = 0
     fast_control: FastControl = None
     rdo_ready: dict = field(default_factory=dict)
+    redraws: list = field(default_factory=list)     # (spec, seed taken) of events drawn again
 
 
 def _apb_writes(apb, cycle, writes):
@@ -371,6 +372,7 @@ def build(case, plan=None):
 
     # Packets of every slot; slots past the listed events carry empty events
     specs = case.get("events", [])
+    redraws = []
     streams = [dict() for _ in range(LANES)]
     delays = [dict() for _ in range(LANES)]
     missing = [set() for _ in range(LANES)]
@@ -387,10 +389,7 @@ def build(case, plan=None):
         # the header depends on the bunch, so repeated events are generated and checked once
         key = (json.dumps(spec, sort_keys=True), id(event.cfg))
         if key not in placed:
-            content = make_event(spec, event.cfg)
-            placed[key] = (content, packet.send_event(
-                content.cells, event.p, event.bunch, event.cfg.lane_mask, content.towers,
-                spec.get("tc_counts"), event.cfg))
+            placed[key] = _place_event(spec, event, case.get("fit_redraws", 0), redraws)
         content, sent = placed[key]
         contents.append(content)
         txn = transaction(index, event, sent, content.towers)
@@ -413,7 +412,30 @@ def build(case, plan=None):
             if arrival < cycles:
                 stimulus.lanes[lane][arrival] = streams[lane].get(read, 0)
     return Scenario(stimulus, lock_cycle, contents, skew, transactions, faults, first_read,
-                    fast_control, rdo_ready_settings(case))
+                    fast_control, rdo_ready_settings(case), redraws)
+
+
+def _place_event(spec, event, limit, redraws):
+    """Content and packets of one spec under the event's configuration.
+
+    A draw that does not fit its packets is not a legal event, so with fit_redraws set it is
+    drawn again from the next seed of a chain, at most that many times. redraws receives
+    (spec, seed taken) for each spec that needed it.
+    """
+    drawn = dict(spec)
+    for attempt in range(limit + 1):
+        content = make_event(drawn, event.cfg)
+        try:
+            sent = packet.send_event(content.cells, event.p, event.bunch, event.cfg.lane_mask,
+                                     content.towers, drawn.get("tc_counts"), event.cfg)
+        except packet.FitError:
+            if attempt == limit:
+                raise
+            drawn["seed"] = random.Random("redraw %d" % drawn.get("seed", 1)).randrange(1, 1 << 31)
+            continue
+        if attempt:
+            redraws.append((spec, drawn["seed"]))
+        return content, sent
 
 
 TIME_FAULTS = ("toa_word", "time_short")
