@@ -105,6 +105,12 @@ Deviations and weaknesses
   FIFO when the new time mode takes effect. Its cover points see new-mode words on the ``unp_*``
   bus while an old-mode frame's records are still leaving the chip, and ``test-clu`` has both
   layouts in its FIFO at once.
+- The smoke case (``top_smoke``) sets ``TIME_MODE`` at crossing 1000, so it takes effect at the
+  orbit boundary of crossing 1024, and never clears it. Neither ``test-top-smoke`` nor the netlist
+  run of ``make gate-smoke-split`` commits a clear of time mode, which only ``top_time_mode_change``
+  does in RTL simulation. A clear would take effect at crossing 2048 and double the case and its
+  netlist run, so none was added. ``dv/tb/top_case.py`` fails a case whose time-mode change
+  reaches no frame of its run, so a shortened smoke case cannot lose its time-mode events silently.
 - ``make test-clu SEED=2`` fails at time 1 in the ``abd_ram_1r1w`` checker
   (``write_address_in_range``): under reset the wrapper's registered write valid and address
   start random, and that checker has no reset disable. CI runs seed 1; release 1.0 fails the
