@@ -692,6 +692,72 @@ The time-mode findings of the design review are covered as follows.
      - acc's synthesis and layout with the time sums, which this plan does not
        run; the time sums through the banks are compared in every time-mode case
 
+Seed sweep
+----------
+
+Whole-chip cases
+~~~~~~~~~~~~~~~~
+
+``SEED`` reaches a whole-chip case twice. ``tb_ctp`` takes it as the Verilator
+seed, which sets the random initial state, the idle gaps of the APB master and
+the bits on idle lanes. ``dv/tb/top_case.py --seed`` takes it too, and for a
+``SEED`` other than 1 it draws every event, the lane skews (where the case does
+not list them), the Poisson L1As and the readout backpressure from new seeds,
+and draws an event again when it does not fit its packets (``fit_redraws``).
+With ``SEED`` 1 the case files are exactly those of the cases as written. The
+cases of another seed are written to ``build/tb/cases_seed<N>`` and their logs
+end in ``_seed<N>.log``.
+
+We ran the 85 whole-chip tests of ``make test`` (``test-top-<case>``,
+``test-top-directed-*`` and ``test-top-gapless-*``) once on each seed, with the
+RTL of commit ``b9d2e45`` and the testbench and model of commit ``f96c024``::
+
+    make -k -j3 SEED=<N> test-top-<name> ...
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SEED``
+     - passed
+     - failed
+     - of these, listed in ``dv/tests/known_failing.txt``
+   * - 2
+     - 83
+     - 2
+     - 2
+   * - 3
+     - 82
+     - 3
+     - 2
+   * - 4
+     - 83
+     - 2
+     - 2
+
+The failures and what became of them:
+
+- ``test-top-gapless-alone_second_bc0`` and
+  ``test-top-gapless-vote_between_two_bc0`` failed on every seed, as they do
+  on ``SEED`` 1. They are the listed lnk realignment deviations and were not
+  examined again.
+- ``test-top-rdo_depth15`` failed on ``SEED`` 3 with ten packets not sent by
+  the end of the run. The sink was ready on half the cycles and took a word on
+  about every ready cycle from shortly after the first L1A (crossing 600) to
+  the end, so the chip was sending as fast as it was allowed and the case was
+  too short for that L1A draw. The case now holds ready high from crossing
+  2800, its last L1A, and runs to crossing 4000. It passes on ``SEED`` 1, 2, 3 and 4 (commit ``437873b``).
+- Before ``fit_redraws``, ten cases of ``SEED`` 2 failed in the case generator
+  because a new draw of a ``towers`` or ``showers`` event did not fit its
+  packets (``rdo_full_copy_p24``, ``towers_full_p24``, ``towers_p6``,
+  ``rdo_resync``, ``rdo_resets``, ``rdo_ignore_throttle``,
+  ``rdo_commit_inflight``, ``lane_mask``, ``showers_p6`` and
+  ``occupancy_p6``). All ten pass with the events drawn again. On ``SEED`` 3
+  and 4, six and three cases drew an event again, and the case log names each
+  one.
+
+No failure pointed to the RTL. The sweep is not part of CI, which runs
+``SEED`` 1 only.
+
 Cover point results
 -------------------
 
