@@ -755,8 +755,10 @@ The failures and what became of them:
   and 4, six and three cases drew an event again, and the case log names each
   one.
 
-No failure pointed to the RTL. The sweep is not part of CI, which runs
-``SEED`` 1 only.
+No failure pointed to the RTL. With these changes, ``SEED`` 1 gave the same
+two listed failures and 83 passes, and the case files of 84 of the 85 tests
+were byte for byte those of main's generator. The other is ``rdo_depth15``,
+changed as above. The sweep is not part of CI, which runs ``SEED`` 1 only.
 
 Cover point results
 -------------------
