@@ -714,8 +714,10 @@ cases of another seed are written to ``build/tb/cases_seed<N>`` and their logs
 end in ``_seed<N>.log``.
 
 We ran the 85 whole-chip tests of ``make test`` (``test-top-<case>``,
-``test-top-directed-*`` and ``test-top-gapless-*``) once on each seed, with the
-RTL of commit ``b9d2e45`` and the testbench and model of commit ``f96c024``::
+``test-top-directed-*`` and ``test-top-gapless-*``) once on each seed, first
+with the RTL of commit ``b9d2e45`` and the testbench and model of commit
+``f96c024``, and again on commit ``5dd9b46``, whose lnk carries the next BC0
+header's stream beside a lane lost alone::
 
     make -k -j3 SEED=<N> test-top-<name> ...
 
@@ -723,34 +725,39 @@ RTL of commit ``b9d2e45`` and the testbench and model of commit ``f96c024``::
    :header-rows: 1
 
    * - ``SEED``
-     - passed
-     - failed
-     - of these, listed in ``dv/tests/known_failing.txt``
+     - ``b9d2e45``: passed
+     - ``b9d2e45``: failed (listed as known)
+     - ``5dd9b46``: passed
+     - ``5dd9b46``: failed
    * - 2
      - 83
-     - 2
-     - 2
+     - 2 (2)
+     - 85
+     - 0
    * - 3
      - 82
-     - 3
-     - 2
+     - 3 (2)
+     - 85
+     - 0
    * - 4
      - 83
-     - 2
-     - 2
+     - 2 (2)
+     - 85
+     - 0
 
 The failures and what became of them:
 
 - ``test-top-gapless-alone_second_bc0`` and
-  ``test-top-gapless-vote_between_two_bc0`` failed on every seed, as they do
-  on ``SEED`` 1. They are the listed lnk realignment deviations and were not
-  examined again.
+  ``test-top-gapless-vote_between_two_bc0`` failed on every seed with the RTL
+  of ``b9d2e45``, where they were listed as the lnk realignment deviations and
+  were not examined again. Both pass on every seed with the RTL of ``5dd9b46``.
 - ``test-top-rdo_depth15`` failed on ``SEED`` 3 with ten packets not sent by
   the end of the run. The sink was ready on half the cycles and took a word on
   about every ready cycle from shortly after the first L1A (crossing 600) to
   the end, so the chip was sending as fast as it was allowed and the case was
   too short for that L1A draw. The case now holds ready high from crossing
-  2800, its last L1A, and runs to crossing 4000. It passes on ``SEED`` 1, 2, 3 and 4 (commit ``437873b``).
+  2800, its last L1A, and runs to crossing 4000 (commit ``437873b``). It
+  passes on ``SEED`` 1, 2, 3 and 4.
 - Before ``fit_redraws``, ten cases of ``SEED`` 2 failed in the case generator
   because a new draw of a ``towers`` or ``showers`` event did not fit its
   packets (``rdo_full_copy_p24``, ``towers_full_p24``, ``towers_p6``,
@@ -760,10 +767,11 @@ The failures and what became of them:
   and 4, six and three cases drew an event again, and the case log names each
   one.
 
-No failure pointed to the RTL. With these changes, ``SEED`` 1 gave the same
-two listed failures and 83 passes, and the case files of 84 of the 85 tests
-were byte for byte those of main's generator. The other is ``rdo_depth15``,
-changed as above. The sweep is not part of CI, which runs ``SEED`` 1 only.
+No failure pointed to the RTL. On ``b9d2e45`` with these changes, ``SEED`` 1
+gave the same two listed failures and 83 passes, and the case files of 84 of
+the 85 tests were byte for byte those of main's generator. The other is
+``rdo_depth15``, changed as above. ``SEED`` 1 was not run again on
+``5dd9b46``. The sweep is not part of CI, which runs ``SEED`` 1 only.
 
 Cover point results
 -------------------
