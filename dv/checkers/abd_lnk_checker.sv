@@ -545,3 +545,4 @@ bind abd_lnk_second abd_lnk_second_checker #(
 
 // Reset for the RAM wrapper checkers
 bind abd_lnk_lane abd_ram_driver_reset u_ram_driver_reset (.rst(rst));
+bind abd_lnk_second abd_ram_driver_reset u_ram_driver_reset (.rst(rst));
