@@ -697,82 +697,6 @@ The time-mode findings of the design review are covered as follows.
      - acc's synthesis and layout with the time sums, which this plan does not
        run; the time sums through the banks are compared in every time-mode case
 
-Seed sweep
-----------
-
-Whole-chip cases
-~~~~~~~~~~~~~~~~
-
-``SEED`` reaches a whole-chip case twice. ``tb_ctp`` takes it as the Verilator
-seed, which sets the random initial state, the idle gaps of the APB master and
-the bits on idle lanes. ``dv/tb/top_case.py --seed`` takes it too, and for a
-``SEED`` other than 1 it draws every event, the lane skews (where the case does
-not list them), the Poisson L1As and the readout backpressure from new seeds,
-and draws an event again when it does not fit its packets (``fit_redraws``).
-With ``SEED`` 1 the case files are exactly those of the cases as written. The
-cases of another seed are written to ``build/tb/cases_seed<N>`` and their logs
-end in ``_seed<N>.log``.
-
-We ran the 85 whole-chip tests of ``make test`` (``test-top-<case>``,
-``test-top-directed-*`` and ``test-top-gapless-*``) once on each seed, first
-with the RTL of commit ``b9d2e45`` and the testbench and model of commit
-``f96c024``, and again on commit ``5dd9b46``, whose lnk carries the next BC0
-header's stream beside a lane lost alone::
-
-    make -k -j3 SEED=<N> test-top-<name> ...
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``SEED``
-     - ``b9d2e45``: passed
-     - ``b9d2e45``: failed (listed as known)
-     - ``5dd9b46``: passed
-     - ``5dd9b46``: failed
-   * - 2
-     - 83
-     - 2 (2)
-     - 85
-     - 0
-   * - 3
-     - 82
-     - 3 (2)
-     - 85
-     - 0
-   * - 4
-     - 83
-     - 2 (2)
-     - 85
-     - 0
-
-The failures and what became of them:
-
-- ``test-top-gapless-alone_second_bc0`` and
-  ``test-top-gapless-vote_between_two_bc0`` failed on every seed with the RTL
-  of ``b9d2e45``, where they were listed as the lnk realignment deviations and
-  were not examined again. Both pass on every seed with the RTL of ``5dd9b46``.
-- ``test-top-rdo_depth15`` failed on ``SEED`` 3 with ten packets not sent by
-  the end of the run. The sink was ready on half the cycles and took a word on
-  about every ready cycle from shortly after the first L1A (crossing 600) to
-  the end, so the chip was sending as fast as it was allowed and the case was
-  too short for that L1A draw. The case now holds ready high from crossing
-  2800, its last L1A, and runs to crossing 4000 (commit ``437873b``). It
-  passes on ``SEED`` 1, 2, 3 and 4.
-- Before ``fit_redraws``, ten cases of ``SEED`` 2 failed in the case generator
-  because a new draw of a ``towers`` or ``showers`` event did not fit its
-  packets (``rdo_full_copy_p24``, ``towers_full_p24``, ``towers_p6``,
-  ``rdo_resync``, ``rdo_resets``, ``rdo_ignore_throttle``,
-  ``rdo_commit_inflight``, ``lane_mask``, ``showers_p6`` and
-  ``occupancy_p6``). All ten pass with the events drawn again. On ``SEED`` 3
-  and 4, six and three cases drew an event again, and the case log names each
-  one.
-
-No failure pointed to the RTL. On ``b9d2e45`` with these changes, ``SEED`` 1
-gave the same two listed failures and 83 passes, and the case files of 84 of
-the 85 tests were byte for byte those of main's generator. The other is
-``rdo_depth15``, changed as above. ``SEED`` 1 was not run again on
-``5dd9b46``. The sweep is not part of CI, which runs ``SEED`` 1 only.
-
 Cover point results
 -------------------
 
@@ -1283,10 +1207,14 @@ We ran every unit target of ``make test`` (the targets other than
      - fail
      - fail
 
-The two lnk cases fail on every seed as they do on seed 1, and they stay listed
-in ``dv/tests/known_failing.txt``. In every run the first mismatch is on cycle
-3806, where the usable mask lacks the lanes of the added cases (lane 5, and
-lanes 1 and 3). The runs count 808 to 897 and 1,181 to 1,198 mismatches.
+The two lnk cases failed on every seed as they did on seed 1, since commit
+``59c48b8`` predates the lnk change that fixes them. In every run the first
+mismatch was on cycle 3806, where the usable mask lacked the lanes of the added
+cases (lane 5, and lanes 1 and 3), with 808 to 897 and 1,181 to 1,198
+mismatches. With that change merged (commit ``3309ff6``), ``test-lnk``,
+``test-lnk-second-bc0``, ``test-lnk-two-bc0-pulse`` and ``test-clu`` pass on
+seeds 1, 3 and 4, and the three lnk targets passed on seeds 1 and 2 on the
+lnk branch before the merge.
 
 A first pass on commit ``4d537bc`` gave the same results, but the out, prp and
 unp stimulus scripts then drew from fixed seeds of their own, so those three
@@ -1302,3 +1230,76 @@ seed 1 printed the same accuracy figures as before.
 
 ``make test-clu SEED=2``, which failed at time 1 in the RAM wrapper checker
 before that checker waited for the reset of the driving module, passes.
+
+Whole-chip cases
+~~~~~~~~~~~~~~~~
+
+``SEED`` reaches a whole-chip case twice. ``tb_ctp`` takes it as the Verilator
+seed, which sets the random initial state, the idle gaps of the APB master and
+the bits on idle lanes. ``dv/tb/top_case.py --seed`` takes it too, and for a
+``SEED`` other than 1 it draws every event, the lane skews (where the case does
+not list them), the Poisson L1As and the readout backpressure from new seeds,
+and draws an event again when it does not fit its packets (``fit_redraws``).
+With ``SEED`` 1 the case files are exactly those of the cases as written. The
+cases of another seed are written to ``build/tb/cases_seed<N>`` and their logs
+end in ``_seed<N>.log``.
+
+We ran the 85 whole-chip tests of ``make test`` (``test-top-<case>``,
+``test-top-directed-*`` and ``test-top-gapless-*``) once on each seed, first
+with the RTL of commit ``b9d2e45`` and the testbench and model of commit
+``f96c024``, and again on commit ``5dd9b46``, whose lnk carries the next BC0
+header's stream beside a lane lost alone::
+
+    make -k -j3 SEED=<N> test-top-<name> ...
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SEED``
+     - ``b9d2e45``: passed
+     - ``b9d2e45``: failed (listed as known)
+     - ``5dd9b46``: passed
+     - ``5dd9b46``: failed
+   * - 2
+     - 83
+     - 2 (2)
+     - 85
+     - 0
+   * - 3
+     - 82
+     - 3 (2)
+     - 85
+     - 0
+   * - 4
+     - 83
+     - 2 (2)
+     - 85
+     - 0
+
+The failures and what became of them:
+
+- ``test-top-gapless-alone_second_bc0`` and
+  ``test-top-gapless-vote_between_two_bc0`` failed on every seed with the RTL
+  of ``b9d2e45``, where they were listed as the lnk realignment deviations and
+  were not examined again. Both pass on every seed with the RTL of ``5dd9b46``.
+- ``test-top-rdo_depth15`` failed on ``SEED`` 3 with ten packets not sent by
+  the end of the run. The sink was ready on half the cycles and took a word on
+  about every ready cycle from shortly after the first L1A (crossing 600) to
+  the end, so the chip was sending as fast as it was allowed and the case was
+  too short for that L1A draw. The case now holds ready high from crossing
+  2800, its last L1A, and runs to crossing 4000 (commit ``437873b``). It
+  passes on ``SEED`` 1, 2, 3 and 4.
+- Before ``fit_redraws``, ten cases of ``SEED`` 2 failed in the case generator
+  because a new draw of a ``towers`` or ``showers`` event did not fit its
+  packets (``rdo_full_copy_p24``, ``towers_full_p24``, ``towers_p6``,
+  ``rdo_resync``, ``rdo_resets``, ``rdo_ignore_throttle``,
+  ``rdo_commit_inflight``, ``lane_mask``, ``showers_p6`` and
+  ``occupancy_p6``). All ten pass with the events drawn again. On ``SEED`` 3
+  and 4, six and three cases drew an event again, and the case log names each
+  one.
+
+No failure pointed to the RTL. On ``b9d2e45`` with these changes, ``SEED`` 1
+gave the same two listed failures and 83 passes, and the case files of 84 of
+the 85 tests were byte for byte those of main's generator. The other is
+``rdo_depth15``, changed as above. ``SEED`` 1 was not run again on
+``5dd9b46``. The sweep is not part of CI, which runs ``SEED`` 1 only.
