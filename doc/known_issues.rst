@@ -8,22 +8,20 @@ Limits of the sign-off
 ----------------------
 
 - The time mode's sign-off outside CI is not complete. ``make synth UNIT=<unit>`` met 360 MHz at
-  WC for unp, clu, acc, prp, out and rdo on its RTL (``syn/README.rst``, Units), but these were
-  not run on it: ``make pnr`` of acc (with its 32 added macros), prp, unp, clu, out and rdo's
-  register file; ``make gate-reset`` of those unit netlists; the joined chip (``make synth
+  WC for unp, clu, acc, prp, out and rdo on its RTL (``syn/README.rst``, Units). ``make pnr`` of
+  prp, unp and rdo's register file and ``make gate-reset`` of the unp, prp, rdo, clu and out
+  netlists were run on it and pass. These were not run on it: ``make pnr`` of acc (with its 32
+  added macros), clu and out; ``make gate-reset`` of acc; the joined chip (``make synth
   SYN_REPAIR=0``); and the whole-chip netlist case (``make gate-smoke-split``), whose case now
-  ends with seven time-mode events. The layout and gate rows of those units in ``syn/README.rst``
-  and ``dv/gate/README.rst`` are of the release RTL. The layouts take 0.5 to 2.5 hours each, one
-  at a time, and the split netlist case about 3.3 hours of library builds. Its run will also take
-  longer than the 48 s measured before, because the time-mode commit can only take effect at the
-  first orbit boundary, so the case grew from 3,900 to 12,000 cycles. The case never clears time
-  mode again, so a commit that clears it is not run on the netlist. prp's reduced layout size
-  now carries the time path as well, so its cell count will be larger than the release figure.
-
-- lnk's layout, its ``make gate-reset`` and its ``make gate-smoke`` run are of commit 27101b9,
-  before each lane carried the stream of a second BC0 header in its tentative hold (an added
-  8 x 64-bit copy of the last FIFO writes per lane). lnk was not laid out or run as a netlist
-  again on the RTL with that stream.
+  ends with seven time-mode events. The layout rows of acc, clu and out in ``syn/README.rst`` are
+  of the release RTL. acc's route needs about 20 GB and the machine to itself for 2.5 hours,
+  out's 15 GB for 1.5 hours, and the split netlist case about 3.3 hours of library builds. Its
+  run will also take longer than the 48 s measured before, because the time-mode commit can only
+  take effect at the first orbit boundary, so the case grew from 3,900 to 12,000 cycles.
+- clu's layout size of the release (``RECORDS_PER_CYCLE 2``) stops the elaboration of the
+  time-mode RTL, because at two records per cycle a time-mode word has no cell of a time lane
+  whose payload could carry the ToA. ``syn/pnr.mk`` now lays clu out at four records per cycle,
+  which doubles its cell slices, and clu has not been routed at that size.
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
   either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu, acc and out (at their layout
@@ -33,7 +31,7 @@ Limits of the sign-off
   engine's run folder was not kept on this machine; its figures were read from
   ``make pnr-report`` before it was lost.
 
-  The layouts of sed, unp, clu and bdt are of RTL whose unused configuration input ports have since
+  The layouts of sed, clu and bdt are of RTL whose unused configuration input ports have since
   been removed. Their synthesized netlists at the layout sizes are the same (bdt's proved equal
   by Yosys), and they were not laid out again. acc's detailed route took 19.9 GiB alone at four
   threads and out's 15.1 GiB, so neither can run beside anything else here. The figures of every
