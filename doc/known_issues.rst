@@ -162,7 +162,11 @@ Deviations and weaknesses
   they show as aligned again is not checked, only the values in the sweep 20
   crossings later. No test has a pulse on the bunch-0 word 0 read itself while
   a second header is held, where the lane's own read is steered and no second
-  stream starts.
+  stream starts. That cycle was reached only on lane 15 while it was inactive,
+  which the row vote never pulses, so the case was dropped. In that run the
+  unit generator's model counted an alignment loss for the inactive lane after
+  its pulse. It cannot happen inside the input contract, and the model was not
+  changed.
 - The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
   word (49 of the last slot of an orbit). Besides the frames and the exact loss and header error
   counts, they read the lane's losses, status, words and packets before and after the vote and
