@@ -1301,5 +1301,6 @@ The failures and what became of them:
 No failure pointed to the RTL. On ``b9d2e45`` with these changes, ``SEED`` 1
 gave the same two listed failures and 83 passes, and the case files of 84 of
 the 85 tests were byte for byte those of main's generator. The other is
-``rdo_depth15``, changed as above. ``SEED`` 1 was not run again on
-``5dd9b46``. The sweep is not part of CI, which runs ``SEED`` 1 only.
+``rdo_depth15``, changed as above. ``SEED`` 1 ran on the merged main in the
+``.ci/run`` of commit ``a60da65``, where every one of the 104 tests of ``make
+test`` passed. The sweep is not part of CI, which runs ``SEED`` 1 only.
