@@ -55,6 +55,9 @@ PNR_UTILIZATION_rdo_readout := 25
 # and 453.6 ps in the readout part, whose register leaves start at 489.2 and 503.3 ps.
 PNR_IO_LATENCY_out := 410
 PNR_IO_LATENCY_rdo_readout := 450
+# clu at four records per cycle has twice the RAM write-data pins of the release size, and their
+# hold repair after CTS needs more buffers than the default 20 percent of its instances
+PNR_HOLD_BUFFERS_clu := 40
 PNR_TIMEOUT ?= 10800
 # PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
 # detailed route the kernel killed for memory. Its runtime adds the time of the run before.
@@ -69,7 +72,10 @@ PNR_PARAMS = $(PNR_PARAMS_$(PNR_NAME))
 PNR_UTILIZATION = $(PNR_UTILIZATION_$(PNR_NAME))
 PNR_HALO = $(PNR_HALO_$(PNR_NAME))
 PNR_IO_LATENCY = $(PNR_IO_LATENCY_$(PNR_NAME))
-PNR_FLOW = env ABD_IO_LATENCY=$(PNR_IO_LATENCY) $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) \
+PNR_HOLD_BUFFERS = $(PNR_HOLD_BUFFERS_$(PNR_NAME))
+PNR_FLOW = env ABD_IO_LATENCY=$(PNR_IO_LATENCY) \
+  $(if $(PNR_HOLD_BUFFERS),ABD_MAX_BUFFER_PERCENT=$(PNR_HOLD_BUFFERS) PRE_CTS_TCL=$(CURDIR)/syn/pnr_buffer_limit.tcl) \
+  $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) \
   WORK_HOME=$(abspath $(PNR_WORK)) $(if $(PNR_HALO),MACRO_PLACE_HALO="$(PNR_HALO)")
 
 .PHONY: pnr pnr-report pnr-tree
