@@ -21,7 +21,11 @@ Limits of the sign-off
 - clu's layout size of the release (``RECORDS_PER_CYCLE 2``) stops the elaboration of the
   time-mode RTL, because at two records per cycle a time-mode word has no cell of a time lane
   whose payload could carry the ToA. ``syn/pnr.mk`` now lays clu out at four records per cycle,
-  which doubles its cell slices, and clu has not been routed at that size.
+  which doubles its cell slices, and clu has not been routed at that size. Two runs stopped at
+  CTS: the hold repair of its RAM write-data pins reached the default buffer limit (7,676
+  buffers, -60.1 ps left), and with the limit raised to 40 percent it met hold with 9,414 buffers
+  but detailed placement could not place 39 of them at 40 percent utilization
+  (``syn/README.rst``, Layout). A run at a lower utilization has not been made.
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
   either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu, acc and out (at their layout
