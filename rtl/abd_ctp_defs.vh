@@ -75,9 +75,6 @@
 `define ABD_RECORD_LANES_TIMED 12           // record lanes with time mode set
 `define ABD_TOA_WIDTH 10                    // time of arrival, 0 means no time
 `define ABD_TOA_FIELDS 6                    // ToA fields per time word, field 2(l-3g)+s
-`define ABD_TW_INDEX_CHECK_RANGE 61:60      // time word: packet word index mod 4
-`define ABD_TW_FOLD_EVEN_BIT 62             // parity of the even bits of the group's record words
-`define ABD_TW_FOLD_ODD_BIT 63              // parity of their odd bits
 
 // CALIBRATION AND HISTOGRAM ARITHMETIC
 `define ABD_GAIN_WIDTH 12                   // unsigned, 256 is unity
@@ -263,8 +260,6 @@
 `define ABD_ADDR_CHIP_STAT_BASE 14'h0280   // 0x0A00
 `define ABD_ADDR_TREE_BASE 14'h0800        // 0x2000, 32 words per tree
 `define ABD_ID_VALUE 32'hABDC0001
-
-`define ABD_ADDR_TIME_MODE 14'h004B        // 0x012C
 
 // Layer register fields
 `define ABD_LAYER_GAIN 11:0

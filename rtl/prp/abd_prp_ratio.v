@@ -1,9 +1,9 @@
-// Ratio of a cluster sum to the cluster energy, rounded to a 16-bit property.
+// Ratio of a cluster sum to an energy sum (E or Et), rounded to a 16-bit property.
 `include "abd_ctp_defs.vh"
 
 module abd_prp_ratio #(
     parameter SUM_WIDTH = 35,
-    parameter SHIFT     = 16   // 16 for a u8.8 mean, 23 for a u1.15 fraction
+    parameter SHIFT     = 16   // 16 for a u8.8 mean, 23 for a u1.15 fraction, 14 for the u10.6 time
 ) (
     input  wire                 clk,
     input  wire [SUM_WIDTH-1:0] sum,         // stage 0

@@ -1,4 +1,4 @@
-// Reciprocal of the cluster energy from a seed table and one Newton step.
+// Reciprocal of an energy sum (E or Et) from a seed table and one Newton step.
 `include "abd_ctp_defs.vh"
 
 module abd_prp_recip (
