@@ -1304,3 +1304,100 @@ the 85 tests were byte for byte those of main's generator. The other is
 ``rdo_depth15``, changed as above. ``SEED`` 1 ran on the merged main in the
 ``.ci/run`` of commit ``a60da65``, where every one of the 104 tests of ``make
 test`` passed. The sweep is not part of CI, which runs ``SEED`` 1 only.
+
+Time-mode cases
+~~~~~~~~~~~~~~~
+
+We ran the seven time-mode cases of ``make test``, the two time-mode latency
+cases and the unit tests of the units that the time mode changed most (prp, unp
+and clu) on ``SEED`` 5, 6, 7 and 8, on commit ``2dde819``. The whole-chip
+testbench was built once and every run was made alone, one after another. The
+latency cases have no ``test-top-`` target of their own, so each ran through the
+same recipe at its written L = 126 with
+
+.. code-block:: sh
+
+   make SEED=<N> TOP_CASES=time_latency_p6 test-top-time_latency_p6
+
+Every run passed. The times are wall seconds per run, case generation and
+model included, and for the unit tests their incremental build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - 5
+     - 6
+     - 7
+     - 8
+   * - ``test-top-time_occupancy_p6``
+     - pass, 32
+     - pass, 37
+     - pass, 40
+     - pass, 45
+   * - ``test-top-time_occupancy_p12``
+     - pass, 31
+     - pass, 35
+     - pass, 35
+     - pass, 37
+   * - ``test-top-time_occupancy_p24``
+     - pass, 34
+     - pass, 34
+     - pass, 36
+     - pass, 32
+   * - ``test-top-time_mode_change``
+     - pass, 28
+     - pass, 40
+     - pass, 35
+     - pass, 37
+   * - ``test-top-time_lane_faults``
+     - pass, 13
+     - pass, 19
+     - pass, 17
+     - pass, 16
+   * - ``test-top-time_lane_mask``
+     - pass, 24
+     - pass, 34
+     - pass, 28
+     - pass, 26
+   * - ``test-top-time_resets``
+     - pass, 21
+     - pass, 28
+     - pass, 22
+     - pass, 21
+   * - ``time_latency_p6`` at L = 126
+     - pass, 3
+     - pass, 4
+     - pass, 3
+     - pass, 4
+   * - ``time_latency_p12`` at L = 126
+     - pass, 3
+     - pass, 4
+     - pass, 3
+     - pass, 3
+   * - ``test-prp``
+     - pass, 44
+     - pass, 31
+     - pass, 35
+     - pass, 29
+   * - ``test-unp``
+     - pass, 17
+     - pass, 3
+     - pass, 3
+     - pass, 3
+   * - ``test-clu``
+     - pass, 37
+     - pass, 14
+     - pass, 11
+     - pass, 9
+
+No case drew an event again (``fit_redraws``), and the case files and
+expected words differ from seed to seed. In ``time_mode_change`` the commit
+that sets time mode reached 86 events with a frame on ``SEED`` 5, and the one
+that clears it 56. Every prp accuracy check stayed within 1 LSB, ``T``
+included. ``make test-latency`` on the same four seeds gave L_MIN = 115 for
+all four latency cases, time mode clear and set. Its runs at L = 114 are
+refused by the model's range check of the latency register and are not
+simulated, so the runs at 115, 116, 118 and 126 are the ones that reached the
+chip. The two latency cases also passed through the recipe above on ``SEED``
+1. The soak runs of the time-mode occupancy cases were not run on these seeds.
