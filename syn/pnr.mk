@@ -52,12 +52,17 @@ PNR_UTILIZATION_rdo_readout := 25
 # of its inputs from its own tree, at most the smallest leaf insertion delay at WC that make pnr-tree
 # gives at the same size and settings, because a neighbouring unit on the chip's balanced tree
 # launches from a leaf no earlier. The smallest leaves are RAM macro clock pins: 413.7 ps in out
-# and 453.6 ps in the readout part, whose register leaves start at 489.2 and 503.3 ps.
+# and 453.6 ps in the readout part, whose register leaves start at 489.2 and 503.3 ps. acc's bank
+# macros of the time mode deepened its tree to 419.6 ps at the smallest macro leaf and 555.0 ps at
+# the smallest register leaf.
 PNR_IO_LATENCY_out := 410
+PNR_IO_LATENCY_acc := 415
 PNR_IO_LATENCY_rdo_readout := 450
 # clu at four records per cycle has twice the RAM write-data pins of the release size, and their
-# hold repair after CTS needs more buffers than the default 20 percent of its instances
+# hold repair after CTS needs more buffers than the default 20 percent of its instances. acc's
+# first run with the time mode's macros reached the default too (11,278 buffers, -228.5 ps left).
 PNR_HOLD_BUFFERS_clu := 40
+PNR_HOLD_BUFFERS_acc := 40
 PNR_TIMEOUT ?= 10800
 # PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
 # detailed route the kernel killed for memory. Its runtime adds the time of the run before.
