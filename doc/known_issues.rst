@@ -10,10 +10,10 @@ Limits of the sign-off
 - The time mode's sign-off outside CI is not complete. ``make synth UNIT=<unit>`` met 360 MHz at
   WC for unp, clu, acc, prp, out and rdo on its RTL (``syn/README.rst``, Units). ``make pnr`` of
   prp, unp and rdo's register file and ``make gate-reset`` of the unp, prp, rdo, clu and out
-  netlists were run on it and pass. These were not run on it: ``make pnr`` of acc (with its 32
-  added macros), clu and out; ``make gate-reset`` of acc; the joined chip (``make synth
-  SYN_REPAIR=0``); and the whole-chip netlist case (``make gate-smoke-split``), whose case now
-  ends with seven time-mode events. The layout rows of acc, clu and out in ``syn/README.rst`` are
+  netlists were run on it and pass. ``make pnr`` of clu at its new layout size routed too. These
+  were not run on it: ``make pnr`` of acc (with its 32 added macros) and out; ``make
+  gate-reset`` of acc; the joined chip (``make synth SYN_REPAIR=0``); and the whole-chip netlist case (``make gate-smoke-split``), whose case now
+  ends with seven time-mode events. The layout rows of acc and out in ``syn/README.rst`` are
   of the release RTL. acc's route needs about 20 GB and the machine to itself for 2.5 hours,
   out's 15 GB for 1.5 hours, and the split netlist case about 3.3 hours of library builds. Its
   run will also take longer than the 48 s measured before, because the time-mode commit can only
@@ -21,11 +21,10 @@ Limits of the sign-off
 - clu's layout size of the release (``RECORDS_PER_CYCLE 2``) stops the elaboration of the
   time-mode RTL, because at two records per cycle a time-mode word has no cell of a time lane
   whose payload could carry the ToA. ``syn/pnr.mk`` now lays clu out at four records per cycle,
-  which doubles its cell slices, and clu has not been routed at that size. Two runs stopped at
-  CTS: the hold repair of its RAM write-data pins reached the default buffer limit (7,676
-  buffers, -60.1 ps left), and with the limit raised to 40 percent it met hold with 9,414 buffers
-  but detailed placement could not place 39 of them at 40 percent utilization
-  (``syn/README.rst``, Layout). A run at a lower utilization has not been made.
+  which doubles its cell slices and the write-data pins of its RAM macros. Their hold repair
+  after CTS needs up to 40 percent of the instances as buffers and a die at 30 percent
+  utilization, because two runs stopped at CTS, at the default buffer limit and then with 39
+  buffers unplaced at 40 percent. The third run routed (``syn/README.rst``, Layout).
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
   either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu, acc and out (at their layout

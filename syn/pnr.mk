@@ -63,6 +63,8 @@ PNR_IO_LATENCY_rdo_readout := 450
 # first run with the time mode's macros reached the default too (11,278 buffers, -228.5 ps left).
 PNR_HOLD_BUFFERS_clu := 40
 PNR_HOLD_BUFFERS_acc := 40
+# At 40 percent utilization the detailed placement after clu's repair could not place 39 buffers
+PNR_UTILIZATION_clu := 30
 PNR_TIMEOUT ?= 10800
 # PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
 # detailed route the kernel killed for memory. Its runtime adds the time of the run before.
