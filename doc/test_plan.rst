@@ -115,7 +115,8 @@ the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
 the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
 ``apb_pclk_div32`` (``clk``/32, the slowest supported), and the time-mode cases
 ``time_occupancy_p6``, ``_p12`` and ``_p24`` (three orbits, as above),
-``time_mode_change``, ``time_lane_faults``, ``time_lane_mask`` and ``time_resets``. The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
+``time_mode_change``, ``time_mode_change_full``, ``time_lane_faults``,
+``time_lane_mask``, ``time_short_section`` and ``time_resets``. The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
 ``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``.
 
@@ -612,7 +613,11 @@ to 15 with their index and fold. The testbench plays a time word as any TC word
 and compares every frame word, with the time valid bit and ``T``, on its cycle.
 ``abd_ctp_time_checker`` is bound to ``abd_ctp`` and watches the ``unp_*`` and
 ``acc_*`` buses and the output frames. It takes an event's time mode from the
-bank of its epoch at its first word on the ``unp_*`` bus.
+bank of its epoch at its first word on the ``unp_*`` bus. It counts an event as
+in flight from that word to the last cycle of its frame, found by the ``seq``
+of the frame header. ``abd_clu_checker`` counts the words of each time mode in
+the clu FIFO, and ``abd_unp_checker`` keeps, for each output word, whether each
+time lane was usable and inside its TC section on the link word it came from.
 
 .. list-table::
    :header-rows: 1
@@ -628,14 +633,36 @@ bank of its epoch at its first word on the ``unp_*`` bus.
      - ``cover_time_event_full``, ``cover_time_event_all_timed_cycle``,
        ``cover_cluster_partly_timed``, ``cover_cluster_all_timed``,
        ``cover_cluster_untimed_in_time_mode``, ``cover_time_record_valid``
+   * - a time-mode event with every slot of the 12 record lanes filled on every
+       TC word, ``24 (9P - 2)`` cells on the ``unp_*`` bus, at each P
+     - the occupancy cases above
+     - ``cover_time_event_capacity_p6``, ``_p12``, ``_p24``
+   * - ToA values 1 and 1023 on a timed cell, and a cell whose own ToA is 0
+       beside a timed cell of its group on the same word
+     - the occupancy cases above and every other time-mode case
+     - ``cover_toa_one``, ``cover_toa_max``, ``cover_toa_zero_beside_timed``
    * - a commit that sets time mode and one that clears it at P = 12 with
        full events and an orbit of 86 whole slots (1,032 crossings), so three
-       events are in flight, old-epoch words wait in the clu FIFO when the banks
-       swap and the first new-epoch words follow the last old ones at once
+       events are in flight at each swap and the first new-epoch words follow
+       the last old ones at once. Old-epoch words wait in the clu FIFO at the
+       clear only.
      - ``test-top-time_mode_change``
      - ``cover_time_mode_set_in_flight``, ``cover_time_mode_clear_in_flight``,
        ``cover_time_frame_after_clear_frame``,
-       ``cover_clear_frame_after_time_frame``
+       ``cover_clear_frame_after_time_frame``,
+       ``cover_time_mode_set_three_in_flight``,
+       ``cover_time_mode_clear_three_in_flight``,
+       ``cover_clear_words_behind_time_words``
+   * - the same commits with a full event before each swap, so that words of
+       the old mode wait in the clu FIFO when the first words of the new mode
+       are stored, at the set as well as at the clear. In
+       ``top_time_mode_change`` the slot before the set is a mixed event of 164
+       cells, whose words have left the FIFO by then.
+     - ``test-top-time_mode_change_full``
+     - ``cover_time_words_behind_clear_words``,
+       ``cover_clear_words_behind_time_words``,
+       ``cover_time_mode_set_three_in_flight``,
+       ``cover_time_mode_clear_three_in_flight``
    * - time lane 13 masked for an orbit, then record lane 7 masked while its
        group stays timed by the index check, with the statistics of both lanes
      - ``test-top-time_lane_mask``
@@ -649,11 +676,26 @@ bank of its epoch at its first word on the ``unp_*`` bus.
      - ``test-top-time_lane_faults``
      - ``cover_time_lane_lost``, ``cover_time_lane_crc_error``,
        ``cover_record_fault_fails_group``, ``cover_time_lane_unusable``
+   * - time lanes whose TC section is cut short of their record lanes' (lane 13
+       to 40 and to 30 words, lane 14 to 1, lane 15 to none and lane 12 to 105
+       of 106) in full and shower events at P = 12, with the time check and CRC
+       counts of the time lanes read. The short section of
+       ``top_time_lane_faults`` is in a sparse event whose records all lie in
+       words 1 to 32, so it leaves no record untimed.
+     - ``test-top-time_short_section``; ``timed_only_on_time_word`` in every
+       run that binds ``abd_unp_checker``
+     - ``cover_group_past_time_section``
    * - an APB reset and a core reset in time-mode traffic, each followed by an
        access on its first cycle; ``TIME_MODE`` reads 1 after the APB reset and
-       0 after the core reset
+       0 after the core reset. The read after the APB reset is started while
+       the reset is held (``ra``), and the testbench fails it unless it waited
+       for the reset, so its setup phase is the first ``pclk`` cycle after it.
+       The read after the core reset starts on the first ``pclk`` edge after
+       ``rst`` falls and may be refused, as the interface specification allows
+       there; the read after it must be performed.
      - ``test-top-time_resets``
-     - ``cover_apb_reset_in_time_mode``, ``cover_core_reset_in_time_mode``
+     - ``cover_apb_reset_in_time_mode``, ``cover_core_reset_in_time_mode``,
+       ``cover_access_after_apb_reset``
    * - ``Et <= E`` for every cluster, ``E*t`` zero when ``Et`` is, and no time
        sum in an event with ``TIME_MODE`` clear (``acc_*`` bus)
      - ``a_timed_energy_within_energy``, ``a_time_sum_needs_timed_energy``,
@@ -671,6 +713,9 @@ bank of its epoch at its first word on the ``unp_*`` bus.
        ``a_record_time_needs_time_valid``, ``a_record_time_in_range``
      - ``cover_time_record_valid``
 
+The testbench fails any check whose access an APB reset cuts short, except
+the ``wc`` write that is placed to be cut, because the check then never ran.
+
 The time-mode findings of the design review are covered as follows.
 
 .. list-table::
@@ -683,12 +728,13 @@ The time-mode findings of the design review are covered as follows.
        record lane 4 inside full events, every word compared with the model,
        ``LANE_STAT[13][7]`` and ``LANE_STAT[15][7]`` read) and
        ``test-top-time_lane_mask`` (a masked record lane whose group stays
-       timed)
+       timed) and ``test-top-time_short_section`` (records past their time
+       lane's TC section)
    * - 19, the clu word FIFO does not hold the time lanes' words
      - ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` (clusters whose cells
        are all timed, ``cover_cluster_all_timed``) and
-       ``test-top-time_mode_change`` (time mode set and cleared with old-epoch
-       words in the FIFO)
+       ``test-top-time_mode_change`` and ``test-top-time_mode_change_full``
+       (time mode set and cleared with old-epoch words in the FIFO)
    * - 20, time mode carries fewer than 288 cells per crossing
      - ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` and their soaks at
        216 records per crossing, beside ``test-top-occupancy_p6``, ``_p12``,

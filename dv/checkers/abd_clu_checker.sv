@@ -137,6 +137,29 @@ module abd_clu_checker (
   assert property (@(posedge clk) disable iff (rst)
     (m_clu_cell_toa & ~toa_mask(m_clu_cell_valid)) == '0);
 
+  // FIFO WORDS BY TIME MODE
+  logic [7:0] fifo_time_words_reg;
+  logic [7:0] fifo_clear_words_reg;
+  logic       send_time;
+
+  assign send_time = event_time[send_seq];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fifo_time_words_reg  <= '0;
+      fifo_clear_words_reg <= '0;
+    end else begin
+      fifo_time_words_reg <= fifo_time_words_reg + 8'(store_valid && arrival_time) -
+          8'(send_valid && send_time);
+      fifo_clear_words_reg <= fifo_clear_words_reg + 8'(store_valid && !arrival_time) -
+          8'(send_valid && !send_time);
+    end
+  end
+
+  send_has_word_of_its_mode :
+  assert property (@(posedge clk) disable iff (rst)
+    send_valid |-> (send_time ? fifo_time_words_reg : fifo_clear_words_reg) != '0);
+
   // SCOREBOARD STATE
   int fifo_seq[$];
   int fifo_row[$];
@@ -353,6 +376,15 @@ module abd_clu_checker (
   cover_layouts_mixed :
   cover property (@(posedge clk) disable iff (rst)
       send_valid && m_clu_valid && event_time[send_seq] != event_time[m_clu_seq]);
+
+  // The first words of an event of the new time mode stored while words of the old mode wait
+  cover_time_words_behind_clear_words :
+  cover property (@(posedge clk) disable iff (rst)
+      store_valid && arrival_time && fifo_clear_words_reg != '0);
+
+  cover_clear_words_behind_time_words :
+  cover property (@(posedge clk) disable iff (rst)
+      store_valid && !arrival_time && fifo_time_words_reg != '0);
 
   cover_two_events_stored :
   cover property (@(posedge clk) disable iff (rst)

@@ -201,6 +201,116 @@ module abd_ctp_time_checker (
     end
   end
 
+  // TOA VALUES AND EVENT SIZE
+  // A cell with a ToA of 0 beside a timed cell of its group on the same word is untimed by its own
+  // field, since the group's time word was read and checked on that word
+  logic [`ABD_TIME_GROUPS-1:0] group_toa_zero;
+  logic                        toa_one;
+  logic                        toa_max;
+
+  always_comb begin
+    toa_one = 1'b0;
+    toa_max = 1'b0;
+    for (int slot = 0; slot < TIMED_SLOTS; slot++) begin
+      if (unp_cell_toa[slot*`ABD_TOA_WIDTH+:`ABD_TOA_WIDTH] == `ABD_TOA_WIDTH'd1) toa_one = 1'b1;
+      if (unp_cell_toa[slot*`ABD_TOA_WIDTH+:`ABD_TOA_WIDTH] == '1) toa_max = 1'b1;
+    end
+    for (int group = 0; group < `ABD_TIME_GROUPS; group++) begin
+      automatic int base = group * 2 * `ABD_TIME_GROUP_LANES;
+      group_toa_zero[group] = word_groups_timed[group] &&
+          (unp_cell_valid[base+:2*`ABD_TIME_GROUP_LANES] &
+           ~cell_timed[base+:2*`ABD_TIME_GROUP_LANES]) != '0;
+    end
+  end
+
+  // Cells of the event so far on the unp bus, and the most that its P allows in time mode
+  localparam int CELL_COUNT_WIDTH = 13;
+  logic [CELL_COUNT_WIDTH-1:0] event_cells_reg;
+  logic [CELL_COUNT_WIDTH-1:0] event_cells_next;
+  logic [    `ABD_P_WIDTH-1:0] word_p;
+  logic [CELL_COUNT_WIDTH-1:0] time_capacity;
+  logic                        event_at_capacity;
+
+  always_comb begin
+    event_cells_next = unp_first ? '0 : event_cells_reg;
+    for (int slot = 0; slot < `ABD_RECORDS_PER_CYCLE; slot++)
+    event_cells_next += CELL_COUNT_WIDTH'(unp_cell_valid[slot]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) event_cells_reg <= '0;
+    else if (unp_valid) event_cells_reg <= event_cells_next;
+  end
+
+  assign word_p = unp_epoch ? cfg_scalars1[`ABD_CS_P] : cfg_scalars0[`ABD_CS_P];
+  assign time_capacity = CELL_COUNT_WIDTH'(2 * `ABD_RECORD_LANES_TIMED) *
+      (CELL_COUNT_WIDTH'(`ABD_CYCLES_PER_BX) * CELL_COUNT_WIDTH'(word_p) - CELL_COUNT_WIDTH'(2));
+  assign event_at_capacity = unp_valid && unp_event_valid && unp_time_mode &&
+      event_cells_next == time_capacity;
+
+  // EVENTS IN FLIGHT AT A CHANGE OF TIME MODE
+  // An event is in flight from its first word on the unp bus to the last cycle of its frame. The
+  // first word of an event whose time mode differs from that of the event before it finds the
+  // three events before it in flight when the change meets a full pipeline.
+  localparam int SEQ_WIDTH = `ABD_SEQ_WIDTH;
+  logic                 in_flight_reg                  [SEQS];
+  logic                 out_frame_reg;
+  logic [SEQ_WIDTH-1:0] out_seq_reg;
+  logic [          8:0] out_offset_reg;
+  logic [          8:0] out_last_reg;
+  logic                 out_frame_end;
+  logic [SEQ_WIDTH-1:0] seq_back1;
+  logic [SEQ_WIDTH-1:0] seq_back2;
+  logic [SEQ_WIDTH-1:0] seq_back3;
+  logic                 three_before_in_flight;
+  logic                 mode_set_with_three_in_flight;
+  logic                 mode_clear_with_three_in_flight;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_frame_reg <= 1'b0;
+      out_offset_reg <= '0;
+    end else if (m_out_sof) begin
+      out_frame_reg <= 1'b1;
+      out_seq_reg <= m_out_data[35:20];
+      out_offset_reg <= 9'd0;
+      out_last_reg <= 9'(`ABD_CYCLES_PER_BX) * 9'(m_out_data[54:50]) - 9'd1;
+    end else if (out_frame_reg && out_offset_reg != out_last_reg) begin
+      out_offset_reg <= out_offset_reg + 9'd1;
+    end else begin
+      out_frame_reg <= 1'b0;
+    end
+  end
+
+  assign out_frame_end = out_frame_reg && out_offset_reg == out_last_reg && !m_out_sof;
+
+  always_ff @(posedge clk) begin
+    if (!rst && out_frame_end) in_flight_reg[out_seq_reg] <= 1'b0;
+    if (!rst && unp_valid && unp_first) in_flight_reg[unp_seq] <= 1'b1;
+  end
+
+  // The three events before must have entered since the last core reset, so that their entries
+  // were written
+  logic [1:0] events_since_reset_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) events_since_reset_reg <= '0;
+    else if (unp_valid && unp_first && events_since_reset_reg != 2'd3)
+      events_since_reset_reg <= events_since_reset_reg + 2'd1;
+  end
+
+  assign seq_back1 = unp_seq - SEQ_WIDTH'(1);
+  assign seq_back2 = unp_seq - SEQ_WIDTH'(2);
+  assign seq_back3 = unp_seq - SEQ_WIDTH'(3);
+  assign three_before_in_flight = events_since_reset_reg == 2'd3 &&
+      in_flight_reg[seq_back1] && in_flight_reg[seq_back2] && in_flight_reg[seq_back3] &&
+      event_time_mode_reg[seq_back1] == event_time_mode_reg[seq_back2] &&
+      event_time_mode_reg[seq_back2] == event_time_mode_reg[seq_back3];
+  assign mode_set_with_three_in_flight = unp_valid && unp_first && word_time_mode &&
+      !event_time_mode_reg[seq_back1] && three_before_in_flight;
+  assign mode_clear_with_three_in_flight = unp_valid && unp_first && !word_time_mode &&
+      event_time_mode_reg[seq_back1] && three_before_in_flight;
+
   // COVER POINTS
   cover_time_event_full :
   cover property (@(posedge clk) disable iff (rst)
@@ -269,6 +379,32 @@ module abd_ctp_time_checker (
   cover_time_record_valid :
   cover property (@(posedge clk) disable iff (rst)
       record_word && frame_time_mode_reg && m_out_data[`ABD_REC_TIME_VALID]);
+
+  cover_toa_one :
+  cover property (@(posedge clk) disable iff (rst) unp_valid && unp_time_mode && toa_one);
+
+  cover_toa_max :
+  cover property (@(posedge clk) disable iff (rst) unp_valid && unp_time_mode && toa_max);
+
+  cover_toa_zero_beside_timed :
+  cover property (@(posedge clk) disable iff (rst)
+      unp_valid && unp_time_mode && group_toa_zero != '0);
+
+  // Every slot of the 12 record lanes filled on every TC word, 24 (9P - 2) cells, at each P
+  cover_time_event_capacity_p6 :
+  cover property (@(posedge clk) disable iff (rst) event_at_capacity && word_p == 5'd6);
+
+  cover_time_event_capacity_p12 :
+  cover property (@(posedge clk) disable iff (rst) event_at_capacity && word_p == 5'd12);
+
+  cover_time_event_capacity_p24 :
+  cover property (@(posedge clk) disable iff (rst) event_at_capacity && word_p == 5'd24);
+
+  cover_time_mode_set_three_in_flight :
+  cover property (@(posedge clk) disable iff (rst) mode_set_with_three_in_flight);
+
+  cover_time_mode_clear_three_in_flight :
+  cover property (@(posedge clk) disable iff (rst) mode_clear_with_three_in_flight);
 
   cover_core_reset_in_time_mode :
   cover property (@(posedge clk) unp_valid && unp_time_mode ##1 rst);

@@ -18,6 +18,8 @@ module abd_unp_checker #(
     input logic [2*LANES*`ABD_CELL_WIDTH-1:0] m_unp_cell,
     input logic [2*LANES*`ABD_TOA_WIDTH-1:0] m_unp_cell_toa,
     input logic s_lnk_valid,
+    input logic [LANES/4-1:0] time_lane_usable,
+    input logic [LANES/4-1:0] time_lane_tc,
     input logic time_mode,
     input logic [LANES/4-1:0] time_fail,
     input logic [LANES/4-1:0] time_failed,
@@ -94,6 +96,37 @@ module abd_unp_checker #(
   assert property (@(posedge clk) disable iff (rst)
       m_unp_cell_toa[2*LANES*`ABD_TOA_WIDTH-1:3*LANES/2*`ABD_TOA_WIDTH] == '0);
 
+  // Time lanes inside their TC section, and usable, on the link word of each output word. A group
+  // is timed only on a word that its time lane carries, and a record word of a group past a usable
+  // time lane's TC section is a time section shorter than its record lanes'.
+  localparam int GROUPS = LANES / 4;
+  localparam int GROUP_SLOTS = 6;
+  logic [GROUPS-1:0] time_word_history[5];
+  logic [GROUPS-1:0] time_usable_history[5];
+  logic [GROUPS-1:0] group_timed;
+  logic [GROUPS-1:0] group_has_cell;
+
+  always_ff @(posedge clk) begin
+    time_word_history[0] <= s_lnk_valid ? time_lane_tc : '0;
+    time_usable_history[0] <= s_lnk_valid ? time_lane_usable : '0;
+    for (int stage = 1; stage < 5; stage++) begin
+      time_word_history[stage] <= time_word_history[stage-1];
+      time_usable_history[stage] <= time_usable_history[stage-1];
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_timed[group] =
+          m_unp_cell_toa[group*GROUP_SLOTS*`ABD_TOA_WIDTH+:GROUP_SLOTS*`ABD_TOA_WIDTH] != '0;
+      group_has_cell[group] = m_unp_cell_valid[group*GROUP_SLOTS+:GROUP_SLOTS] != '0;
+    end
+  end
+
+  timed_only_on_time_word :
+  assert property (@(posedge clk) disable iff (rst)
+      m_unp_valid |-> (group_timed & ~time_word_history[4]) == '0);
+
   // A group fails its pairing check at most once per event
   for (genvar group = 0; group < LANES / 4; group++) begin : g_group
     fail_once :
@@ -142,6 +175,11 @@ module abd_unp_checker #(
   cover_time_check_failed :
   cover property (@(posedge clk) disable iff (rst) time_fail != '0);
 
+  cover_group_past_time_section :
+  cover property (@(posedge clk) disable iff (rst)
+      m_unp_valid && time_mode_history[4] &&
+      (group_has_cell & time_usable_history[4] & ~time_word_history[4]) != '0);
+
   cover_record_dropped :
   cover property (@(posedge clk) disable iff (rst)
       m_unp_event_valid && event_dropped);
@@ -166,6 +204,8 @@ bind abd_unp abd_unp_checker #(
     .m_unp_cell(m_unp_cell),
     .m_unp_cell_toa(m_unp_cell_toa),
     .s_lnk_valid(s_lnk_valid),
+    .time_lane_usable(s_lnk_lane_usable[LANES-1:3*LANES/4]),
+    .time_lane_tc(s_lnk_lane_tc[LANES-1:3*LANES/4]),
     .time_mode(s_lnk_epoch ? cfg_scalars1[`ABD_CS_TIME_MODE] : cfg_scalars0[`ABD_CS_TIME_MODE]),
     .time_fail(time_fail),
     .time_failed(u_time.failed_reg),

@@ -32,7 +32,7 @@ TOP_CASES += rdo_loaded_p6 rdo_depth0 rdo_depth15 rdo_l1a_latency1000
 TOP_CASES += lane_mask out_threshold zero_energy rdo_reset_busy smoke
 TOP_CASES += apb_pclk_equal apb_pclk_div32
 TOP_CASES += time_occupancy_p12 time_occupancy_p24 time_occupancy_p6 time_mode_change \
-  time_lane_faults time_lane_mask time_resets
+  time_lane_faults time_lane_mask time_resets time_short_section time_mode_change_full
 TOP_LATENCY_CASES := latency_p6 latency_p12 time_latency_p6 time_latency_p12
 
 # The occupancy cases, with time mode clear and set, hold 2,000 events each and run whole as soaks

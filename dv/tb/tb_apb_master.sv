@@ -19,6 +19,7 @@ module tb_apb_master #(
   int accesses;
   int errors;
   bit cut;  // the last access was ended by presetn
+  bit waited_reset;  // the last access waited for the end of an APB reset
 
   // BUS DRIVE
   // The tasks set these with blocking assignments just after a rising edge, and the bus follows on
@@ -41,6 +42,7 @@ module tb_apb_master #(
     accesses = 0;
     errors = 0;
     cut = 1'b0;
+    waited_reset = 1'b0;
   end
 
   always @(negedge pclk) begin
@@ -63,6 +65,7 @@ module tb_apb_master #(
     rdata = 'x;
     slverr = 1'b0;
     // An access waiting for the end of an APB reset starts on the edge that ends it
+    waited_reset = !presetn;
     if (!presetn) @(posedge presetn);
 
     // SETUP

@@ -552,6 +552,17 @@ module tb_ctp
       case (check.op)
         "r": u_apb.expect_read(check.addr, check.data, check.mask, 1'b0, ok);
         "re": u_apb.expect_read(check.addr, '0, '0, 1'b1, ok);
+        // A read placed inside an APB reset, so that its setup phase is the first cycle after it
+        "ra": begin
+          u_apb.expect_read(check.addr, check.data, check.mask, 1'b0, ok);
+          if (!u_apb.waited_reset) begin
+            $display("FAIL apb: read of 0x%04h for cycle %0d did not wait for an APB reset",
+                     check.addr, check.at);
+            stimulus_errors++;
+          end else begin
+            $display("apb: read of 0x%04h set up on the first cycle after the APB reset", check.addr);
+          end
+        end
         "w": u_apb.write(check.addr, check.data, 1'b0, ok);
         "we": u_apb.write(check.addr, check.data, 1'b1, ok);
         "wt": u_apb.wait_read(check.addr, check.data, check.mask, APB_POLL_TRIES, ok);
@@ -641,6 +652,12 @@ module tb_ctp
           stimulus_errors++;
         end
       endcase
+      // An access that an APB reset cuts short leaves its check undone, unless the cut is the case
+      if (u_apb.cut && check.op != "wc") begin
+        $display("FAIL apb: %0s access to 0x%04h for cycle %0d was cut by an APB reset", check.op,
+                 check.addr, check.at);
+        stimulus_errors++;
+      end
       u_reader.next_check(check, check_ok);
     end
   endtask
