@@ -713,6 +713,37 @@ time lane was usable and inside its TC section on the link word it came from.
        ``a_record_time_needs_time_valid``, ``a_record_time_in_range``
      - ``cover_time_record_valid``
 
+The cover points below were read from each case's own data file of the
+``make test`` of commit ``53ecea8`` (``SEED = 1``, 106 tests passing, every
+cover point of ``make coverage`` hit), so that each is known to be reached by
+the case meant for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - case and hits
+   * - ``cover_time_event_capacity_p6``, ``_p12``, ``_p24``
+     - ``time_occupancy_p6`` 111, ``time_occupancy_p12`` 55,
+       ``time_occupancy_p24`` 27
+   * - ``cover_toa_one``, ``cover_toa_max``, ``cover_toa_zero_beside_timed``
+     - ``time_occupancy_p6`` 485, 189 and 299, and every other time-mode case
+   * - ``cover_time_mode_set_three_in_flight``,
+       ``cover_time_mode_clear_three_in_flight``
+     - ``time_mode_change`` 1 and 1, ``time_mode_change_full`` 1 and 1
+   * - ``cover_time_words_behind_clear_words``,
+       ``cover_clear_words_behind_time_words``
+     - ``time_mode_change`` 0 and 23, ``time_mode_change_full`` 20 and 23
+   * - ``cover_group_past_time_section``
+     - ``time_short_section`` 335
+   * - ``cover_access_after_apb_reset``
+     - ``time_resets`` 1
+
+The time-mode soaks of ``make soak`` ran on the same commit and passed:
+2,008, 2,004 and 2,002 frames at P = 6, 12 and 24, every word compared with no
+mismatch, and every frame of the run starting the same number of cycles after
+its last input word (126, 120 and 126, the ``LATENCY`` of each case).
+
 The testbench fails any check whose access an APB reset cuts short, except
 the ``wc`` write that is placed to be cut, because the check then never ran.
 
