@@ -20,6 +20,8 @@ module tb_apb_master #(
   int errors;
   bit cut;  // the last access was ended by presetn
   bit waited_reset;  // the last access waited for the end of an APB reset
+  realtime setup_time;  // rising edge of pclk that ended the setup phase of the last access
+  realtime ready_time;  // rising edge of pclk that took PREADY of the last access
 
   // BUS DRIVE
   // The tasks set these with blocking assignments just after a rising edge, and the bus follows on
@@ -43,6 +45,8 @@ module tb_apb_master #(
     errors = 0;
     cut = 1'b0;
     waited_reset = 1'b0;
+    setup_time = 0.0;
+    ready_time = 0.0;
   end
 
   always @(negedge pclk) begin
@@ -75,6 +79,7 @@ module tb_apb_master #(
     address = addr;
     write_data = write ? wdata : 32'($urandom);
     @(posedge pclk);
+    setup_time = $realtime;
 
     // ACCESS
     enable = 1'b1;
@@ -86,6 +91,7 @@ module tb_apb_master #(
         break;
       end
       if (s_apb_pready) begin
+        ready_time = $realtime;
         rdata = s_apb_prdata;
         slverr = s_apb_pslverr;
         ok = 1'b1;

@@ -197,6 +197,133 @@ module tb_ctp
     end
   end
 
+  // CORE RESET SEEN FROM PCLK
+  // The interface specification fixes the outcome of an access near a core reset by the rising
+  // edges of pclk counted after rst rises or falls. Both clocks are free-running with fixed
+  // periods, so the count follows from the times of the edges, with no race against the APB side.
+  realtime rst_rise_time[$];
+  realtime rst_fall_time[$];
+  int reset_read_errors = 0;
+
+  function automatic longint pclk_period();
+    return 2 * longint'(pclk_half_ps);
+  endfunction
+
+  function automatic longint pclk_first_rise();
+    return longint'(PCLK_OFFSET_PS) + longint'(pclk_half_ps);
+  endfunction
+
+  // Ordinal of the pclk rising edge at time at among the edges after time change: 1 for the
+  // first edge after it, 0 or less for an edge at or before it
+  function automatic int edge_after(input realtime change, input realtime at);
+    longint first;
+    longint change_ps;
+    longint first_after;
+    first = pclk_first_rise();
+    change_ps = longint'(change);
+    first_after = change_ps < first ? 0 : (change_ps - first) / pclk_period() + 1;
+    return int'((longint'(at) - first) / pclk_period() - first_after + 1);
+  endfunction
+
+  function automatic bit on_pclk_edge(input realtime at);
+    longint at_ps;
+    at_ps = longint'(at);
+    return at_ps >= pclk_first_rise() && (at_ps - pclk_first_rise()) % pclk_period() == 0;
+  endfunction
+
+  // rst changes half a clk period after a rising edge of clk. A change on a rising edge of pclk
+  // would leave the count to the simulator's order of events, so the run fails there.
+  task automatic rst_changed(input bit rose);
+    if (rose) rst_rise_time.push_back($realtime);
+    else rst_fall_time.push_back($realtime);
+    if (on_pclk_edge($realtime)) begin
+      $display("FAIL tb_ctp: rst %0s on cycle %0d on a rising edge of pclk",
+               rose ? "rose" : "fell", cycle);
+      reset_read_errors++;
+    end
+  endtask
+
+  // Expected outcome of a read from the edges that ended its setup phase and raised PREADY, for
+  // the core reset that rose last before the master took PREADY:
+  // - setup ended on the third edge after the fall or later, or no such reset: performed;
+  // - setup ended from the third edge after the rise through the second after the fall: PSLVERR
+  //   on its first access cycle;
+  // - setup ended earlier, so the read was under way when the reset came: PREADY raised by the
+  //   third edge after the rise, with PSLVERR if raised on that edge.
+  // The specification counts the edge from which the slave drives PREADY, as in its wait bound,
+  // so the master takes PREADY on the edge after it.
+  task automatic check_reset_read(input check_t check, input logic [31:0] value, input bit slverr);
+    realtime setup;
+    realtime ready;
+    int reset;
+    int setup_after_rise;
+    int setup_after_fall;
+    int ready_after_rise;
+    string expected;
+    bit outcome_ok;
+    setup = u_apb.setup_time;
+    ready = u_apb.ready_time;
+    if (!on_pclk_edge(setup) || !on_pclk_edge(ready)) begin
+      $display("FAIL tb_ctp: the read of 0x%04h is not timed on rising edges of pclk",
+               check.addr);
+      reset_read_errors++;
+      return;
+    end
+    reset = -1;
+    foreach (rst_rise_time[index]) if (rst_rise_time[index] < ready) reset = index;
+    setup_after_rise = reset < 0 ? 0 : edge_after(rst_rise_time[reset], setup);
+    setup_after_fall = reset < 0 || reset >= rst_fall_time.size() ? 0 :
+        edge_after(rst_fall_time[reset], setup);
+    ready_after_rise = reset < 0 ? 0 : edge_after(rst_rise_time[reset], ready) - 1;
+    if (reset < 0 || setup_after_fall >= 3) begin
+      expected = "performed";
+      outcome_ok = !slverr && (value & check.mask) == (check.data & check.mask);
+    end else if (setup_after_rise >= 3) begin
+      expected = "refused on its first access cycle";
+      outcome_ok = slverr && edge_after(setup, ready) == 1;
+    end else if (ready_after_rise < 3) begin
+      expected = "performed before the reset reached the APB side";
+      outcome_ok = !slverr && (value & check.mask) == (check.data & check.mask);
+    end else begin
+      expected = "refused from the third edge after rst rose";
+      outcome_ok = slverr && ready_after_rise == 3;
+    end
+    $write("apb: read of 0x%04h set up to edge %0d after rst rose and %0d after it fell, ",
+           check.addr, setup_after_rise, setup_after_fall);
+    $display("PREADY raised on edge %0d after it rose, %0s 0x%08h, expected %0s", ready_after_rise,
+             slverr ? "PSLVERR" : "data", value, expected);
+    if (!outcome_ok) begin
+      $display("FAIL apb: read of 0x%04h for cycle %0d does not match the outcome at its edges",
+               check.addr, check.at);
+      reset_read_errors++;
+    end
+  endtask
+
+  // A read placed so that its setup phase ends on the given rising edge of pclk after rst falls.
+  // Edge 2 is the last that the APB side still takes as inside the reset, edge 3 the first after.
+  task automatic read_after_core_reset(input check_t check, input int setup_edge, output bit ok);
+    logic [31:0] value;
+    bit slverr;
+    int now;
+    ok = 1'b0;
+    while (rst || rst_fall_time.size() == 0) @(posedge pclk);
+    now = edge_after(rst_fall_time[$], $realtime);
+    if (now >= setup_edge) begin
+      $display("FAIL apb: read of 0x%04h reached edge %0d after rst fell, too late for %0d",
+               check.addr, now, setup_edge);
+      reset_read_errors++;
+      return;
+    end
+    repeat (setup_edge - 1 - now) @(posedge pclk);
+    u_apb.read(check.addr, value, slverr, ok);
+    if (!ok) return;
+    if (edge_after(rst_fall_time[$], u_apb.setup_time) != setup_edge) begin
+      $display("FAIL apb: read of 0x%04h missed edge %0d after rst fell", check.addr, setup_edge);
+      reset_read_errors++;
+    end
+    check_reset_read(check, value, slverr);
+  endtask
+
   // STIMULUS PLAYERS
   int stimulus_errors = 0;
   int stat_file = 0;
@@ -500,8 +627,10 @@ module tb_ctp
     for (int index = 0; index < u_reader.resets_first.size(); index++) begin
       while (cycle < u_reader.resets_first[index]) @(negedge clk);
       rst = 1'b1;
+      rst_changed(1'b1);
       while (cycle <= u_reader.resets_last[index]) @(negedge clk);
       rst = 1'b0;
+      rst_changed(1'b0);
       $display("reset: core held in reset on cycles %0d to %0d", u_reader.resets_first[index],
                u_reader.resets_last[index]);
     end
@@ -589,24 +718,15 @@ module tb_ctp
                      "ORBIT_COUNT", value, cycle);
           end
         end
-        // The first access after a core reset may still meet the reset, so a refusal is allowed
-        "rx": begin
+        // Reads near a core reset take their outcome from the pclk edges around it. rl and rf
+        // are placed to end their setup phase on the second and the third edge after rst falls.
+        "rc": begin
           logic [31:0] value;
           u_apb.read(check.addr, value, slverr, ok);
-          if (ok && !slverr && (value & check.mask) != (check.data & check.mask)) begin
-            $display("apb: read of 0x%04h returned 0x%08h, expected 0x%08h", check.addr, value,
-                     check.data);
-            u_apb.errors++;
-          end
-          $display("apb: read of 0x%04h on cycle %0d %0s", check.addr, cycle,
-                   slverr ? "refused" : "performed");
+          if (ok) check_reset_read(check, value, slverr);
         end
-        "wx": begin
-          u_apb.write_status(check.addr, check.data, slverr, ok);
-          $display("apb: write to 0x%04h on cycle %0d %0s", check.addr, cycle,
-                   slverr ? "refused" : "performed");
-          if (ok) u_apb.expect_read(check.addr, slverr ? check.mask : check.data, '1, 1'b0, ok);
-        end
+        "rl": read_after_core_reset(check, 2, ok);
+        "rf": read_after_core_reset(check, 3, ok);
         "cut": begin
           u_apb.read(16'h0004, status, slverr, ok);
           if (ok && (slverr || !status[4])) begin
@@ -730,8 +850,10 @@ module tb_ctp
     repeat (4) @(posedge pclk);
     while (cycle < APB_RESET_CYCLES - reset_cycles) @(posedge pclk);
     presetn <= 1'b1;
+    rst_rise_time.push_back(0.0);
     while (cycle < 0) @(negedge clk);
     rst = 1'b0;
+    rst_changed(1'b0);
 
     fork
       play_lanes();
@@ -776,7 +898,7 @@ module tb_ctp
              u_rdo.words, u_rdo.packets, u_rdo.crc_errors);
     u_rdo.close();
     errors = u_scoreboard.errors() + u_monitor.idle_errors + u_rdo.errors + u_apb.errors +
-        apb_late + stimulus_errors + busy_errors;
+        apb_late + stimulus_errors + busy_errors + reset_read_errors;
     if (errors == 0) $display("PASS tb_ctp");
     else $display("FAIL tb_ctp: %0d errors", errors);
     $finish;

@@ -166,8 +166,9 @@ module tb_ctp_reader
   // we write refused, wc write that an APB reset may cut, wt read repeated until the masked data
   // match, cut the check of an access cut by an APB reset (the register holds data if the core
   // performed it and mask if not), areset an APB reset as long as data in APB cycles, ec and oc
-  // the EVENT_COUNT and ORBIT_COUNT registers against the slots sent, rx a read and wx a write
-  // that the end of a core reset may still refuse (wx reads back data, or mask when refused).
+  // the EVENT_COUNT and ORBIT_COUNT registers against the slots sent, rc a read near a core reset
+  // whose outcome the testbench takes from the pclk edges around it, and rl and rf such reads set
+  // up to end on the second and the third pclk edge after rst falls.
   check_t checks[$];
   int next_check_index;
 
