@@ -176,13 +176,16 @@ Deviations and weaknesses
   accept any value that the model shows over the cycles on which the core can sample the read
   (test plan, Known gaps). The loss is pinned only to lie between those reads, and the
   word and packet counts of a lane that is reading are checked only to within 30 to 51 cycles.
-- The read that follows the core reset of ``test-top-time_resets`` starts on the first ``pclk``
-  edge after ``rst`` falls, and the whole-chip testbench accepts either a refusal or a read there
-  (``rx``), although the interface specification fixes the outcome by the ``pclk`` edges counted
-  after ``rst`` falls. The read after it must be performed and read ``TIME_MODE`` as 0. In that
-  run ``cover_access_after_core_reset`` (a setup phase on the first ``pclk`` cycle after the APB
-  side sees the core reset fall) is hit after the first reset only, not after the reset in
-  traffic.
+- The rules of the interface specification for an access near a core reset leave two points to
+  the reader, and the whole-chip testbench reads them as follows. An access in progress when
+  ``rst`` rises "gets PREADY with PSLVERR on the third rising edge after it". We count the edge
+  from which the slave drives PREADY, as the wait bound does, so the master takes PREADY on the
+  fourth edge. An access whose setup phase ends on the second edge after the rise was not in
+  progress when ``rst`` rose and is not in the refused window either. We hold it to the rule for
+  an access in progress, so it gets PSLVERR from the third edge, as an access made while the core
+  is in reset must. ``test-top-apb_pclk_div32`` meets that edge, and the chip gives PSLVERR there.
+  No proof covers these edge counts, because the handshake proof does not count a request that
+  meets a reset.
 - Outside the specification, an APB reset shorter than the eight ``clk`` cycles that the
   specification requires can leave the core finishing the cut access when the next request
   arrives. The request is then never taken and PREADY never comes. The handshake proof assumes

@@ -453,8 +453,11 @@ Readout, throttle and APB (rdo)
      - ``test-rdo``, ``test-top-resets``, ``test-top-apb_pclk_equal``,
        ``test-top-apb_pclk_div32``
      - ``cover_apb_cut``
-   * - access in the first cycle after each reset ends
-     - ``test-rdo``, ``test-top-resets``, ``test-top-rdo_resets``, and at both
+   * - access in the first cycle after each reset ends; after a core reset
+       that is the setup phase ending on the third ``pclk`` edge after ``rst``
+       falls, which must be performed, and the second edge must be refused
+     - ``test-rdo``, ``test-top-resets`` (APB reset, and the second edge after
+       the core reset), ``test-top-time_resets`` (both resets), and at both
        ends of the ``pclk`` range ``test-top-apb_pclk_equal`` and
        ``test-top-apb_pclk_div32``
      - ``cover_access_after_apb_reset``, ``cover_access_after_core_reset``
@@ -690,12 +693,13 @@ time lane was usable and inside its TC section on the link word it came from.
        0 after the core reset. The read after the APB reset is started while
        the reset is held (``ra``), and the testbench fails it unless it waited
        for the reset, so its setup phase is the first ``pclk`` cycle after it.
-       The read after the core reset starts on the first ``pclk`` edge after
-       ``rst`` falls and may be refused, as the interface specification allows
-       there; the read after it must be performed.
+       The read after the core reset (``rf``) ends its setup phase on the
+       third ``pclk`` edge after ``rst`` falls, the first cycle after the APB
+       side sees the reset fall, and it and the read after it must be
+       performed.
      - ``test-top-time_resets``
      - ``cover_apb_reset_in_time_mode``, ``cover_core_reset_in_time_mode``,
-       ``cover_access_after_apb_reset``
+       ``cover_access_after_apb_reset``, ``cover_access_after_core_reset``
    * - ``Et <= E`` for every cluster, ``E*t`` zero when ``Et`` is, and no time
        sum in an event with ``TIME_MODE`` clear (``acc_*`` bus)
      - ``a_timed_energy_within_energy``, ``a_time_sum_needs_timed_energy``,
@@ -746,6 +750,77 @@ its last input word (126, 120 and 126, the ``LATENCY`` of each case).
 
 The testbench fails any check whose access an APB reset cuts short, except
 the ``wc`` write that is placed to be cut, because the check then never ran.
+
+Reads near a core reset take their outcome from the edge counts of the
+interface specification (APB transfers). The testbench records the times at
+which it raises and drops ``rst``, and the ``pclk`` rising edges that end each
+such read's setup phase and take its PREADY. It counts edges from the fixed
+period and phase of ``pclk``, so the order of events inside a simulator time
+step never enters the count, and a run in which ``rst`` changes on a ``pclk``
+rising edge fails. For the core reset that rose last before PREADY:
+
+- a read whose setup phase ends on the third edge after the fall or later must
+  be performed and return its data;
+- one that ends from the third edge after the rise through the second after the
+  fall must get PSLVERR in its first access cycle;
+- one that ended earlier must get PREADY raised by the third edge after the
+  rise, with PSLVERR if raised on that edge and its data if raised before.
+
+``rc`` reads are placed by core cycle, and the log names the edges and the rule
+each one met. ``rl`` and ``rf`` reads wait for the fall and end their setup
+phase exactly on the second and the third edge after it, and the testbench
+fails them if an earlier access holds them past that edge. How we read the two
+points that the rules leave open is in ``doc/known_issues.rst``. The ``rx`` read
+and ``wx`` write, which accepted a refusal or the data, were removed, and no
+case needs either.
+
+On the RTL of commit ``887831b``, with ``SEED`` 1 and again with ``SEED`` 2,
+each read met the same edges:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - read
+     - edges counted
+     - outcome
+   * - ``resets``
+     - ``rc`` 3 cycles before the reset
+     - setup ends on edge 1 after the rise
+     - PSLVERR, PREADY raised on edge 3
+   * - ``resets``
+     - ``rl``
+     - setup ends on edge 2 after the fall
+     - PSLVERR in the first access cycle
+   * - ``time_resets``
+     - ``rf``
+     - setup ends on edge 3 after the fall
+     - performed, ``TIME_MODE`` 0
+   * - ``apb_pclk_equal``
+     - ``rc`` 3 cycles before the reset
+     - setup ends on the last edge but one before the rise
+     - PSLVERR, PREADY raised on edge 3
+   * - ``apb_pclk_equal``, ``apb_pclk_div32``
+     - ``rf``
+     - setup ends on edge 3 after the fall
+     - performed, ``ID`` read
+   * - ``apb_pclk_div32``
+     - ``rc`` 10 cycles before the reset
+     - setup ends on edge 2 after the rise
+     - PSLVERR, PREADY raised on edge 3
+   * - ``rdo_resets``, ``rdo_reset_busy``
+     - ``rc`` on the first cycle with ``rst`` low
+     - setup ends on edge 2 after the fall
+     - PSLVERR in the first access cycle
+
+``cover_access_after_core_reset`` is hit twice in ``time_resets``, after the
+first reset and after the reset in traffic, and once in ``apb_pclk_equal`` and
+``apb_pclk_div32``. With the read after the reset in traffic placed by cycle
+(``rc``) instead of ``rf``, it met edge 2 after the fall and was refused, and
+the cover point was hit once in ``time_resets`` and never in the two APB cases.
+In ``resets`` it is not hit, because no access there ends its setup phase on
+the third edge after either fall, and its read after the reset in traffic is
+the ``rl`` read on the second edge.
 
 The time-mode findings of the design review are covered as follows.
 
