@@ -1409,9 +1409,10 @@ rises or falls:
 * An access whose setup phase ends between the third rising edge after ``rst``
   rises and the second rising edge after it falls, both included, completes in
   its first access cycle with PSLVERR and is not performed.
-* An access in progress when ``rst`` rises gets PREADY with PSLVERR on the
-  third rising edge after it, unless PREADY came earlier. Whatever it wrote is
-  cleared by the core reset.
+* An access in progress when ``rst`` rises, or whose setup phase ends on the
+  first or second rising edge after it, gets PSLVERR with PREADY driven from the
+  third rising edge after the rise, so the master takes PREADY on the fourth,
+  unless PREADY came earlier. Whatever it wrote is cleared by the core reset.
 * An access whose setup phase ends on the third rising edge after ``rst`` falls,
   or later, is performed as usual.
 * An APB reset ends the access in progress without PREADY. The first access

@@ -176,16 +176,11 @@ Deviations and weaknesses
   accept any value that the model shows over the cycles on which the core can sample the read
   (test plan, Known gaps). The loss is pinned only to lie between those reads, and the
   word and packet counts of a lane that is reading are checked only to within 30 to 51 cycles.
-- The rules of the interface specification for an access near a core reset leave two points to
-  the reader, and the whole-chip testbench reads them as follows. An access in progress when
-  ``rst`` rises "gets PREADY with PSLVERR on the third rising edge after it". We count the edge
-  from which the slave drives PREADY, as the wait bound does, so the master takes PREADY on the
-  fourth edge. An access whose setup phase ends on the second edge after the rise was not in
-  progress when ``rst`` rose and is not in the refused window either. We hold it to the rule for
-  an access in progress, so it gets PSLVERR from the third edge, as an access made while the core
-  is in reset must. ``test-top-apb_pclk_div32`` meets that edge, and the chip gives PSLVERR there.
-  No proof covers these edge counts, because the handshake proof does not count a request that
-  meets a reset.
+- No proof covers the ``pclk`` edge counts of an access near a core reset (interface
+  specification, APB), because the handshake proof does not count a request that meets a reset.
+  The whole-chip testbench checks the outcome of each read that it places near one from the edges
+  counted after ``rst`` rises and falls, at the edges its cases reach: the second and third after
+  the fall, and the second after the rise in ``test-top-apb_pclk_div32``.
 - Outside the specification, an APB reset shorter than the eight ``clk`` cycles that the
   specification requires can leave the core finishing the cut access when the next request
   arrives. The request is then never taken and PREADY never comes. The handshake proof assumes
