@@ -36,8 +36,9 @@ Limits of the sign-off
 
   The layouts of sed, clu and bdt are of RTL whose unused configuration input ports have since
   been removed. Their synthesized netlists at the layout sizes are the same (bdt's proved equal
-  by Yosys), and they were not laid out again. acc's detailed route took 19.9 GiB alone at four
-  threads and out's 15.1 GiB, so neither can run beside anything else here. The figures of every
+  by Yosys), and they were not laid out again. acc's detailed route took 22.1 GiB alone at three
+  threads on the time-mode RTL (19.9 GiB for the release at four) and out's up to 15.1 GiB, so
+  neither can run beside anything else here. The figures of every
   run are in ``syn/README.rst`` (Layout).
 - The layout sizes are larger than planned and some break the rule of two of every slice. The
   smallest size of acc that keeps two of each has 45,625 cells, above the 40,000 at which a
