@@ -8,16 +8,15 @@ Limits of the sign-off
 ----------------------
 
 - The time mode's sign-off outside CI is not complete. ``make synth UNIT=<unit>`` met 360 MHz at
-  WC for unp, clu, acc, prp, out and rdo on its RTL (``syn/README.rst``, Units). ``make pnr`` of
-  prp, unp and rdo's register file and ``make gate-reset`` of the unp, prp, rdo, clu and out
-  netlists were run on it and pass. ``make pnr`` of clu at its new layout size and of out routed too.
-  These were not run on it: ``make pnr`` of acc (with its 32 added macros); ``make gate-reset``
-  of acc; the joined chip (``make synth SYN_REPAIR=0``); and the whole-chip netlist case (``make gate-smoke-split``), whose case now
-  ends with seven time-mode events. The layout row of acc in ``syn/README.rst`` is of the
-  release RTL. acc's route needs about 20 GB and the machine to itself for 2.5 hours,
-  out's 15 GB for 1.5 hours, and the split netlist case about 3.3 hours of library builds. Its
-  run will also take longer than the 48 s measured before, because the time-mode commit can only
-  take effect at the first orbit boundary, so the case grew from 3,900 to 12,000 cycles.
+  WC for unp, clu, acc, prp, out and rdo on its RTL (``syn/README.rst``, Units), and the joined
+  chip (``make synth SYN_REPAIR=0``) met it too. ``make pnr`` of prp, unp, clu, acc, out and rdo's
+  register file routed with no DRC violation and no negative slack at either corner, and ``make
+  gate-reset`` of the unp, prp, rdo, clu, out and acc netlists passes. The whole-chip netlist case
+  (``make gate-smoke-split``), whose case now ends with seven time-mode events, was not run on
+  it. Its twelve libraries take about 3.3 hours of builds, hst's alone about an hour at 6.5 GB,
+  and they could not share the machine with acc's route, which took 22.1 GiB. Its run will also
+  take longer than the 48 s measured before, because the time-mode commit can only take effect
+  at the first orbit boundary, so the case grew from 3,900 to 12,000 cycles.
 - clu's layout size of the release (``RECORDS_PER_CYCLE 2``) stops the elaboration of the
   time-mode RTL, because at two records per cycle a time-mode word has no cell of a time lane
   whose payload could carry the ToA. ``syn/pnr.mk`` now lays clu out at four records per cycle,
