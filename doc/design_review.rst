@@ -246,5 +246,6 @@ reading, before its RTL was written.
      - low
      - The bank word is 450 bits in ten ``fakeregfile_32x46`` macros per bank,
        320 in all, and the open-cluster registers grow to match.
-     - ``make synth UNIT=acc`` (320 macros, see ``syn/README.rst``); acc's
-       layout with the added macros has not been run
+     - ``make synth UNIT=acc`` (320 macros) and ``make pnr UNIT=acc`` (32
+       macros at its layout size, routed and met at both corners), see
+       ``syn/README.rst``
