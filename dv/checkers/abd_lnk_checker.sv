@@ -1,10 +1,21 @@
 `include "abd_ctp_defs.vh"
 
 module abd_lnk_checker #(
-    parameter int COPIES = 1
+    parameter int COPIES = 1,
+    parameter int LANES  = `ABD_LANES
 ) (
     input logic                                    clk,
     input logic                                    rst,
+    // Only the marker and BC0 flag of each lane word are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [       LANES*`ABD_LANE_WIDTH-1:0] s_lane_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [                       LANES-1:0] s_lane_valid,
+    input logic                                    s_sch_epoch,
+    input logic                                    sch_bc0,
+    input logic [                       LANES-1:0] lane_mask0,
+    input logic [                       LANES-1:0] lane_mask1,
+    input logic [                       LANES-1:0] s_unp_lane_misaligned,
     input logic                                    s_sch_valid,
     input logic [       `ABD_WORD_INDEX_WIDTH-1:0] s_sch_word,
     input logic [                `ABD_P_WIDTH-1:0] s_sch_p,
@@ -146,6 +157,48 @@ module abd_lnk_checker #(
 
     out_word_copy_matches :
     assert property (out_word_copy[copy*WORD_WIDTH+:WORD_WIDTH] == out_word_reg);
+  end
+
+  // TWO HEADERS HELD AT A PULSE ON THE BC0 WORD 0 READ
+  // A lane that lost alignment alone one to four cycles ago (its hold age) keeps the BC0 headers
+  // among the four words that arrived before its own loss read, which lies two cycles before the
+  // cycle of its loss in the lane
+  localparam int LOOK_DEPTH = 10;
+  localparam logic [7:0] MARKER = 8'hD5;
+
+  logic [LANES-1:0] lane_active;
+  assign lane_active = s_sch_epoch ? lane_mask1 : lane_mask0;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_held
+    logic [LOOK_DEPTH-1:0] look_reg;  // bit i: a word with marker and BC0 flag arrived i + 1 ago
+    logic [3:0] held;
+    logic two_held;
+    logic word0_pulse;
+
+    always_ff @(posedge clk) begin
+      if (rst) look_reg <= '0;
+      else
+        look_reg <= {
+          look_reg[LOOK_DEPTH-2:0],
+          s_lane_valid[lane] && s_lane_data[64*lane+56+:8] == MARKER && s_lane_data[64*lane+55]
+        };
+    end
+
+    always_comb begin
+      held = '0;
+      for (int age = 1; age <= 4; age++) begin
+        if (g_lane[lane].u_lane.tentative_reg[age-1]) held = look_reg[age+2+:4];
+      end
+    end
+
+    assign two_held = $countones(held) >= 2;
+    assign word0_pulse = sch_bc0 && lane_active[lane] && s_unp_lane_misaligned[lane]
+        && g_lane[lane].u_lane.tentative_reg != 0 && two_held;
+
+    // The pulse steers the lane's own read to the header it picks, so no second stream starts
+    second_word0_pulse_seen :
+    cover property (@(posedge clk) disable iff (rst)
+        word0_pulse && g_lane[lane].u_lane.redirect ##1 !g_lane[lane].u_lane.second_live);
   end
 
   // COVER POINTS
@@ -442,10 +495,18 @@ module abd_lnk_second_checker #(
 endmodule
 
 bind abd_lnk abd_lnk_checker #(
-    .COPIES(COPIES)
+    .COPIES(COPIES),
+    .LANES (LANES)
 ) u_checker (
     .clk(clk),
     .rst(rst),
+    .s_lane_data(s_lane_data),
+    .s_lane_valid(s_lane_valid),
+    .s_sch_epoch(s_sch_epoch),
+    .sch_bc0(s_sch_lane_bc0[0]),
+    .lane_mask0(cfg_scalars0[`ABD_CS_LANE_MASK]),
+    .lane_mask1(cfg_scalars1[`ABD_CS_LANE_MASK]),
+    .s_unp_lane_misaligned(s_unp_lane_misaligned),
     .s_sch_valid(s_sch_valid),
     .s_sch_word(s_sch_word),
     .s_sch_p(s_sch_p),

@@ -15,6 +15,8 @@ realigns it counts that loss at the check, in place of the vote's, and reads as 
 cycle. The header it realigns on is then checked on the pulse cycle. A lane that loses alignment
 alone between its judged word and its pulse counts that loss when it happens, and the pulse adds
 none; a realignment that only the pulse keeps reads as lost until the cycle after the pulse.
+The usable bit of an aligned lane follows the usable stage, so a change at word 0 shows two
+cycles after a change of the aligned bit caused by the same read would.
 """
 
 import argparse
@@ -33,8 +35,13 @@ START = 200
 MASK = (0x7FFF, 0xBFFF)  # lane mask of epoch 0 and epoch 1
 P_OF_EPOCH = (6, 7)
 HUNT, WAIT, ALIGNED = 0, 1, 2
+USABLE_SHOW = 2   # cycles by which the status usable bit trails the aligned bit
 TWO_BC0_LANES = (3, 1)
 FIRST_BC0_LANES = (5,)
+# Lanes whose pulse comes on the bunch-0 word 0 read, with the header that the pulse picks
+WORD0_PULSE_LANES = {3: "first", 5: "first", 7: "second"}
+WATCH_BEFORE = 12
+WATCH_AFTER = 24
 
 # Statistic indices
 WORDS, PACKETS, HEADER_ERRORS, CRC_ERRORS, LOSSES, STATUS = 0, 1, 2, 3, 4, 6
@@ -64,6 +71,10 @@ def build_packet(rng, p, bunch, fault=None):
     size = 9 * p
     tower_count = rng.randint(0, 8)
     tc_count = rng.randint(0, size - 2 - tower_count)
+    # A TC section that fills the packet, so that the vote can judge any word of it
+    if fault in ("bc0_last_tc", "bc0_before_last_tc"):
+        tower_count = 0
+        tc_count = size - 2
     words = [header(bunch, tc_count, tower_count)]
     if fault == "marker":
         words[0] = header(bunch, tc_count, tower_count, marker=0xD4)
@@ -78,8 +89,10 @@ def build_packet(rng, p, bunch, fault=None):
         # Word 2 looks like a BC0 header, so a lane of skew 2 hunts it on its header error
         words[0] = header(bunch, tc_count, tower_count, marker=0xD4)
         words[2] = header(0, 0, 0)
-    elif fault == "bc0_tail":
+    elif fault in ("bc0_tail", "bc0_last_tc"):
         words[size - 2] = header(0, 0, 0)
+    elif fault == "bc0_before_last_tc":
+        words[size - 3] = header(0, 0, 0)
     crc = zlib.crc32(b"".join(w.to_bytes(8, "little") for w in words))
     words.append(rng.getrandbits(32) << 32 | crc)
     if fault == "crc":
@@ -159,6 +172,7 @@ class Model:
         self.mask_hold = 0
         self.event = None
         self.usable_hold = [False] * LANES
+        self.usable_after = {}  # read cycle -> usable bits after it
         self.vote_losses = set()
         self.alone = {}        # lane -> strobe cycle of its last loss without a vote
         self.alone_kind = {}   # lane -> empty, header or overflow, for the case checks
@@ -186,9 +200,10 @@ class Model:
             for lane in range(LANES):
                 if c > self.reset_end and c in s.lanes[lane]:
                     self.arrive(c, lane, s.lanes[lane][c])
+            self.usable_after[c] = list(self.usable_hold)
+            shown = self.usable_after.get(c - USABLE_SHOW, [False] * LANES)
             self.status[port + 1] = [
-                (self.state[lane] == ALIGNED) | (self.usable_hold[lane]
-                                                  and self.state[lane] == ALIGNED) << 1
+                (self.state[lane] == ALIGNED) | (shown[lane] and self.state[lane] == ALIGNED) << 1
                 for lane in range(LANES)]
 
     def drop_outputs_after(self, port):
@@ -420,7 +435,7 @@ class Model:
         return True, value
 
 
-def build(seed, second_bc0=False, two_bc0_pulse=False):
+def build(seed, second_bc0=False, two_bc0_pulse=False, word0_pulse=False, watch=None):
     rng = random.Random(seed)
     s = Scenario(rng)
 
@@ -449,6 +464,12 @@ def build(seed, second_bc0=False, two_bc0_pulse=False):
     if two_bc0_pulse:
         for lane in TWO_BC0_LANES + FIRST_BC0_LANES:
             faults[(9, 32, lane)] = "bc0_tail"
+    # Lanes 3 and 5 carry a look-alike on word 9P - 2 and 9P - 3, lane 7 on word 9P - 3, each
+    # at the end of a TC section that fills the packet
+    if word0_pulse:
+        faults[(9, 32, 3)] = "bc0_last_tc"
+        faults[(9, 32, 5)] = "bc0_before_last_tc"
+        faults[(9, 32, 7)] = "bc0_before_last_tc"
     # BC0 headers of orbit 12 that lanes 1 and 3 hold only because a vote may still come
     for lane in (1, 3):
         faults[(12, 0, lane)] = "counts"
@@ -518,6 +539,13 @@ def build(seed, second_bc0=False, two_bc0_pulse=False):
     if two_bc0_pulse:
         for lane in TWO_BC0_LANES + FIRST_BC0_LANES:
             lost2.setdefault(lane, []).append(s.crossing(10, 0) - 1 - skews2[lane])
+    # Lanes 3 and 5 (skew 2) lose the CRC word of the last slot of orbit 9, and lane 7 (skew 3)
+    # its last two words, so each reads an empty FIFO just before the BC0 word 0 read of orbit 10
+    # with the look-alike and the BC0 header of orbit 10 among its last four arrivals
+    if word0_pulse:
+        for lane in (3, 5):
+            lost2.setdefault(lane, []).append(s.crossing(10, 0) - 1 - skews2[lane])
+        lost2.setdefault(7, []).extend(s.crossing(10, 0) - word - skews2[7] for word in (1, 2))
     # Lane 10 (skew 4) reads the BC0 header of orbit 10 one word early and fails word 0
     slip(10, 10, 1)
     s.send(skews2, switch, s.crossing(13, 0), lost2)
@@ -577,6 +605,13 @@ def build(seed, second_bc0=False, two_bc0_pulse=False):
         vote(9, 32, 69, 3)
         vote(9, 32, 70, 1)
         vote(9, 32, 68, 5)
+    # The pulses for lanes 3, 5 and 7 judge the read of word 9P - 5 and come on the BC0 word 0
+    # read itself. The look-alike of lanes 3 and 5 arrived after or on the judged read, so the hunt
+    # takes it there. That of lane 7 arrived the cycle before, so lane 7 takes the header of
+    # orbit 10.
+    if word0_pulse:
+        for lane in WORD0_PULSE_LANES:
+            vote(9, 32, 67, lane)
 
     s.resets.update(range(0, 4))
     s.resets.update(range(reset_at, reset_at + 4))
@@ -610,6 +645,12 @@ def build(seed, second_bc0=False, two_bc0_pulse=False):
                                      (44, 54, 13, LOSSES), (62, 72, 9, LOSSES),
                                      (72, 81, 3, LOSSES), (81, 90, 3, STATUS)):
         for cycle in range(last_slot + first, last_slot + last):
+            s.reads[cycle] = STAT_BASE + 8 * lane + index
+    # One statistic of one lane on every cycle around a BC0 slot and the pulses near it
+    if watch is not None:
+        lane, index, orbit = watch
+        start = s.crossing(orbit, 0)
+        for cycle in range(start - WATCH_BEFORE, start + WATCH_AFTER):
             s.reads[cycle] = STAT_BASE + 8 * lane + index
     cycles = s.crossing(13, 0) + 40
     return s, cycles
@@ -646,6 +687,53 @@ def check_two_bc0_pulse(model, s, lane, first=False):
         raise SystemExit(f"FAIL gen_lnk: lane {lane} misses the two-header case")
 
 
+def check_word0_pulse(model, s, lane, pick):
+    """Confirms from the model run that the lane loses alignment alone on an empty read with two BC0
+    headers among its last four arrivals, that its pulse comes on the bunch-0 word 0 read itself
+    and judges a TC word of an event in which the lane is active and usable, and that the model
+    aligns it there on the header named by pick (first or second). Cycles are read cycles."""
+    word0 = s.crossing(10, 0)
+    taken = [item for item in model.taken if item[0] == lane and item[2] is not None
+             and s.crossing(9, 32) <= item[1] < word0]
+    if len(taken) != 1:
+        raise SystemExit(f"FAIL gen_lnk: lane {lane} takes {len(taken)} pulses after a loss alone "
+                         "in the last slot of orbit 9")
+    _, judged, strobe, kind = taken[0]
+    loss = strobe - SCH_OFFSET
+    pulse = judged + 5
+    headers = [a for a in range(loss - 4, loss)
+               if a in s.lanes[lane] and s.lanes[lane][a] >> 56 == MARKER
+               and s.lanes[lane][a] >> 55 & 1]
+    aligned = [item for item in model.realigned if item[0] == lane and item[1] == word0]
+    item = model.expected.get(judged + SCH_OFFSET + OUT_OFFSET)
+    sch = s.sch[judged + SCH_OFFSET]
+    voting = (bool(MASK[sch[4]] >> lane & 1) and item is not None
+              and bool(item["usable"] >> lane & 1) and bool(item["tc"] >> lane & 1))
+    print(f"lane {lane}: judged read {judged} (word {sch[0]}, TC word of a usable lane {voting}), "
+          f"own {kind} read {loss}, BC0 headers arrived on {headers} of {loss - 4}..{loss - 1}, "
+          f"bunch-0 word 0 read {word0}, pulse read {pulse}, aligned {aligned}")
+    if len(headers) != 2:
+        raise SystemExit(f"FAIL gen_lnk: lane {lane} holds {len(headers)} BC0 headers")
+    if pick == "first":
+        kept = judged <= headers[0]
+        wanted = headers[0]
+    else:
+        kept = headers[0] < judged <= headers[1]
+        wanted = headers[1]
+    if not (kind == "empty" and judged < loss < word0 and pulse == word0 and voting and kept
+            and aligned == [(lane, word0, wanted)]):
+        raise SystemExit(f"FAIL gen_lnk: lane {lane} misses the pulse on the BC0 word 0 read")
+
+
+def watch_argument(text):
+    fields = [int(field) for field in text.split(":")]
+    lane, index, orbit = fields + [10] * (3 - len(fields))
+    if not (len(fields) in (2, 3) and 0 <= lane < LANES and 1 <= orbit <= 12
+            and index in (WORDS, PACKETS, HEADER_ERRORS, CRC_ERRORS, LOSSES, STATUS)):
+        raise argparse.ArgumentTypeError(f"no statistic {text}")
+    return lane, index, orbit
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -654,11 +742,21 @@ def main():
                         help="add the lane lost alone with a second BC0 header close behind")
     parser.add_argument("--two-bc0-pulse", action="store_true",
                         help="add the lanes lost alone with two BC0 headers held and a pulse")
+    parser.add_argument("--word0-pulse", action="store_true",
+                        help="add the lanes lost alone with two BC0 headers held and a pulse on "
+                        "the BC0 word 0 read")
+    parser.add_argument("--watch", type=watch_argument, metavar="LANE:INDEX[:ORBIT]",
+                        help="read this LANE_STAT word on every cycle around the BC0 slot of "
+                        "the orbit (10 unless given)")
     args = parser.parse_args()
 
-    s, cycles = build(args.seed, args.second_bc0, args.two_bc0_pulse)
+    s, cycles = build(args.seed, args.second_bc0, args.two_bc0_pulse, args.word0_pulse,
+                      args.watch)
     model = Model(s, cycles)
     model.run()
+    if args.word0_pulse:
+        for lane, pick in WORD0_PULSE_LANES.items():
+            check_word0_pulse(model, s, lane, pick)
     if args.two_bc0_pulse:
         for lane in TWO_BC0_LANES:
             check_two_bc0_pulse(model, s, lane)
