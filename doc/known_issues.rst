@@ -87,6 +87,22 @@ Failing tests and missed coverage
 ``test-top-gapless-vote_between_two_bc0`` failed while a lane lost alone held
 only the first BC0 header among its last words, and pass since the lane
 carries the next header's stream beside it.
+``test-lnk-two-bc0-window`` and ``test-lnk-word0-pulse`` failed on their
+first run through a fault of the unit model, which showed a lane's status
+usable bit three cycles after the word 0 read that makes the lane usable,
+together with the aligned bit. The unit shows it five cycles after. In the
+status runs of ``test-lnk-word0-pulse`` on ``SEED`` 1, lanes 3, 5 and 7
+realign at the word 0 read of cycle 3800 with their pulse on that cycle. The
+model gave status 3 (aligned and usable) from the read of cycle 3803, and the
+unit answered 1 (aligned) to the reads of cycles 3803 and 3804 and 3 from
+3805, so the first mismatch was in the answer of cycle 3804. Lane 5 of
+``test-lnk-two-bc0-window``, realigned at the same word 0 with its pulse on
+cycle 3803, answered 1 to the read of 3804. A plain realignment (lanes 0, 2, 3
+and 6 at orbit 7) gave the same two cycles. The specification requires only a
+fixed delay of at most eight cycles, the same for every lane, so the model was
+changed, and with it both targets pass and so do lanes 14 and 15 leaving and
+joining ``LANE_MASK`` at orbit 2. ``test-lnk-two-bc0-window`` keeps the reads
+of the plain realignment and of the mask change.
 ``test-top-gapless-vote_header_before_judged`` failed on the release RTL
 and passes since the lane takes a vote pulse on the cycle of a deferred header
 error. The ``.ci/run`` from a clean clone of
@@ -157,19 +173,31 @@ Deviations and weaknesses
   which holds two events; an assertion fires if either is broken, and there is
   no fallback path.
 - A lane lost alone on an empty read with two BC0 headers among its last words
-  reads both streams until the pulse or the end of the window picks one. The
-  unit case of a pulse between the two headers (``test-lnk-two-bc0-pulse``,
-  lanes 3 and 1, and lane 5 with the pulse on the first arrival) does not read
-  the losses or status of those lanes on every cycle around the BC0 slot,
-  because those cycles read lane 12. The cycle on which their loss counts and
-  they show as aligned again is not checked, only the values in the sweep 20
-  crossings later. No test has a pulse on the bunch-0 word 0 read itself while
-  a second header is held, where the lane's own read is steered and no second
-  stream starts. That cycle was reached only on lane 15 while it was inactive,
-  which the row vote never pulses, so the case was dropped. In that run the
-  unit generator's model counted an alignment loss for the inactive lane after
-  its pulse. It cannot happen inside the input contract, and the model was not
-  changed.
+  reads both streams until the pulse or the end of the window picks one, and a
+  pulse on the bunch-0 word 0 read itself steers the lane's own read, so no
+  second stream starts. Both are checked in lnk's unit tests only. No whole-chip
+  case puts the vote on that word 0 read while two headers are held, and
+  ``test-top-gapless-vote_between_two_bc0`` reads the lane's losses and status
+  only to within the window of its APB reads. In the unit tests,
+  ``test-lnk-two-bc0-window`` reads the losses and the status of lanes 3, 1
+  and 5 of ``test-lnk-two-bc0-pulse`` on every cycle from 12 cycles before the
+  BC0 slot of orbit 10 to 24 after it, and ``test-lnk-word0-pulse`` has three
+  active lanes lost this way whose pulse comes on that word 0 read (lanes 3 and
+  5 keep the look-alike, lane 7 the BC0 header), with the same reads. The
+  steered read was reached once before, on lane 15 while it was inactive, which
+  the row vote never pulses. In that run the unit generator's model counted an
+  alignment loss for the inactive lane after its pulse. That cannot happen
+  inside the input contract, and that part of the model was not changed.
+- The pulses of the lnk unit cases judge words that the row vote could not
+  judge. The packets draw each lane's ``T`` at random, so on ``SEED`` 1 to 3
+  every pulse of these cases falls on a word past the lane's own TC section,
+  where it carries no record to disagree with, except one pulse on seeds 2 and
+  3 and the three pulses of ``test-lnk-word0-pulse``. The lane rules of
+  the specification name only the judged read, not its section, so these cases
+  still check them, but outside the input contract. The three pulses of
+  ``test-lnk-word0-pulse`` judge word 67 of packets whose TC section fills the
+  packet, and its generator stops unless the model shows that word as a TC word
+  of an active, usable lane.
 - The whole-chip vote window cases (``test-top-gapless-vote_*``) use one lane (4) and one judged
   word (49 of the last slot of an orbit). Besides the frames and the exact loss and header error
   counts, they read the lane's losses, status, words and packets before and after the vote and
@@ -192,10 +220,14 @@ Deviations and weaknesses
   ``test-top-apb_pclk_div32`` reads the readout statistics only while they are steady. The
   whole-chip cases run one phase of ``pclk`` against ``clk``; the proofs cover every phase.
 - The cycle on which a ``LANE_STAT`` count or status changes after a loss is
-  checked exactly by ``test-lnk`` only, because the core cycle that samples a
+  checked exactly by the lnk unit tests only, because the core cycle that samples a
   register read is not visible at the ports, and the specification gives no
   number for the fixed delay from a cause to the register. The whole-chip reads
-  allow 8 cycles for it. The held realign, lanes two and three words
+  allow 8 cycles for it. The unit model's delay for each count and status bit is
+  a number that the specification leaves free and equals the unit's, so its
+  exact reads check that each delay is the same on every lane and for every
+  cause they reach, not its value. The usable bit of the status trails the
+  aligned bit by two cycles. The held realign, lanes two and three words
   ahead and failing held headers are covered at the top level by the
   ``test-top-gapless-*`` tests on ``top_directed_gapless``.
 - bdt reads each event's epoch from a four-entry table by seq, which is enough

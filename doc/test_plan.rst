@@ -44,6 +44,16 @@ Tests
      - the lanes of ``test-lnk`` with three more lanes lost alone with two BC0
        headers in their last words, two with a pulse between the headers and
        one with a pulse on the first
+   * - ``test-lnk-two-bc0-window``
+     - ``test-lnk-two-bc0-pulse`` once for each of the losses and the status of
+       lanes 3, 1 and 5, read on every cycle around the BC0 slot of orbit 10,
+       and once each for the status of a plain realignment and of two lanes
+       leaving and joining ``LANE_MASK``
+   * - ``test-lnk-word0-pulse``
+     - the lanes of ``test-lnk`` with three more lanes lost alone with two BC0
+       headers in their last words and a pulse on the bunch-0 word 0 read, then
+       the same case once for each of the losses and the status of those lanes
+       read on every cycle around it
    * - ``test-tfc``
      - tfc alone: fast-control spacing, BC0 errors, orbit wraps, L1A and RESYNC
        in one slot, commits near the orbit boundary and the transition gap
@@ -183,6 +193,31 @@ Lanes (lnk)
        lane on the look-alike at that word 0.
      - ``test-lnk-two-bc0-pulse`` (lane 5 at the start of orbit 10)
      - ``second_dropped_seen``
+   * - the losses and status of lanes 3, 1 and 5 of the two cases above on
+       every cycle from 12 cycles before the BC0 slot to 24 after it: the loss
+       counted and the lane shown as lost three cycles after its empty read,
+       and shown as aligned from the cycle after its pulse
+     - ``test-lnk-two-bc0-window``
+     - none, every read is compared with the model
+   * - a lane lost alone on an empty read with a BC0 header look-alike and the
+       BC0 header among its last four arrivals, and a pulse that judges TC word
+       67 of the last slot and comes on the bunch-0 word 0 read itself. The
+       lane's own read is steered to the header that the hunt from the judged
+       read finds first, and no second stream starts. Lanes 3 and 5 (skew 2,
+       look-alike on word 70 or on word 69, which arrives on the judged read)
+       keep the look-alike, and lane 7 (skew 3, look-alike on word 69, which
+       arrives before it) keeps the BC0 header. The generator stops unless its
+       reference shows each lane active and usable on a TC word at the judged
+       read, the two arrivals, the pulse on the word 0 read and the alignment
+       on the expected header. Every output word and register read is compared,
+       and the losses and status of the three lanes are read on every cycle
+       around the slot. The cover point counts an active lane whose pulse comes
+       with the bunch-0 word 0 strobe while it holds a header after its own
+       loss, with two words of marker and BC0 flag among the four that arrived
+       before its loss read, whose read is steered there and which starts no
+       second stream.
+     - ``test-lnk-word0-pulse`` (lanes 3, 5 and 7 at the start of orbit 10)
+     - ``second_word0_pulse_seen``
    * - a lane lost in mid-event and on each of the last three words of its
        packet
      - ``test-top-directed-lost_mid``, ``-misaligned_last1`` to ``_last3``,
@@ -1200,7 +1235,7 @@ These cases have no test, or their point was not hit in the runs above:
   depths between are covered by the ``throttle`` proofs of ``make formal``
   (depths 0, 1, 3 and 15 at reduced sizes) but by no simulation.
 - The cycle on which a ``LANE_STAT`` count or status changes after a loss is
-  checked exactly by ``test-lnk`` only, because the core cycle that samples a
+  checked exactly by the lnk unit tests only, because the core cycle that samples a
   register read is not visible at the ports. The ``test-top-gapless`` reads of
   lane 4 (the vote window cases, ``alone_second_bc0``,
   ``vote_header_before_judged`` and ``vote_between_two_bc0``) accept any value that the model shows from 8
@@ -1216,6 +1251,13 @@ These cases have no test, or their point was not hit in the runs above:
   the vote is known (at most four cycles apart) is not visible, and neither is
   a word count withdrawn after a vote. Words change on every cycle of an aligned lane and packets on
   every slot, so their reads check the count to within the window only.
+- ``second_word0_pulse_seen`` is hit by ``test-lnk-word0-pulse`` only. No
+  whole-chip case puts the vote on the bunch-0 word 0 read while two BC0
+  headers are held. The ``test-top-gapless-vote_bc0_then_missing_*`` cases have
+  the vote there with one header held, and the point stays at zero in them.
+- The pulses of the lnk unit cases other than ``test-lnk-word0-pulse`` mostly
+  judge words past the lane's own TC section (known issues, Deviations and
+  weaknesses).
 - Ring retention has no cover point. ``rdo_l1a_latency1000`` holds events for
   the longest ``L1A_LATENCY`` (1000 crossings), and ``rdo_node_events_p6`` for
   512.
@@ -1478,3 +1520,48 @@ refused by the model's range check of the latency register and are not
 simulated, so the runs at 115, 116, 118 and 126 are the ones that reached the
 chip. The two latency cases also passed through the recipe above on ``SEED``
 1. The soak runs of the time-mode occupancy cases were not run on these seeds.
+
+lnk realignment windows
+~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the five lnk unit targets and the 17 ``test-top-gapless-*`` cases on
+``SEED`` 1, 2 and 3 on commit ``db3f7cc``, which added
+``test-lnk-two-bc0-window``, ``test-lnk-word0-pulse`` and
+``second_word0_pulse_seen``. The unit targets ran one at a time, and the
+whole-chip cases on one build with two runs at a time::
+
+    make test-lnk test-lnk-second-bc0 test-lnk-two-bc0-pulse \
+      test-lnk-two-bc0-window test-lnk-word0-pulse SEED=<N>
+    make -k -j2 test-top-gapless-<name> ... SEED=<N>
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - 1
+     - 2
+     - 3
+   * - ``test-lnk``, ``test-lnk-second-bc0``, ``test-lnk-two-bc0-pulse``
+     - pass
+     - pass
+     - pass
+   * - ``test-lnk-two-bc0-window`` (nine runs)
+     - pass
+     - pass
+     - pass
+   * - ``test-lnk-word0-pulse`` (seven runs)
+     - pass
+     - pass
+     - pass
+   * - the 17 ``test-top-gapless-*`` cases
+     - 17 pass
+     - 17 pass
+     - 17 pass
+
+``second_word0_pulse_seen`` was hit three times in each run of
+``test-lnk-word0-pulse`` on every seed, once by each of lanes 3, 5 and 7 on the
+cycle of the bunch-0 word 0 strobe of orbit 10 (shown for ``SEED`` 1 by a
+display of the cover's condition in a copy of the checker), and in no run of
+the other lnk targets or of the whole-chip cases. The seed changes the packet
+contents but not the lanes' arrivals, losses and pulses, and the generator's
+checks of the case passed on every seed.
