@@ -113,7 +113,10 @@ commit 4d892bc, before they were added, passed the 92 tests of
 lines are ``level_count`` in ``rtl/out/abd_out_energy_sum.v``, a constant
 function that only elaboration calls, like those excluded in
 ``dv/tests/coverage_exclusions.vlt``; it is not excluded. The rule for counting
-branches and the exclusions are in ``doc/test_plan.rst``.
+branches and the exclusions are in ``doc/test_plan.rst``. The ``.ci/run`` from a clean clone
+of commit f414f10, with every test above in the suite, passed the 108 tests of ``make test``
+with 0 failures and 48 mutant rows with none surviving unproved, and ``make coverage`` gave lines
+99.75% (4,038 of 4,048), branches 99.58% (2,144 of 2,153) and 114 of 114 cover points.
 
 Deviations and weaknesses
 -------------------------
