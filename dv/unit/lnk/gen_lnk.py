@@ -656,24 +656,30 @@ def build(seed, second_bc0=False, two_bc0_pulse=False, word0_pulse=False, watch=
     return s, cycles
 
 
+def lone_loss_pulse(model, s, lane):
+    """The one pulse that the lane takes after a loss alone in the last slot of orbit 9, as its
+    judged read, the kind and read of its own loss, its pulse read and the BC0 headers among the
+    last four arrivals before that loss. Cycles are read cycles (strobe minus 2)."""
+    taken = [item for item in model.taken if item[0] == lane and item[2] is not None
+             and s.crossing(9, 32) <= item[1] < s.crossing(10, 0)]
+    if len(taken) != 1:
+        raise SystemExit(f"FAIL gen_lnk: lane {lane} takes {len(taken)} pulses after a loss alone "
+                         "in the last slot of orbit 9")
+    _, judged, strobe, kind = taken[0]
+    loss = strobe - SCH_OFFSET
+    headers = [a for a in range(loss - 4, loss)
+               if a in s.lanes[lane] and s.lanes[lane][a] >> 56 == MARKER
+               and s.lanes[lane][a] >> 55 & 1]
+    return judged, kind, loss, judged + 5, headers
+
+
 def check_two_bc0_pulse(model, s, lane, first=False):
     """Confirms from the model run that the lane reaches the case of two BC0 headers in its last
     four words before it loses alignment alone, a bunch-0 word 0 read before the pulse, and a
     judged read between the two headers, and that the model aligns on the second at that read.
     With first set, the judged read is on or before the first arrival and the model must align on
     the first header. Cycles are read cycles (strobe minus 2)."""
-    last_slot = s.crossing(9, 32)
-    taken = [item for item in model.taken if item[0] == lane and item[2] is not None
-             and last_slot <= item[1] < s.crossing(10, 0)]
-    if len(taken) != 1:
-        raise SystemExit(f"FAIL gen_lnk: lane {lane} takes {len(taken)} pulses after a loss alone "
-                         "in the last slot of orbit 9")
-    _, judged, strobe, kind = taken[0]
-    loss = strobe - SCH_OFFSET
-    pulse = judged + 5
-    headers = [a for a in range(loss - 4, loss)
-               if a in s.lanes[lane] and s.lanes[lane][a] >> 56 == MARKER
-               and s.lanes[lane][a] >> 55 & 1]
+    judged, kind, loss, pulse, headers = lone_loss_pulse(model, s, lane)
     word0 = [c for c in range(loss + 1, pulse)
              if (s.sch.get(c + SCH_OFFSET) or (0, False))[1] and s.sch[c + SCH_OFFSET][6] == 0]
     aligned = [item for item in model.realigned if item[0] == lane and item[1] in word0]
@@ -693,17 +699,7 @@ def check_word0_pulse(model, s, lane, pick):
     and judges a TC word of an event in which the lane is active and usable, and that the model
     aligns it there on the header named by pick (first or second). Cycles are read cycles."""
     word0 = s.crossing(10, 0)
-    taken = [item for item in model.taken if item[0] == lane and item[2] is not None
-             and s.crossing(9, 32) <= item[1] < word0]
-    if len(taken) != 1:
-        raise SystemExit(f"FAIL gen_lnk: lane {lane} takes {len(taken)} pulses after a loss alone "
-                         "in the last slot of orbit 9")
-    _, judged, strobe, kind = taken[0]
-    loss = strobe - SCH_OFFSET
-    pulse = judged + 5
-    headers = [a for a in range(loss - 4, loss)
-               if a in s.lanes[lane] and s.lanes[lane][a] >> 56 == MARKER
-               and s.lanes[lane][a] >> 55 & 1]
+    judged, kind, loss, pulse, headers = lone_loss_pulse(model, s, lane)
     aligned = [item for item in model.realigned if item[0] == lane and item[1] == word0]
     item = model.expected.get(judged + SCH_OFFSET + OUT_OFFSET)
     sch = s.sch[judged + SCH_OFFSET]
