@@ -6,10 +6,7 @@ module abd_lnk_checker #(
 ) (
     input logic                                    clk,
     input logic                                    rst,
-    // Only the marker and BC0 flag of each lane word are read
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic [       LANES*`ABD_LANE_WIDTH-1:0] s_lane_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [                       LANES-1:0] s_lane_valid,
     input logic                                    s_sch_epoch,
     input logic                                    sch_bc0,
@@ -164,23 +161,29 @@ module abd_lnk_checker #(
   // among the four words that arrived before its own loss read, which lies two cycles before the
   // cycle of its loss in the lane
   localparam int LOOK_DEPTH = 10;
-  localparam logic [7:0] MARKER = 8'hD5;
 
   logic [LANES-1:0] lane_active;
   assign lane_active = s_sch_epoch ? lane_mask1 : lane_mask0;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_held
     logic [LOOK_DEPTH-1:0] look_reg;  // bit i: a word with marker and BC0 flag arrived i + 1 ago
+    // Only the marker and BC0 flag of each lane word are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [`ABD_LANE_WIDTH-1:0] word;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [3:0] held;
     logic two_held;
     logic word0_pulse;
+
+    assign word = s_lane_data[`ABD_LANE_WIDTH*lane+:`ABD_LANE_WIDTH];
 
     always_ff @(posedge clk) begin
       if (rst) look_reg <= '0;
       else
         look_reg <= {
           look_reg[LOOK_DEPTH-2:0],
-          s_lane_valid[lane] && s_lane_data[64*lane+56+:8] == MARKER && s_lane_data[64*lane+55]
+          s_lane_valid[lane] && word[`ABD_HDR_MARKER_RANGE] == `ABD_HDR_MARKER &&
+              word[`ABD_HDR_BC0_BIT]
         };
     end
 
