@@ -219,7 +219,8 @@ first IDs per row, written at 32 seeds per cycle through a five-level lane
 rotator. A released word reads its window at first(c-3) through a seven-level
 rotator. The 32 x 32 distance checks feed a five-level argmin tree split over
 three stages, and the word reaches ``m_clu`` six cycles after its release
-decision. The worst FIFO occupancy seen in the tests is 49 of 96 words.
+decision. The worst FIFO occupancy that ``make test-clu`` measures is 51 of 96
+words.
 
 Cluster accumulator
 -------------------
@@ -231,7 +232,7 @@ cells of each cluster, and a compaction and expansion network places each total
 on bank ID mod 32. A word reaches the banks nine cycles after it leaves clu.
 
 Each bank holds its open cluster in a register keyed by event and ID and writes
-it back to a 16 x 381 bank RAM (four events of four slots, nine
+it back to a 16 x 450 bank RAM (four events of four slots, ten
 ``fakeregfile_32x46`` macros) when another cluster arrives. The carry-save pair
 of the segmented sum is registered before its add, and totals above 32 bits are
 added in two halves with the carry kept, so no stage holds an add wider than 32

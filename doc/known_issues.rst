@@ -33,23 +33,24 @@ Limits of the sign-off
   engine's run folder was not kept on this machine; its figures were read from
   ``make pnr-report`` before it was lost.
 
-  The layouts of sed, clu and bdt are of RTL whose unused configuration input ports have since
+  The layouts of sed and bdt are of RTL whose unused configuration input ports have since
   been removed. Their synthesized netlists at the layout sizes are the same (bdt's proved equal
   by Yosys), and they were not laid out again. acc's detailed route took 22.1 GiB alone at three
   threads on the time-mode RTL (19.9 GiB for the release at four) and out's up to 15.1 GiB, so
   neither can run beside anything else here. The figures of every
   run are in ``syn/README.rst`` (Layout).
 - The layout sizes are larger than planned and some break the rule of two of every slice. The
-  smallest size of acc that keeps two of each has 45,625 cells, above the 40,000 at which a
-  block may be reduced, because every lane carries the full moment and sum widths. hst at 13 phi
-  bins (the least that holds the 13-term window) has 71,162 cells, so hst is laid out as its
-  submodules: the two slice modules whole, and the merge (16 records per cycle instead of 32),
-  the row engine with the store, and the smoothing window at 13 bins. rdo at its smallest depths
-  still has 90,443 cells (its 1,024-bit tower rows do not shrink with a parameter), so it is laid
-  out as its ten submodules, the ring at the frame ring's 256 bits rather than the tower ring's
-  1,024. prp is laid out with one lane and one mean, fraction and width. clu's 16-seed window has
-  one middle compare level instead of two, bdt's score sum folds to one adder at two trees, and
-  acc's sort, prefix and route networks are one level deep.
+  smallest size of acc that keeps two of each has 49,413 cells on the time-mode RTL (45,625 on the
+  release RTL), above the 40,000 at which a block may be reduced, because every lane carries the
+  full moment and sum widths. hst at 13 phi bins (the least that holds the 13-term window) has
+  71,162 cells, so hst is laid out as its submodules: the two slice modules whole, and the merge
+  (16 records per cycle instead of 32), the row engine with the store, and the smoothing window at
+  13 bins. rdo at its smallest depths still has 90,443 cells (its 1,024-bit tower rows do not
+  shrink with a parameter), so it is laid out as its ten submodules, the ring at the frame ring's
+  256 bits rather than the tower ring's 1,024. prp is laid out with one lane and one mean,
+  fraction and width. clu's 16-seed window has one middle compare level instead of two, bdt's
+  score sum folds to one adder at two trees, and acc's sort, prefix and route networks are one
+  level deep.
 - Every part is laid out with its ports held to the 800 ps budgets, so no wire between hst's
   slices, between rdo's parts or from a store's read port is in any layout.
 - The reduced sizes were checked with Verilator lint and slang only. No unit testbench was run at
@@ -61,12 +62,12 @@ Limits of the sign-off
   ``abd_hst_engine`` and ``abd_hst_smooth_window``, Yosys proved the flattened unit equal to the
   one before (``equiv_simple`` and ``equiv_induct``, registers matched by name) at 13 phi bins
   and 2 records per cycle only, with the RAM simulation model in place of the macros.
-- Core inputs are timed from a virtual clock whose 200 ps source latency stands for the clock
-  tree of a neighbouring unit. It is a single estimate: the tree of tfc measured 183 to 206 ps,
-  and a large block still needs hold buffers on its inputs (acc needed 9,920 after CTS). out and
-  the readout part take 410 ps and 450 ps from the smallest leaves of their own trees
-  (``make pnr-tree``), which are RAM macro clock pins at WC. Their register leaves start 75 ps
-  and 50 ps later. The source latency is the same at BC, where the trees are faster (out's
+- Core inputs are timed from a virtual clock whose 200 ps source latency stands for the clock tree
+  of a neighbouring unit. It is a single estimate: the tree of tfc measured 183 to 206 ps, and a
+  large block still needs hold buffers on its inputs (acc of the release needed 9,920 after CTS).
+  out, the readout part and acc take 410, 450 and 415 ps from the smallest leaves of their own
+  trees (``make pnr-tree``), which are RAM macro clock pins at WC. Their register leaves start 75,
+  50 and 135 ps later. The source latency is the same at BC, where the trees are faster (out's
   smallest leaf is 268.5 ps there), so hold at BC is checked against a later launch than a
   neighbouring unit would give.
 - The synthesized netlist of the whole chip passed one whole-chip case, the smoke case (``make
@@ -154,18 +155,20 @@ Deviations and weaknesses
 - hst's scatter and row accumulate stage (a 32-way select and a 22-bit
   saturating add) and its smoothing stage (the 13-term phi sum and the r/z
   kernel after the store's read port) are not split. Each sits in a slice module
-  (``abd_hst_scatter_bin``, ``abd_hst_smooth_bin``). Laid out whole on main's RTL,
-  with their controls arriving registered, they meet 360 MHz with +727.6 ps and
-  +42.3 ps of setup slack at WC, the smoothing slice with little margin.
+  (``abd_hst_scatter_bin``, ``abd_hst_smooth_bin``). Laid out whole on main's RTL
+  (``make pnr UNIT=hst PART=scatter_bin`` and ``PART=smooth_bin``), with their
+  controls arriving registered, they meet 360 MHz with +727.6 ps and +42.3 ps of
+  setup slack at WC, the smoothing slice with little margin.
 - Hierarchical synthesis maps a repeated slice once only because read_slang
   runs with ``--disable-instance-caching=false``, which its authors mark as
   experimental. Its known failure is an elaboration error, not a wrong netlist.
   The netlists of all twelve units, synthesized this way, passed ``make gate-smoke`` one at a
   time on commit cc6d0f6, and together in ``make gate-smoke-split`` on main's RTL.
 - Reset crosses kept modules with more than 64 loads in the joined chip before
-  placement (380 loads in 309 instances on main's RTL), and it is untimed
-  before placement. No other net of the joined chip does. Its buffer tree is
-  left to the layout flow, which times reset like every other input.
+  placement (``make synth SYN_REPAIR=0``: 447 loads in 325 instances on the
+  time-mode RTL of commit 2dde819, 380 in 309 on the release RTL), and it is
+  untimed before placement. No other net of the joined chip does. Its buffer
+  tree is left to the layout flow, which times reset like every other input.
 - With S = 14 we count one spare cycle when three rows are open at the TC end
   and at least two for every other close, from the stage counts of hst and
   sed. These margins are not measured.
@@ -273,19 +276,20 @@ Deviations and weaknesses
   default arm of bdt's feature select that the register file never lets a
   table reach, and row 48 is a reset value of the tower writer's carry that
   every event's first row overwrites. A proof of either needs two units
-  together and was not written. Rows 6 and 11 are proved equivalent by eqy
-  inside ``make mutants``.
-- The mutant table holds 48 rows, 31 in control logic and 17 in data logic by
-  the table's name rule, not half and half (the eight time-mode rows are half
-  and half), because the first draws used a rule
-  that missed register names with underscores and rows are never removed for
-  that. Row 18 left the table when its line moved into the carry-save tree that
-  hst and out now share (``rtl/common/abd_csa_tree.v``), and no row was drawn in
-  its place, and rows 9 and 21 left in the same way when the unit sizes became
-  parameters (``dv/mutants/README.rst``). The 12 rows beyond the first 30 are the shares of twr, bdt and the
-  readout of rdo, the replacements of two rows whose line was gone or did not
-  build, and one hst row drawn when an out-of-memory build failure was first
-  taken for a mutant that does not build (the old row was kept and is killed).
+  together and was not written. Rows 6, 11 and 50 are proved equivalent by
+  eqy inside ``make mutants``.
+- The mutant table holds 48 rows, 31 in control logic and 17 in data logic by the
+  table's name rule, not half and half (the eight time-mode rows are half and
+  half), because the first draws used a rule that missed register names with
+  underscores and rows are never removed for that. Row 18 left the table when its
+  line moved into the carry-save tree that hst and out now share
+  (``rtl/common/abd_csa_tree.v``), and no row was drawn in its place, and rows 9
+  and 21 left in the same way when the unit sizes became parameters
+  (``dv/mutants/README.rst``). Beside the eight time-mode rows, the rows beyond
+  the first 30 are the shares of twr, bdt and the readout of rdo, the replacements
+  of two rows whose line was gone or did not build, and one hst row drawn when an
+  out-of-memory build failure was first taken for a mutant that does not build
+  (the old row was kept and is killed).
 - The APB master of the testbench drives the bus from the falling edge of
   ``pclk``. When it ended one access and set up the next in the same time step
   with nonblocking assignments, Verilator 5.052 applied them out of order and
@@ -300,6 +304,10 @@ Deviations and weaknesses
 - Three branch arms are reached by no test: the unp dropped-record counter held
   at ``0xFFFFFFFF`` (it needs 2^32 dropped records), and out's late-frame qualify
   and count, which a ``LATENCY`` at or above ``ABD_LATENCY_MIN`` cannot reach.
+  They were the only arms missed in the ``.ci/run`` of commit 4d892bc. The
+  ``make coverage`` of the ``.ci/run`` of commit f414f10 left nine arms and ten
+  lines unhit, and the arms and lines other than these three were not identified
+  from its data.
 - hst, twr, lnk, acc and rdo hold register copies of controls that would
   otherwise drive many kept slices, banks or lanes from one register. Each copy
   loads the same next-state value as the register it stands for, and the
@@ -312,12 +320,12 @@ Missing figures
 ---------------
 
 - The joined chip has no timing figure after ``repair_design``. On commit
-  cc6d0f6 its timing with the repair ran alone at 16 to 17 GB and was stopped
-  by the target's limit of 5,400 s after about 84 minutes in ``repair_design``.
-  The same netlist timed without the repair (``make synth-timing
-  SYN_REPAIR=0``) met 360 MHz at WC before placement with +307.3 ps and no
-  failing endpoint, and so does the joined chip of main's RTL (``make synth
-  SYN_REPAIR=0`` on commit 9bf5669, +307.3 ps), whose run with the repair was
-  not made again. Every unit alone meets 360 MHz after the repair
-  (``syn/README.rst``, Units and Full chip). No target is missed by a measured figure.
-  The full chip has no figure after placement.
+  cc6d0f6 its timing with the repair ran alone at 16 to 17 GB and was stopped by
+  the target's limit of 5,400 s after about 84 minutes in ``repair_design``. The
+  same netlist timed without the repair (``make synth-timing SYN_REPAIR=0``) met
+  360 MHz at WC before placement with +307.3 ps and no failing endpoint, and so
+  do the joined chips of the release RTL (``make synth SYN_REPAIR=0`` on commit
+  9bf5669, +307.3 ps) and of the time-mode RTL (commit 2dde819, +306.9 ps),
+  whose runs with the repair were not made. Every unit alone meets 360 MHz after
+  the repair (``syn/README.rst``, Units and Full chip). No target is missed by a
+  measured figure. The full chip has no figure after placement.

@@ -108,9 +108,8 @@ Tests
      - outside CI: the unit's netlist from ``make synth UNIT=<unit>`` in Icarus
        with the ASAP7 cell models, from an unknown state with idle inputs,
        every control output 0 or 1 on each of the 200 cycles after a reset of
-       4 cycles (benches for tfc, unp, twr, prp, sed, clu, lnk and rdo, each
-       watching the unit's valid, first, last, end, per-lane valid, APB,
-       commit and throttle outputs)
+       4 cycles (a bench for each of the twelve units, watching its valid,
+       first, last, end, per-lane valid, APB, commit and throttle outputs)
 
 The top-level cases of ``make test`` are ``occupancy_p6``, ``_p12`` and ``_p24``
 (the first 3,100 crossings, three orbits, of their 2,000-event lists from empty
@@ -121,8 +120,9 @@ to full), ``mode_change``, ``resets``, ``showers_p6``,
 ``rdo_ignore_throttle``, ``rdo_resync``, ``rdo_resets``, ``rdo_commit_inflight``,
 the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
 ``rdo_depth15`` and ``rdo_l1a_latency1000``, and ``trees_random``,
-``trees_saturate``, ``trees_commit``, ``towers_full_p24`` and ``towers_p6``, and
-the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
+``trees_saturate``, ``trees_commit``, ``towers_full_p24`` and ``towers_p6``,
+``lane_mask``, ``out_threshold``, ``zero_energy``, ``rdo_reset_busy`` and
+``smoke``, and the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
 ``apb_pclk_div32`` (``clk``/32, the slowest supported), and the time-mode cases
 ``time_occupancy_p6``, ``_p12`` and ``_p24`` (three orbits, as above),
 ``time_mode_change``, ``time_mode_change_full``, ``time_lane_faults``,
@@ -864,36 +864,37 @@ The time-mode findings of the design review are covered as follows.
 
    * - finding
      - covering test or run
-   * - 18, a ToA matched to its record only by word position
+   * - 22, a ToA matched to its record only by word position
      - ``test-top-time_lane_faults`` (words lost on time lanes 13 and 15 and on
        record lane 4 inside full events, every word compared with the model,
        ``LANE_STAT[13][7]`` and ``LANE_STAT[15][7]`` read) and
        ``test-top-time_lane_mask`` (a masked record lane whose group stays
        timed) and ``test-top-time_short_section`` (records past their time
        lane's TC section)
-   * - 19, the clu word FIFO does not hold the time lanes' words
+   * - 23, the clu word FIFO does not hold the time lanes' words
      - ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` (clusters whose cells
        are all timed, ``cover_cluster_all_timed``) and
        ``test-top-time_mode_change`` and ``test-top-time_mode_change_full``
        (time mode set and cleared with old-epoch words in the FIFO)
-   * - 20, time mode carries fewer than 288 cells per crossing
+   * - 24, time mode carries fewer than 288 cells per crossing
      - ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` and their soaks at
        216 records per crossing, beside ``test-top-occupancy_p6``, ``_p12``,
        ``_p24`` at 288
-   * - 21, the growth of the acc cluster store
-     - acc's synthesis and layout with the time sums, which this plan does not
-       run; the time sums through the banks are compared in every time-mode case
+   * - 25, the growth of the acc cluster store
+     - ``make synth UNIT=acc`` and ``make pnr UNIT=acc`` with the time sums,
+       outside this plan (``syn/README.rst``); the time sums through the banks
+       are compared in every time-mode case
 
 Cover point results
 -------------------
 
 The counts come from the ``make test`` of commit ``b09c10f`` that gave the
-coverage figures below, with ``SEED = 1``: all 67 tests, every unit and
-top-level test of the tables above, each simulation with its own data file. The
-unit-test column gives the count of each unit test whose testbench binds the
-checker, and the top-level column the sum over every ``tb_ctp`` run. The one
-top-level hit of ``cover_bc0_error`` follows the core reset of ``rdo_resets``
-and does not come from a designed test.
+coverage figures below, with ``SEED = 1``: all 67 tests that ``make test`` ran
+then, each simulation with its own data file. The unit-test column gives the
+count of each unit test whose testbench binds the checker, and the top-level
+column the sum over every ``tb_ctp`` run. The one top-level hit of
+``cover_bc0_error`` follows the core reset of ``rdo_resets`` and does not come
+from a designed test.
 
 .. list-table::
    :header-rows: 1
@@ -1180,7 +1181,7 @@ branch that ``tb_ctp`` misses in its own copy.
 Exclusions
 ~~~~~~~~~~
 
-``dv/tests/coverage_exclusions.vlt`` holds 12 ``coverage_off`` lines, each group
+``dv/tests/coverage_exclusions.vlt`` holds 13 ``coverage_off`` lines, each group
 under the comment that gives its reason.
 
 .. list-table::
@@ -1198,10 +1199,11 @@ under the comment that gives its reason.
      - counters in these combinational trees make Verilator settle them as
        loops, which slowed the acc unit test eightfold
    * - ``abd_ram_1r1w.v``, ``abd_ram_1rw.v``, ``abd_sort_network.v``,
-       ``abd_csa_tree.v``, ``abd_lnk_crc.v``
+       ``abd_csa_tree.v``, ``abd_lnk_crc.v``, ``abd_unp_tables.v``
      - the constant functions
      - only the elaborator calls them (macro tiling, sort schedule, carry-save
-       levels, CRC matrix), so their points stay at zero in every build
+       levels, CRC matrix, unp's layer region reset values), so their points
+       stay at zero in every build
    * - ``abd_prp_recip_table.v``
      - 265
      - the 256 entries decode every index, so the default arm is dead
@@ -1210,7 +1212,7 @@ under the comment that gives its reason.
      - a width is at most half its coordinate range (24,448 in u8.8 for phi),
        so the clamp at 2^16 is dead
    * - ``abd_sed.v``
-     - 174
+     - 188
      - hst sends one or two rows on every valid cycle and two on its end cycle,
        so the fall-through for no rows is dead
 
@@ -1226,9 +1228,9 @@ second is ``make coverage`` with the counting rule above on the same data
 files. The third row is a merge, not a run of ``make test``: the top-level data
 files of that run with the points of the new exclusion ranges removed, and a new
 run of every unit test, summarized by ``make coverage``. The RTL was the same in
-all three. The last row is a full run of the present design and tests, with
-the new lane, readout and whole-chip cases, and every cover point of the
-checkers (68 of 68) is hit in it.
+all three. The other rows are full runs of ``.ci/run``. Every cover point of
+the checkers was hit at commit ``293d682`` (68 of 68), at ``4d892bc`` (72 of
+72) and at ``f414f10``, with the time mode (114 of 114).
 
 .. list-table::
    :header-rows: 1
@@ -1259,6 +1261,16 @@ checkers (68 of 68) is hit in it.
      - 99.79% (3,769 of 3,777)
      - 99.85% (2,009 of 2,012)
      - 97.00% (11,013 of 11,354)
+   * - ``.ci/run`` at commit ``4d892bc``, ``make test`` (92 tests) and
+       ``make coverage``
+     - 99.79% (3,889 of 3,897)
+     - 99.85% (2,060 of 2,063)
+     - 97.13%
+   * - ``.ci/run`` at commit ``f414f10``, ``make test`` (108 tests) and
+       ``make coverage``
+     - 99.75% (4,038 of 4,048)
+     - 99.58% (2,144 of 2,153)
+     - 97.05%
 
 Of the 531 arms missed in the second row, 517 sat in the constant functions and
 4 in the seed table's default arm, the width clamp and the seed row
@@ -1266,16 +1278,18 @@ fall-through, all of which are now excluded. The bank-0 table writes and reads
 of unp (5 arms) and the capped ``OUT_COUNT`` of out (1 arm) are now reached by
 their unit tests. The 157 lines missed before were 150 lines of the constant
 functions, the seed table's default line and 6 lines of the unp bank-0 paths.
-The eight lines missed in the last row are ``level_count`` of
-``abd_out_energy_sum.v``, a constant function added when out's sizes became
-parameters, which only elaboration calls and which is not excluded.
+The eight lines missed at commits ``293d682`` and ``4d892bc`` are ``level_count``
+of ``abd_out_energy_sum.v``, a constant function added when out's sizes became
+parameters, which only elaboration calls and which is not excluded. The ten
+lines and nine arms missed at commit ``f414f10`` were not identified from its
+data.
 
 Branches still missed
 ~~~~~~~~~~~~~~~~~~~~~
 
 These three arms were reached by no run of ``make test`` in the CI runs above
-(line numbers of commit ``4b228af``; the unit sizes have since become parameters
-and moved them to 128, 170 and 462):
+up to commit ``4d892bc`` (line numbers of commit ``4b228af``; later changes have
+moved them to 134, 171 and 465):
 
 - ``abd_unp_tables.v`` line 114, the dropped-record counter held at
   ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.
