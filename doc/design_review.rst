@@ -69,7 +69,7 @@ reading, before its RTL was written.
      - Word-addressed ring sized for 512 crossings at P = 6 plus the copy
        queue; an event is held only if it stays intact until its copy ends,
        decided at acceptance.
-     - ``test-top-rdo_node_events_p6`` (L1A latency 512, L1As on consecutive node events, every record full), ``test-top-rdo_l1a_latency1000`` (the same at the L1A latency limit of 1000) and ``test-rdo-accept`` (expired and overflow decisions)
+     - ``test-top-rdo_node_events_p6`` (L1A latency 512, L1As on consecutive node events, every record full), ``test-top-rdo_l1a_latency1000`` (the same at the L1A latency limit of 1000), ``test-rdo-accept`` (acceptance decisions against the specification) and ``make formal`` task ``throttle:decision`` (every outcome, expired and overflow included, at reduced sizes). No simulation reaches an expired record, which cannot occur with the specified ranges.
    * - 8
      - An APB access cut by a reset of one domain has no defined outcome, and
        the first access after a reset can see a stale acknowledge.
@@ -225,9 +225,10 @@ reading, before its RTL was written.
        a time-mode word the payload of cell slots 24 to 31 holds the 24 ToA
        fields, with the word's epoch selecting the layout.
      - ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` (clusters with timed
-       cells compared with the model) and ``test-top-time_mode_change`` (time
-       mode set and cleared with old-epoch words in the clu FIFO); ``test-clu``
-       (both layouts in the FIFO at once)
+       cells compared with the model), ``test-top-time_mode_change`` (time
+       mode set and cleared, old-epoch words in the clu FIFO at the clear) and
+       ``test-top-time_mode_change_full`` (old-epoch words in the FIFO at both
+       commits); ``test-clu`` (both layouts in the FIFO at once)
    * - 24
      - Time mode cannot carry 288 records per crossing: 288 timed records need
        12,096 bits per crossing and 16 lanes carry 9,216.

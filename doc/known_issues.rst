@@ -141,7 +141,7 @@ Deviations and weaknesses
 - The smoke case (``top_smoke``) sets ``TIME_MODE`` at crossing 1000, so it takes effect at the
   orbit boundary of crossing 1024, and never clears it. Neither ``test-top-smoke`` nor the netlist
   run of ``make gate-smoke-split`` commits a clear of time mode, which among the whole-chip cases
-  only ``top_time_mode_change`` does. A clear would take effect at crossing 2048 and double the case and its
+  only ``top_time_mode_change`` and ``top_time_mode_change_full`` do. A clear would take effect at crossing 2048 and double the case and its
   netlist run, so none was added. ``dv/tb/top_case.py`` fails a case whose time-mode change
   reaches no frame of its run, so a shortened smoke case cannot lose its time-mode events silently.
 

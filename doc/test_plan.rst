@@ -94,6 +94,9 @@ Tests
      - ``tb_ctp`` on a case file in ``dv/tests/cases`` (list below)
    * - ``test-top-directed-<name>``
      - ``tb_ctp`` on ``top_directed`` with one lane fault selected by name
+   * - ``test-top-gapless-<name>``
+     - ``tb_ctp`` on ``top_directed_gapless`` with one lane realignment corner
+       selected by name (``TOP_GAPLESS`` in ``dv/tb/tb.mk``)
    * - ``test-latency``
      - the smallest passing L by bisection on the two latency cases, and on
        the same cases with time mode set (``top_time_latency_p6``, ``_p12``)
@@ -108,9 +111,9 @@ Tests
      - outside CI: the unit's netlist from ``make synth UNIT=<unit>`` in Icarus
        with the ASAP7 cell models, from an unknown state with idle inputs,
        every control output 0 or 1 on each of the 200 cycles after a reset of
-       4 cycles (benches for tfc, unp, twr, prp, sed, clu, lnk and rdo, each
-       watching the unit's valid, first, last, end, per-lane valid, APB,
-       commit and throttle outputs)
+       4 cycles (a bench for each of the twelve units, each watching the
+       unit's valid, first, last, end, per-lane valid, APB, commit and
+       throttle outputs)
 
 The top-level cases of ``make test`` are ``occupancy_p6``, ``_p12`` and ``_p24``
 (the first 3,100 crossings, three orbits, of their 2,000-event lists from empty
@@ -120,15 +123,19 @@ to full), ``mode_change``, ``resets``, ``showers_p6``,
 ``rdo_burst``, ``rdo_node_events_p6``, ``rdo_full_copy_p24``, ``rdo_commit_lower``,
 ``rdo_ignore_throttle``, ``rdo_resync``, ``rdo_resets``, ``rdo_commit_inflight``,
 the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
-``rdo_depth15`` and ``rdo_l1a_latency1000``, and ``trees_random``,
-``trees_saturate``, ``trees_commit``, ``towers_full_p24`` and ``towers_p6``, and
+``rdo_depth15``, ``rdo_l1a_latency1000`` and ``rdo_reset_busy``, then
+``trees_random``, ``trees_saturate``, ``trees_commit``, ``towers_full_p24``,
+``towers_p6``, ``lane_mask``, ``out_threshold``, ``zero_energy`` and ``smoke``
+(a short run with trees, towers and L1As, time mode set at the first orbit
+boundary, which ``make gate-smoke`` also plays on the netlists), and
 the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
 ``apb_pclk_div32`` (``clk``/32, the slowest supported), and the time-mode cases
 ``time_occupancy_p6``, ``_p12`` and ``_p24`` (three orbits, as above),
 ``time_mode_change``, ``time_mode_change_full``, ``time_lane_faults``,
 ``time_lane_mask``, ``time_short_section`` and ``time_resets``. The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
-``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``.
+``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``. The 17
+``test-top-gapless-*`` tests are listed under Top level below.
 
 ``make soak`` runs the six occupancy cases (time mode clear and set) whole,
 2,000 events each, and the readout soak runs, outside CI. On the data of one run of each, the three-orbit
@@ -751,6 +758,38 @@ time lane was usable and inside its TC section on the link word it came from.
      - ``a_no_record_time_without_time_mode``,
        ``a_record_time_needs_time_valid``, ``a_record_time_in_range``
      - ``cover_time_record_valid``
+
+The units that the time mode changed are also checked on their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule or case
+     - checked by
+     - cover point
+   * - each cell's ToA taken from its time word on arrival, the index and the
+       fold checked on every time word, a failed check that untimes the group
+       to the end of the event and is counted on the time lane, the fold check
+       stopped in a group with an inactive or lost record lane, and an inactive
+       time lane whose group stays untimed
+     - ``test-unp``
+     - ``cover_timed_cell``, ``cover_time_check_failed``
+   * - words of both layouts in the clu FIFO at once, a full time-mode word,
+       the Q cap in time mode, and commits that set and clear time mode while
+       the old epoch's words are still in the FIFO
+     - ``test-clu``, ``test-clu-macros``
+     - ``cover_full_time_word``, ``cover_time_q_cap``, ``cover_layouts_mixed``
+   * - ``Et`` and ``E*t`` summed per cluster, for clusters untimed, partly
+       timed and wholly timed, with ToA 1 and 1023
+     - ``test-acc``
+     - ``cover_partly_timed_cluster``
+   * - ``T`` within 1 LSB of a double-precision computation rounded to u10.6,
+       on edge clusters (one cell, ToA 1 and 1023, the largest energies, no
+       timed cell) and 20,000 random clusters, then the unit on sums of the
+       same kinds, on every seed table entry for ``Et`` and on sums beyond any
+       real cluster, where ``T`` is limited to ``0xFFFF``
+     - ``test-prp``
+     - ``cover_time_valid``
 
 The cover points below were read from each case's own data file of the
 ``make test`` of commit ``53ecea8`` (``SEED = 1``, 106 tests passing, every
@@ -1504,7 +1543,9 @@ Time-mode cases
 
 We ran the seven time-mode cases of ``make test``, the two time-mode latency
 cases and the unit tests of the units that the time mode changed most (prp, unp
-and clu) on ``SEED`` 5, 6, 7 and 8, on commit ``2dde819``. The whole-chip
+and clu) on ``SEED`` 5, 6, 7 and 8, on commit ``2dde819``. ``time_short_section`` and
+``time_mode_change_full`` were added to ``make test`` after that commit and
+were not part of this sweep. The whole-chip
 testbench was built once and every run was made alone, one after another. The
 latency cases have no ``test-top-`` target of their own, so each ran through the
 same recipe at its written L = 126 with

@@ -153,12 +153,22 @@ mapped once, and the unit netlists are joined and timed at the top.
 The targets run by CI (`.ci/run`):
 
 ```
-make lint test elab coverage formal mutants
+make lint test elab formal mutants
+make coverage
 ```
 
-`make coverage` reports on the data of the last `make test`. `make help` lists
-the targets. Outside CI, `make soak` runs the 2000-event occupancy cases and
-the readout soak runs (`make soak-readout` alone runs the latter),
+`make coverage` reports on the data of the last `make test`, so it runs as a
+make of its own after `make test` has ended. With `test` among the goals every
+goal on the command line runs in parallel, and `coverage` would read the data
+while `make test` rewrites them.
+
+`make help` lists every test target and `lint`, `test`, `elab`, `coverage`,
+`mutants`, `soak`, the three gate-level targets and `clean`. It does not list
+`formal`, `soak-readout`, `test-latency`, `throttle-duty`, `synth`, `syn-parts`,
+`pnr`, `pnr-report` or `pnr-tree`.
+
+Outside CI, `make soak` runs the 2000-event occupancy cases and the readout
+soak runs (`make soak-readout` alone runs the latter),
 `make test-latency` measures L_MIN, `make throttle-duty` prints the throttle
 table, `make synth [UNIT=<unit>]` synthesizes and times the chip or one unit,
 `make pnr UNIT=<unit> [PART=<module>]` lays out a unit at its layout size (or
