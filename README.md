@@ -162,10 +162,7 @@ make of its own after `make test` has ended. With `test` among the goals every
 goal on the command line runs in parallel, and `coverage` would read the data
 while `make test` rewrites them.
 
-`make help` lists every test target and `lint`, `test`, `elab`, `coverage`,
-`mutants`, `soak`, the three gate-level targets and `clean`. It does not list
-`formal`, `soak-readout`, `test-latency`, `throttle-duty`, `synth`, `syn-parts`,
-`pnr`, `pnr-report` or `pnr-tree`.
+`make help` lists the targets.
 
 Outside CI, `make soak` runs the 2000-event occupancy cases and the readout
 soak runs (`make soak-readout` alone runs the latter),
