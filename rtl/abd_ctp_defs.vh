@@ -242,8 +242,18 @@
 `define ABD_REC_TIME_VALID 55               // Et > 0
 `define ABD_REC_TIME 207:192                // cluster time T, u10.6
 
-// Frame header bits in lane 0
+// Frame header, bit positions within the 256-bit header (lane k at 64k)
+`define ABD_FH_MARKER 63:56
+`define ABD_FH_EPOCH 55
+`define ABD_FH_P 54:50
 `define ABD_FH_TIME_MODE 48                 // the event's TIME_MODE
+`define ABD_FH_BUNCH 47:36
+`define ABD_FH_SEQ 35:20
+`define ABD_FH_SLOTS 19:12                  // effective N
+`define ABD_FH_ORBIT 127:96
+`define ABD_FH_CLUSTERS 95:88
+`define ABD_FH_ELIGIBLE 87:80
+`define ABD_FH_SENT 79:72
 
 // CONFIGURATION ADDRESS MAP, word addresses (byte address >> 2)
 `define ABD_ADDR_ID 14'h0000

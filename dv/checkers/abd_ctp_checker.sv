@@ -60,9 +60,9 @@ module abd_ctp_checker (
     end else if (m_out_sof) begin
       frame_reg <= 1'b1;
       frame_offset_reg <= 8'd1;
-      frame_p_reg <= m_out_data[54:50];
-      frame_n_reg <= m_out_data[19:12];
-      frame_epoch_reg <= m_out_data[55];
+      frame_p_reg <= m_out_data[`ABD_FH_P];
+      frame_n_reg <= m_out_data[`ABD_FH_SLOTS];
+      frame_epoch_reg <= m_out_data[`ABD_FH_EPOCH];
       frame_phase_reg <= phase;
       frame_phase_known_reg <= phase_known;
     end else if (frame_reg && frame_offset_reg != 8'hFF) begin
@@ -78,7 +78,7 @@ module abd_ctp_checker (
   assert property (@(posedge clk) disable iff (rst) m_out_sof |-> m_out_valid);
 
   a_sof_marker :
-  assert property (@(posedge clk) disable iff (rst) m_out_sof |-> m_out_data[63:56] == `ABD_OUT_MARKER);
+  assert property (@(posedge clk) disable iff (rst) m_out_sof |-> m_out_data[`ABD_FH_MARKER] == `ABD_OUT_MARKER);
 
   a_slots_valid :
   assert property (@(posedge clk) disable iff (rst)
@@ -96,7 +96,7 @@ module abd_ctp_checker (
   // Every frame of one configuration starts on the same BX phase, L cycles after a phase 8
   a_frame_phase :
   assert property (@(posedge clk) disable iff (rst)
-      m_out_sof && frame_reg && frame_phase_known_reg && m_out_data[55] == frame_epoch_reg
+      m_out_sof && frame_reg && frame_phase_known_reg && m_out_data[`ABD_FH_EPOCH] == frame_epoch_reg
       |-> phase == frame_phase_reg);
 
   // READOUT HANDSHAKE

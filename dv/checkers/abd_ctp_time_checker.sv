@@ -272,9 +272,9 @@ module abd_ctp_time_checker (
       out_offset_reg <= '0;
     end else if (m_out_sof) begin
       out_frame_reg <= 1'b1;
-      out_seq_reg <= m_out_data[35:20];
+      out_seq_reg <= m_out_data[`ABD_FH_SEQ];
       out_offset_reg <= 9'd0;
-      out_last_reg <= 9'(`ABD_CYCLES_PER_BX) * 9'(m_out_data[54:50]) - 9'd1;
+      out_last_reg <= 9'(`ABD_CYCLES_PER_BX) * 9'(m_out_data[`ABD_FH_P]) - 9'd1;
     end else if (out_frame_reg && out_offset_reg != out_last_reg) begin
       out_offset_reg <= out_offset_reg + 9'd1;
     end else begin

@@ -78,7 +78,7 @@ module abd_out_checker (
   logic [7:0] slots_left_reg;
   logic       frame_done;
 
-  assign frame_done = m_out_sof ? m_out_data[19:12] == 8'd0 : slots_left_reg == 8'd1;
+  assign frame_done = m_out_sof ? m_out_data[`ABD_FH_SLOTS] == 8'd0 : slots_left_reg == 8'd1;
 
   always_ff @(posedge clk) begin
     start_set_reg[0] <= frm_set;
@@ -91,7 +91,7 @@ module abd_out_checker (
       frame_busy_reg <= '0;
       slots_left_reg <= '0;
     end else begin
-      if (m_out_sof) slots_left_reg <= m_out_data[19:12];
+      if (m_out_sof) slots_left_reg <= m_out_data[`ABD_FH_SLOTS];
       else if (slots_left_reg != 0) slots_left_reg <= slots_left_reg - 8'd1;
       if (frame_done) frame_busy_reg[m_out_sof ? start_set_reg[`ABD_FRAME_LEAD-1] : sending_set_reg] <= 1'b0;
       if (frm_start) frame_busy_reg[frm_set] <= 1'b1;
@@ -207,7 +207,7 @@ module abd_out_checker (
 
   header_carries_marker :
   assert property (@(posedge clk) disable iff (rst)
-    m_out_sof |-> m_out_valid && m_out_data[63:56] == `ABD_OUT_MARKER);
+    m_out_sof |-> m_out_valid && m_out_data[`ABD_FH_MARKER] == `ABD_OUT_MARKER);
 
   frame_never_late :
   assert property (@(posedge clk) disable iff (rst) m_out_sof |-> !m_out_data[`ABD_FLAG_LATE]);
@@ -224,11 +224,11 @@ module abd_out_checker (
   cover property (@(posedge clk) disable iff (rst) m_out_sof && m_out_data[`ABD_FLAG_OUT_TRUNC]);
 
   cover_all_slots :
-  cover property (@(posedge clk) disable iff (rst) m_out_sof && m_out_data[19:12] == 8'd128);
+  cover property (@(posedge clk) disable iff (rst) m_out_sof && m_out_data[`ABD_FH_SLOTS] == 8'd128);
 
   cover_below_threshold :
   cover property (@(posedge clk) disable iff (rst)
-      m_out_sof && m_out_data[64+31:64+24] > m_out_data[64+23:64+16]);
+      m_out_sof && m_out_data[`ABD_FH_CLUSTERS] > m_out_data[`ABD_FH_ELIGIBLE]);
 
   cover_clusters_before_tags :
   cover property (@(posedge clk) disable iff (rst) s_prp_valid && taken[s_prp_seq[1:0]]);

@@ -168,11 +168,11 @@ module tb_ctp
   always @(negedge clk) begin
     if (!rst_sampled && m_out_valid && m_out_sof) begin
       int start;
-      start = u_fc.crossing_cycle(longint'(m_out_data[127:96]), int'(m_out_data[47:36]));
+      start = u_fc.crossing_cycle(longint'(m_out_data[`ABD_FH_ORBIT]), int'(m_out_data[`ABD_FH_BUNCH]));
       u_scoreboard.frame_cycle.push_back(cycle);
-      u_scoreboard.frame_epoch.push_back(int'(m_out_data[55]));
+      u_scoreboard.frame_epoch.push_back(int'(m_out_data[`ABD_FH_EPOCH]));
       u_scoreboard.frame_latency.push_back(
-          start < 0 ? -1 : cycle - (start + `ABD_CYCLES_PER_BX * int'(m_out_data[54:50]) - 1));
+          start < 0 ? -1 : cycle - (start + `ABD_CYCLES_PER_BX * int'(m_out_data[`ABD_FH_P]) - 1));
     end
   end
 

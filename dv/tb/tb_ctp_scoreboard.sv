@@ -97,7 +97,7 @@ module tb_ctp_scoreboard
       int slots;
       int sent_cells;
       int received;
-      if (!observed[index].sof || observed[index].cycle + int'(observed[index].data[19:12]) >=
+      if (!observed[index].sof || observed[index].cycle + int'(observed[index].data[`ABD_FH_SLOTS]) >=
           horizon) begin
         index++;
         continue;
@@ -107,8 +107,8 @@ module tb_ctp_scoreboard
       total = lane_of(observed[index].data, 2)[63:32];
       unclustered = lane_of(observed[index].data, 2)[31:0];
       not_sent = lane_of(observed[index].data, 3)[63:32];
-      seq = int'(observed[index].data[35:20]);
-      slots = int'(observed[index].data[19:12]);
+      seq = int'(observed[index].data[`ABD_FH_SEQ]);
+      slots = int'(observed[index].data[`ABD_FH_SLOTS]);
       balance = unclustered + not_sent;
       sent_cells = 0;
       received = 0;

@@ -23,10 +23,10 @@ module abd_rdo_frame_writer (
   localparam ADDR_WIDTH = `ABD_RDO_FRAME_ADDR_WIDTH;
 
   // HEADER FIELDS
-  wire [`ABD_SEQ_WIDTH-1:0] header_seq = s_out_data[35:20];
-  wire [  `ABD_P_WIDTH-1:0] header_p = s_out_data[54:50];
-  wire                      header_epoch = s_out_data[55];
-  wire [               7:0] header_sent = s_out_data[64+15:64+8];
+  wire [`ABD_SEQ_WIDTH-1:0] header_seq = s_out_data[`ABD_FH_SEQ];
+  wire [  `ABD_P_WIDTH-1:0] header_p = s_out_data[`ABD_FH_P];
+  wire                      header_epoch = s_out_data[`ABD_FH_EPOCH];
+  wire [               7:0] header_sent = s_out_data[`ABD_FH_SENT];
 
   // ROW SELECTION
   // The header row is followed by exactly the sent records; empty slots after them are dropped.
