@@ -7,16 +7,14 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Limits of the sign-off
 ----------------------
 
-- The time mode's sign-off outside CI is not complete. ``make synth UNIT=<unit>`` met 360 MHz at
-  WC for unp, clu, acc, prp, out and rdo on its RTL (``syn/README.rst``, Units), and the joined
-  chip (``make synth SYN_REPAIR=0``) met it too. ``make pnr`` of prp, unp, clu, acc, out and rdo's
-  register file routed with no DRC violation and no negative slack at either corner, and ``make
-  gate-reset`` of the unp, prp, rdo, clu, out and acc netlists passes. The whole-chip netlist case
-  (``make gate-smoke-split``), whose case now ends with seven time-mode events, was not run on
-  it. Its twelve libraries take about 3.3 hours of builds, hst's alone about an hour at 6.5 GB,
-  and they could not share the machine with acc's route, which took 22.1 GiB. Its run will also
-  take longer than the 48 s measured before, because the time-mode commit can only take effect
-  at the first orbit boundary, so the case grew from 3,900 to 12,000 cycles.
+- The time mode's sign-off outside CI rests on one whole-chip netlist case. ``make synth
+  UNIT=<unit>`` met 360 MHz at WC for unp, clu, acc, prp, out and rdo on its RTL
+  (``syn/README.rst``, Units), and the joined chip (``make synth SYN_REPAIR=0``) met it too.
+  ``make pnr`` of prp, unp, clu, acc, out and rdo's register file routed with no DRC violation and
+  no negative slack at either corner, ``make gate-reset`` of the unp, prp, rdo, clu, out and acc
+  netlists passes, and the netlist of the whole chip passes the smoke case with its seven
+  time-mode events (``make gate-smoke-split``, ``dv/gate/README.rst``). No case on the netlist
+  clears time mode again, and none has a time-lane fault.
 - clu's layout size of the release (``RECORDS_PER_CYCLE 2``) stops the elaboration of the
   time-mode RTL, because at two records per cycle a time-mode word has no cell of a time lane
   whose payload could carry the ToA. ``syn/pnr.mk`` now lays clu out at four records per cycle,
@@ -71,9 +69,9 @@ Limits of the sign-off
   smallest leaf is 268.5 ps there), so hold at BC is checked against a later launch than a
   neighbouring unit would give.
 - The synthesized netlist of the whole chip passed one whole-chip case, the smoke case (``make
-  gate-smoke-split``, twelve unit libraries and the glue netlist of main's RTL), as it was before
-  its time-mode events were added. It runs in
-  two-state Verilator from random initial values, without the bound checkers and without cell
+  gate-smoke-split``, twelve unit libraries and the glue netlist), on the release RTL as the case
+  was before its time-mode events were added, and on the time-mode RTL of commit 2dde819 with
+  them. It runs in two-state Verilator from random initial values, without the bound checkers and without cell
   delays, and it is the only case run on the netlist. ``make gate-smoke GATE_SMOKE_UNITS=<unit>``
   (one unit netlist in the otherwise RTL chip) was last run on the netlists of commit cc6d0f6,
   and for tfc and twr again on those of commit 3c4a339. ``make gate-reset`` (Icarus, from X)
@@ -163,7 +161,8 @@ Deviations and weaknesses
   runs with ``--disable-instance-caching=false``, which its authors mark as
   experimental. Its known failure is an elaboration error, not a wrong netlist.
   The netlists of all twelve units, synthesized this way, passed ``make gate-smoke`` one at a
-  time on commit cc6d0f6, and together in ``make gate-smoke-split`` on main's RTL.
+  time on commit cc6d0f6, and together in ``make gate-smoke-split`` on the release RTL and on
+  the time-mode RTL.
 - Reset crosses kept modules with more than 64 loads in the joined chip before
   placement (``make synth SYN_REPAIR=0``: 447 loads in 325 instances on the
   time-mode RTL of commit 2dde819, 380 in 309 on the release RTL), and it is
