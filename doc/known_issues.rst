@@ -300,13 +300,17 @@ Deviations and weaknesses
   the cycles on which rdo receives the L1A, the crossing phase and the schedule
   strobes from the architecture notes, because the specification gives only the
   chip's ports.
-- Three branch arms are reached by no test: the unp dropped-record counter held
-  at ``0xFFFFFFFF`` (it needs 2^32 dropped records), and out's late-frame qualify
-  and count, which a ``LATENCY`` at or above ``ABD_LATENCY_MIN`` cannot reach.
-  They were the only arms missed in the ``.ci/run`` of commit 4d892bc. The
-  ``make coverage`` of the ``.ci/run`` of commit f414f10 left nine arms and ten
-  lines unhit, and the arms and lines other than these three were not identified
-  from its data.
+- Five branch arms are reached by no test: the unp dropped-record counter and
+  the time lane check-error counter held at ``0xFFFFFFFF`` (each needs 2^32
+  events), out's late-frame qualify and count, which a ``LATENCY`` at or above
+  ``ABD_LATENCY_MIN`` cannot reach, and the lnk lane's implicit arm for a pick of
+  the second stream whose word 0 is neither in the usable nor in the out stage.
+  That arm is dead, because a second stream starts only on a bunch-0 word 0
+  read, and ``second_word0_placed`` in the lnk checker asserts it. It was left in
+  the RTL, which was synthesized and laid out with it. The ``.ci/run`` of commit
+  aa611b9 left these five arms unhit, with four arms and ten lines of two
+  constant functions that the coverage exclusions missed (``make coverage``,
+  ``build/coverage/missed_branches.txt``). Those functions are now excluded.
 - hst, twr, lnk, acc and rdo hold register copies of controls that would
   otherwise drive many kept slices, banks or lanes from one register. Each copy
   loads the same next-state value as the register it stands for, and the

@@ -1219,7 +1219,7 @@ branch that ``tb_ctp`` misses in its own copy.
 Exclusions
 ~~~~~~~~~~
 
-``dv/tests/coverage_exclusions.vlt`` holds 13 ``coverage_off`` lines, each group
+``dv/tests/coverage_exclusions.vlt`` holds 14 ``coverage_off`` lines, each group
 under the comment that gives its reason.
 
 .. list-table::
@@ -1237,11 +1237,12 @@ under the comment that gives its reason.
      - counters in these combinational trees make Verilator settle them as
        loops, which slowed the acc unit test eightfold
    * - ``abd_ram_1r1w.v``, ``abd_ram_1rw.v``, ``abd_sort_network.v``,
-       ``abd_csa_tree.v``, ``abd_lnk_crc.v``, ``abd_unp_tables.v``
+       ``abd_csa_tree.v``, ``abd_lnk_crc.v``, ``abd_unp_tables.v``,
+       ``abd_out_energy_sum.v``
      - the constant functions
      - only the elaborator calls them (macro tiling, sort schedule, carry-save
-       levels, CRC matrix, unp's layer region reset values), so their points
-       stay at zero in every build
+       levels, CRC matrix, unp's layer region reset values, out's sum tree
+       levels), so their points stay at zero in every build
    * - ``abd_prp_recip_table.v``
      - 265
      - the 256 entries decode every index, so the default arm is dead
@@ -1268,7 +1269,7 @@ files of that run with the points of the new exclusion ranges removed, and a new
 run of every unit test, summarized by ``make coverage``. The RTL was the same in
 all three. The other rows are full runs of ``.ci/run``. Every cover point of
 the checkers was hit at commit ``293d682`` (68 of 68), at ``4d892bc`` (72 of
-72) and at ``f414f10``, with the time mode (114 of 114).
+72) and at ``f414f10`` and ``aa611b9``, with the time mode (114 of 114).
 
 .. list-table::
    :header-rows: 1
@@ -1309,6 +1310,11 @@ the checkers was hit at commit ``293d682`` (68 of 68), at ``4d892bc`` (72 of
      - 99.75% (4,038 of 4,048)
      - 99.58% (2,144 of 2,153)
      - 97.05%
+   * - ``.ci/run`` at commit ``aa611b9``, ``make test`` (108 tests) and
+       ``make coverage``
+     - 99.75% (4,038 of 4,048)
+     - 99.58% (2,144 of 2,153)
+     - 97.05% (11,812 of 12,171)
 
 Of the 531 arms missed in the second row, 517 sat in the constant functions and
 4 in the seed table's default arm, the width clamp and the seed row
@@ -1318,16 +1324,19 @@ their unit tests. The 157 lines missed before were 150 lines of the constant
 functions, the seed table's default line and 6 lines of the unp bank-0 paths.
 The eight lines missed at commits ``293d682`` and ``4d892bc`` are ``level_count``
 of ``abd_out_energy_sum.v``, a constant function added when out's sizes became
-parameters, which only elaboration calls and which is not excluded. The ten
-lines and nine arms missed at commit ``f414f10`` were not identified from its
-data.
+parameters, which only elaboration calls. The ten lines and nine arms missed at
+commit ``aa611b9`` (and, with the same counts, at ``f414f10``) are these eight
+lines, two lines and four arms of unp's ``region_reset``, whose exclusion range
+had not moved with the function, and the five arms below. Both functions are
+now excluded.
 
 Branches still missed
 ~~~~~~~~~~~~~~~~~~~~~
 
 These three arms were reached by no run of ``make test`` in the CI runs above
 up to commit ``4d892bc`` (line numbers of commit ``4b228af``; later changes have
-moved them to 134, 171 and 465):
+moved them to 134, 171 and 465), and two more since the time mode and the lnk
+second stream (``doc/known_issues.rst``):
 
 - ``abd_unp_tables.v`` line 114, the dropped-record counter held at
   ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.
@@ -1336,6 +1345,12 @@ moved them to 134, 171 and 465):
   a ``LATENCY`` below ``ABD_LATENCY_MIN``, so no whole-chip case can make a late
   frame, and the specification does not give the header of such a frame, so a
   unit test would have no expected value to compare against.
+- ``abd_unp_tables.v`` line 155, the time lane check-error counter held at
+  ``0xFFFFFFFF``, for the same reason as the dropped-record counter.
+- ``abd_lnk_lane.v`` line 685, the implicit arm of a second-stream pick whose
+  word 0 is neither in the usable nor in the out stage. A stream starts only on
+  a bunch-0 word 0 read, so the arm is dead, and ``second_word0_placed`` in
+  ``abd_lnk_checker.sv`` asserts it on every cycle.
 
 Known gaps
 ----------

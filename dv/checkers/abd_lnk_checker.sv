@@ -252,7 +252,10 @@ module abd_lnk_lane_checker (
     input logic       tentative_count,
     input logic       second_live,
     input logic       take_second,
-    input logic       take_aligned
+    input logic       take_aligned,
+    input logic       usable_first,
+    input logic       take_usable,
+    input logic       take_out
 );
 
   localparam logic [1:0] STATE_HUNT = 2'd0;
@@ -404,6 +407,12 @@ module abd_lnk_lane_checker (
   // A pick of the second stream replaces the held one, so no held read is kept beside it
   second_replaces_held :
   assert property (take_second |-> !hold && !redirect && !advance_two);
+
+  // A second stream starts only on a bunch-0 word 0 read, so a pick that finds its word 0 past
+  // the usable stage finds it in the out stage. The lane's copy of the event fields has no arm
+  // for any other case.
+  second_word0_placed :
+  assert property (take_usable && !usable_first |-> take_out);
 
   // COVER POINTS
   cover_empty_read :
@@ -586,7 +595,10 @@ bind abd_lnk_lane abd_lnk_lane_checker u_checker (
     .tentative_count(tentative_count),
     .second_live(second_live),
     .take_second(take_second),
-    .take_aligned(take_aligned)
+    .take_aligned(take_aligned),
+    .usable_first(usable_first),
+    .take_usable(take_usable),
+    .take_out(take_out)
 );
 
 bind abd_lnk_second abd_lnk_second_checker #(

@@ -11,15 +11,16 @@ coverage_off -file "rtl/acc/abd_acc_segment_extreme.v"
 coverage_off -file "rtl/acc/abd_acc_route.v"
 
 // Constant functions that only the elaborator calls, to pick the RAM macro tiling, to schedule the
-// sort network's levels, to count the carry-save levels, to build the CRC matrix and to give unp's
-// layer regions their reset values. Nothing calls them in simulation or in the netlist, so their
+// sort network's levels, to count the carry-save levels (in the tree and in out's energy sum), to
+// build the CRC matrix and to give unp's layer regions their reset values. Nothing calls them in simulation or in the netlist, so their
 // points stay at zero in every build.
 coverage_off -file "rtl/common/abd_ram_1r1w.v" -lines 29-91
 coverage_off -file "rtl/common/abd_ram_1rw.v" -lines 29-99
 coverage_off -file "rtl/common/abd_sort_network.v" -lines 33-102
 coverage_off -file "rtl/common/abd_csa_tree.v" -lines 15-45
 coverage_off -file "rtl/lnk/abd_lnk_crc.v" -lines 14-36
-coverage_off -file "rtl/unp/abd_unp_tables.v" -lines 45-52
+coverage_off -file "rtl/unp/abd_unp_tables.v" -lines 50-57
+coverage_off -file "rtl/out/abd_out_energy_sum.v" -lines 17-28
 
 // The seed table's 256 entries decode every value of its 8-bit index, so its default arm is dead
 coverage_off -file "rtl/prp/abd_prp_recip_table.v" -lines 265
