@@ -310,7 +310,8 @@ Deviations and weaknesses
   the RTL, which was synthesized and laid out with it. The ``.ci/run`` of commit
   aa611b9 left these five arms unhit, with four arms and ten lines of two
   constant functions that the coverage exclusions missed (``make coverage``,
-  ``build/coverage/missed_branches.txt``). Those functions are now excluded.
+  ``build/coverage/missed_branches.txt``). Those functions are now excluded, and
+  the ``.ci/run`` of commit 118dd0f left only the five arms unhit.
 - hst, twr, lnk, acc and rdo hold register copies of controls that would
   otherwise drive many kept slices, banks or lanes from one register. Each copy
   loads the same next-state value as the register it stands for, and the

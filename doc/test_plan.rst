@@ -1269,7 +1269,8 @@ files of that run with the points of the new exclusion ranges removed, and a new
 run of every unit test, summarized by ``make coverage``. The RTL was the same in
 all three. The other rows are full runs of ``.ci/run``. Every cover point of
 the checkers was hit at commit ``293d682`` (68 of 68), at ``4d892bc`` (72 of
-72) and at ``f414f10`` and ``aa611b9``, with the time mode (114 of 114).
+72) and at ``f414f10``, ``aa611b9`` and ``118dd0f``, with the time mode (114
+of 114).
 
 .. list-table::
    :header-rows: 1
@@ -1315,6 +1316,10 @@ the checkers was hit at commit ``293d682`` (68 of 68), at ``4d892bc`` (72 of
      - 99.75% (4,038 of 4,048)
      - 99.58% (2,144 of 2,153)
      - 97.05% (11,812 of 12,171)
+   * - ``.ci/run`` at commit ``118dd0f``, with both functions excluded
+     - 100.00% (4,038 of 4,038)
+     - 99.77% (2,144 of 2,149)
+     - 97.27% (11,812 of 12,143)
 
 Of the 531 arms missed in the second row, 517 sat in the constant functions and
 4 in the seed table's default arm, the width clamp and the seed row
@@ -1328,7 +1333,8 @@ parameters, which only elaboration calls. The ten lines and nine arms missed at
 commit ``aa611b9`` (and, with the same counts, at ``f414f10``) are these eight
 lines, two lines and four arms of unp's ``region_reset``, whose exclusion range
 had not moved with the function, and the five arms below. Both functions are
-now excluded.
+now excluded, and the five arms are all that the ``.ci/run`` of commit
+``118dd0f`` left unhit.
 
 Branches still missed
 ~~~~~~~~~~~~~~~~~~~~~
