@@ -12,8 +12,8 @@ coverage_off -file "rtl/acc/abd_acc_route.v"
 
 // Constant functions that only the elaborator calls, to pick the RAM macro tiling, to schedule the
 // sort network's levels, to count the carry-save levels (in the tree and in out's energy sum), to
-// build the CRC matrix and to give unp's layer regions their reset values. Nothing calls them in simulation or in the netlist, so their
-// points stay at zero in every build.
+// build the CRC matrix and to give unp's layer regions their reset values. Nothing calls them in
+// simulation or in the netlist, so their points stay at zero in every build.
 coverage_off -file "rtl/common/abd_ram_1r1w.v" -lines 29-91
 coverage_off -file "rtl/common/abd_ram_1rw.v" -lines 29-99
 coverage_off -file "rtl/common/abd_sort_network.v" -lines 33-102

@@ -246,11 +246,11 @@ module tb_rdo_accept;
         out_valid = 1'b1;
         out_sof = 1'b1;
         out_data = '0;
-        out_data[63:56] = `ABD_OUT_MARKER;
-        out_data[55] = value[2][0];
-        out_data[54:50] = 5'(value[1]);
-        out_data[35:20] = 16'(value[0]);
-        out_data[64+15:64+8] = 8'(value[3]);
+        out_data[`ABD_FH_MARKER] = `ABD_OUT_MARKER;
+        out_data[`ABD_FH_EPOCH] = value[2][0];
+        out_data[`ABD_FH_P] = 5'(value[1]);
+        out_data[`ABD_FH_SEQ] = 16'(value[0]);
+        out_data[`ABD_FH_SENT] = 8'(value[3]);
       end
       "C": begin
         void'($sscanf(line, "%d %s %h", when, name, word));

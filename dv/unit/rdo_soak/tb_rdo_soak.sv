@@ -266,9 +266,9 @@ module tb_rdo_soak;
     int seq;
     seq = slot_seq(start);
     header = slots[slot_first[seq%template_count]];
-    header[47:36] = `ABD_BUNCH_WIDTH'(start % orbit_length);
-    header[35:20] = `ABD_SEQ_WIDTH'(seq);
-    header[127:96] = 32'(start / orbit_length);
+    header[`ABD_FH_BUNCH] = `ABD_BUNCH_WIDTH'(start % orbit_length);
+    header[`ABD_FH_SEQ] = `ABD_SEQ_WIDTH'(seq);
+    header[`ABD_FH_ORBIT] = 32'(start / orbit_length);
     return header;
   endfunction
 
