@@ -238,9 +238,12 @@ bunch ``b`` is received. Word ``9P - 1`` is the event's last input word. The
 event's output frame starts (``m_out_sof``) exactly ``L`` cycles after the cycle
 on which its last input word is read, that is on cycle ``T(b) + 9P - 1 + L``,
 whatever the data, errors, occupancy or L1A traffic. ``L`` is a configuration
-register in ``[L_MIN, 126]``; ``L_MIN`` is a design constant (115,
+register in ``[L_MIN, 126]``; ``L_MIN`` is a design constant (121,
 ``ABD_LATENCY_MIN`` in the shared header) reported with the
-measured results in the README. A frame is sent for every slot used, even when
+measured results in the README. The split stages are in the pipeline in every
+mode, so ``L_MIN`` is the same with ``SPLIT_MODE`` and ``TIME_MODE`` set or
+clear; it was 115 before they were added, and a ``LATENCY`` of 115 to 120 is now
+refused. A frame is sent for every slot used, even when
 no lane is aligned.
 
 Configuration epochs
@@ -617,6 +620,24 @@ statistic counts. Kept seeds are numbered 0, 1, 2 ... in raster order; the
 number is the cluster ID. Any 8 consecutive rows therefore hold at most 32
 consecutive IDs.
 
+Every kept seed also gets a weight ``G`` (9 bits, unsigned), its smoothed value
+``A = S2[r][p]`` on a base-2 log scale in sixteenths. With ``n = msb(A)`` the
+position of the leading one of ``A`` and ``m`` the six bits below it
+(``m = (A * 64 >> n) mod 64``, so bits below bit 0 are zero),
+``G = 16 * n + LOG2_FRAC[m]``, where ``LOG2_FRAC[m] = round(16 * log2(1 + m /
+64))``. ``A`` of 0 or 1 gives ``G = 0``. ``G`` is at most ``16 * 21 + 16 = 352``,
+and ``|G / 16 - log2(A)| <= 0.06`` for every ``A`` from 2 to ``2^22 - 1``. The
+table, for ``m`` from 0 to 63:
+
+.. code-block:: text
+
+   m  0..15:  0  0  1  1  1  2  2  2  3  3  3  4  4  4  5  5
+   m 16..31:  5  5  6  6  6  7  7  7  7  8  8  8  8  9  9  9
+   m 32..47:  9 10 10 10 10 11 11 11 11 11 12 12 12 12 13 13
+   m 48..63: 13 13 13 14 14 14 14 14 15 15 15 15 15 15 16 16
+
+``G`` is computed whatever the split mode and is used only in split mode.
+
 Cell release and the storage cap
 --------------------------------
 
@@ -651,13 +672,58 @@ eight with the smallest squared distance are kept, ties going to the lower ID.
 The cell joins the kept candidate with the smallest squared distance, a tie
 going to the lower ID. The result is the nearest qualifying seed, so the
 eight-candidate limit never discards the nearest seed. A cell with no candidate
-is unclustered. Each cell joins at most one cluster.
+is unclustered. With ``SPLIT_MODE`` clear each cell joins at most one cluster.
+
+Split mode. With the event's ``SPLIT_MODE`` set, a cell with two or more kept
+candidates gives a part of its energy ``E`` to each of its two nearest. ``s1`` is
+the nearest candidate at squared distance ``d1`` and ``s2`` the second nearest at
+``d2``, ties going to the lower ID in both places, so ``s1`` is the seed the cell
+joins with the mode clear. A cell with one candidate goes whole to ``s1``.
+
+* ``D = (G(s1) - SPLIT_ATTEN[d1]) - (G(s2) - SPLIT_ATTEN[d2])``, signed, from
+  -607 to 607 (11 bits), with ``SPLIT_ATTEN`` from the event's bank.
+* The fraction of ``s1`` is ``f = 256`` for ``D >= 128``, ``f = 0`` for
+  ``D <= -128``, ``f = F[D]`` for ``D`` from 0 to 127 and ``f = 256 - F[-D]``
+  for ``D`` from -127 to -1, where ``F[D] = round(256 / (1 + 2^(-D/16)))``
+  (9 bits, ``F[0] = 128``). Note that no entry of ``F`` lies at a half, so the
+  rounding direction of a half never arises.
+* The parts are ``E1 = (E * f + 128) >> 8`` for ``s1`` and ``E2 = E - E1`` for
+  ``s2`` (16 bits each), so ``E1 + E2 = E`` exactly.
+* A cell is a member of each of ``s1`` and ``s2`` whose part is not zero. A cell
+  of energy 0 is a member of ``s1`` only. A cell that is a member of both is
+  shared.
+
+The table ``F`` for ``D`` from 0 to 127:
+
+.. code-block:: text
+
+   D   0..15: 128 131 134 136 139 142 145 147 150 153 155 158 161 163 166 168
+   D  16..31: 171 173 176 178 180 183 185 187 189 191 193 195 197 199 201 203
+   D  32..47: 205 207 208 210 212 213 215 216 218 219 220 222 223 224 225 226
+   D  48..63: 228 229 230 231 232 233 233 234 235 236 237 238 238 239 240 240
+   D  64..79: 241 242 242 243 243 244 244 245 245 246 246 246 247 247 248 248
+   D  80..95: 248 249 249 249 249 250 250 250 250 251 251 251 251 252 252 252
+   D 96..111: 252 252 252 253 253 253 253 253 253 253 253 254 254 254 254 254
+   D 112..127: 254 254 254 254 254 254 254 255 255 255 255 255 255 255 255 255
+
+A difference of 128 or more, a factor of 256 between the attenuated weights,
+gives the whole cell to the heavier seed, which can be ``s2``. A cell
+equidistant from two seeds of equal ``G`` has ``D = 0`` and is split in halves,
+the odd unit going to ``s1``, the lower ID. For every shared cell
+``|E1 - E / (1 + 2^(-D/16))| <= E / 512 + 1``. Seeds dropped by a cap are not
+candidates, and cells left unstored by the Q cap are unclustered, as with the
+mode clear.
 
 Cluster sums
 ------------
 
-Each cluster sums over its cells, with ``x`` the row, ``y`` the phi bin and
-``l`` the layer, the quantities below. The widths never saturate.
+Each cluster sums over its member cells, with ``x`` the row, ``y`` the phi bin
+and ``l`` the layer, the quantities below. Every sum but the shared count never
+saturates. In split mode every energy sum of a cluster takes the cell's part for
+that cluster in place of ``E`` (``E``, the moments, the region sums, ``Et`` and
+``E*t``), while the cell count and the first and last layer count each member
+cell once. The shared count is the number of shared member cells, saturated at
+127, and is zero with ``SPLIT_MODE`` clear.
 
 .. list-table::
    :header-rows: 1
@@ -684,14 +750,21 @@ Each cluster sums over its cells, with ``x`` the row, ``y`` the phi bin and
      - 29
    * - ``E*t``, ``E`` times ToA over the timed cells
      - 39
+   * - shared cells
+     - 7 (saturates at 127)
 
 A cluster closes when a word whose floor ``f`` exceeds its seed row plus 3 is
 released, or when the release of its event ends. A cluster whose seed bin has no
 cell can have no cells at all; it is still a cluster.
 
 The unclustered energy of an event is the sum of ``E`` over its unclustered
-cells. The energy invariant holds bit for bit: the sum of all cluster energies
-plus the unclustered energy equals the weighted input total.
+cells. The energy invariant holds bit for bit in every mode: the sum of all
+cluster energies plus the unclustered energy equals the weighted input total.
+
+With ``SPLIT_MODE`` clear each cell joins at most one cluster. In split mode
+that invariant cannot hold, because a shared cell counts in two clusters.
+What holds instead is that a cell's energy goes to at most two clusters, in
+two parts whose sum is the cell's energy. ``SPLIT_MODE`` is clear after reset.
 
 Cluster properties
 ------------------
@@ -826,7 +899,7 @@ Header:
      - P
    * - 0
      - 49
-     - reserved, zero
+     - split mode of the event
    * - 0
      - 48
      - time mode of the event
@@ -935,7 +1008,7 @@ Cluster record (256 bits):
      - time valid, ``Et > 0``
    * - 0
      - 54:48
-     - reserved, zero
+     - shared cells, saturated at 127
    * - 0
      - 47:32
      - cell count (13 bits, zero-extended)
@@ -986,7 +1059,8 @@ Cluster record (256 bits):
      - cluster time ``T``, u10.6 (0 when time valid is clear)
 
 Time valid and ``T`` are zero in every record of an event with ``TIME_MODE``
-clear.
+clear, and the shared cells are zero in every record of an event with
+``SPLIT_MODE`` clear.
 
 Towers
 ------
@@ -1538,6 +1612,10 @@ write of 1 to ``STAT_CLEAR``.
      - ``TIME_MODE``
      - RW, banked
      - 0 lanes 12 to 15 carry the ToA of lanes 0 to 11 (reset 0)
+   * - ``0x0130``
+     - ``SPLIT_MODE``
+     - RW, banked
+     - 0 cells within reach of two seeds are shared (reset 0)
    * - ``0x0400 + 4l``
      - ``LAYER[l]``, l = 0..46
      - RW, banked
@@ -1551,6 +1629,11 @@ write of 1 to ``STAT_CLEAR``.
      - ``ROW[r]``, r = 0..63
      - RW, banked
      - 7:0 prescale (reset 128); 10:8 half-width, 0 to 6 (reset 1)
+   * - ``0x0700 + 4d``
+     - ``SPLIT_ATTEN[d]``, d = 0..18
+     - RW, banked
+     - 7:0 attenuation at squared distance ``d`` in sixteenths of a factor of
+       two (reset ``8d``)
    * - ``0x0800 + 0x20k + 4i``
      - ``LANE_STAT[k][i]``, k = 0..15
      - RO
@@ -1628,7 +1711,7 @@ top level.
        - yes
        - no
      * - clu
-       - 20:16
+       - 20:0 (R2 of ``LAYER`` in 20:16, ``SPLIT_ATTEN`` in 7:0)
        - yes
        - yes
      * - bdt
@@ -1651,13 +1734,23 @@ top level.
   ``unp_cell_toa`` holds each cell slot's ToA when the cell is timed and 0
   otherwise, so a cell is timed exactly when its ToA on the bus is not 0.
 * ``sed_*`` (sed to clu and acc): up to 32 kept seeds per cycle in raster
-  order with the first ID, their rows and phis; the rows finished; the seed
-  count and cap flags at the end of the event.
-* ``clu_*`` (clu to acc): the released word's 32 cells with cluster ID, a
-  clustered bit and the ToA of ``unp_cell_toa``, the word's floor, the release
-  end of an event, and the energy of cells not stored.
+  order with the first ID, their rows and phis and their weights ``G``
+  (``sed_seed_weight``, 9 bits per seed); the rows finished; the seed count and
+  cap flags at the end of the event.
+* ``clu_*`` (clu to acc): the released word's 32 cells with a clustered bit and
+  the ToA of ``unp_cell_toa``, the word's floor, the release end of an event,
+  and the energy of cells not stored. Each clustered cell has a primary part:
+  ``clu_cell_id`` with the part's energy in the cell's energy field. A shared
+  cell (``clu_cell_shared``) also has a secondary part, ``clu_cell_second_id``
+  and ``clu_cell_second_energy``. The primary part is ``s1``'s unless only
+  ``s2`` is a member, so every clustered cell has a primary part of which it is
+  a member, and the two parts of a shared cell are ``s1``'s and ``s2``'s, in
+  that order. An unclustered cell keeps its whole ``E`` in the energy field.
+  With ``SPLIT_MODE`` clear no cell is shared and the primary part is the
+  whole cell.
 * ``acc_*`` (acc to prp): four consecutive closed clusters per cycle with all
-  their sums, and the event end with the cluster count, totals and flags.
+  their sums (``ABD_CSUM_*`` of the shared header, the shared count included),
+  and the event end with the cluster count, totals and flags.
 * ``prp_*`` (prp to bdt): four clusters per cycle with their record fields.
 * ``bdt_*`` (bdt to out): the ``prp_*`` bus delayed by the fixed tree latency,
   with the score written into each record. bdt takes each event's epoch from the

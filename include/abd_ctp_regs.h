@@ -20,9 +20,11 @@
 #define ABD_OUT_THRESHOLD           0x0124u
 #define ABD_TREE_COUNT              0x0128u
 #define ABD_TIME_MODE               0x012Cu
+#define ABD_SPLIT_MODE              0x0130u
 #define ABD_LAYER(l)                (0x0400u + 4u * (l))
 #define ABD_TYPE_WEIGHT(t)          (0x0500u + 4u * (t))
 #define ABD_ROW(r)                  (0x0600u + 4u * (r))
+#define ABD_SPLIT_ATTEN(d)          (0x0700u + 4u * (d))
 #define ABD_LANE_STAT(k, i)         (0x0800u + 0x20u * (k) + 4u * (i))
 #define ABD_CHIP_STAT(i)            (0x0A00u + 4u * (i))
 #define ABD_TREE_NODE(t, n)         (0x2000u + 0x80u * (t) + 4u * (n))
@@ -32,6 +34,7 @@
 #define ABD_LAYERS                  47u
 #define ABD_TYPES                   4u
 #define ABD_ROWS                    64u
+#define ABD_SPLIT_ATTEN_ENTRIES     19u
 #define ABD_LANES                   16u
 #define ABD_TREES                   32u
 #define ABD_TREE_NODES              15u
@@ -78,6 +81,7 @@
 #define ABD_TREE_COUNT_SHIFT        0
 #define ABD_TREE_COUNT_MASK         0x0000003Fu
 #define ABD_TIME_MODE_ENABLE        (1u << 0)
+#define ABD_SPLIT_MODE_ENABLE       (1u << 0)
 
 /* Banked table fields */
 #define ABD_LAYER_GAIN_SHIFT        0
@@ -92,6 +96,8 @@
 #define ABD_ROW_PRESCALE_MASK       0x000000FFu
 #define ABD_ROW_HALF_WIDTH_SHIFT    8
 #define ABD_ROW_HALF_WIDTH_MASK     0x00000700u
+#define ABD_SPLIT_ATTEN_SHIFT       0
+#define ABD_SPLIT_ATTEN_MASK        0x000000FFu
 #define ABD_TREE_THRESHOLD_SHIFT    0
 #define ABD_TREE_THRESHOLD_MASK     0x0000FFFFu
 #define ABD_TREE_FEATURE_SHIFT      16
@@ -102,7 +108,7 @@
 /* Ranges checked on write; a value outside completes with PSLVERR */
 #define ABD_P_MIN                   6u
 #define ABD_P_MAX                   24u
-#define ABD_LATENCY_MIN             115u
+#define ABD_LATENCY_MIN             121u
 #define ABD_LATENCY_MAX             126u
 #define ABD_OUT_COUNT_MAX           128u
 #define ABD_ORBIT_LENGTH_MIN        1024u

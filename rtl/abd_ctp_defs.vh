@@ -14,7 +14,7 @@
 `define ABD_EVENT_COUNT_WIDTH 24            // L1A event counter
 `define ABD_LATENCY_WIDTH 7
 `define ABD_LATENCY_MAX 126
-`define ABD_LATENCY_MIN 115                 // L_MIN, smallest LATENCY accepted
+`define ABD_LATENCY_MIN 121                 // L_MIN, smallest LATENCY accepted
 `define ABD_FRAME_LEAD 4                   // frame start strobe to frame header at the port
 `define ABD_ORBIT_LENGTH_DEFAULT 3564
 `define ABD_ORBIT_LENGTH_MIN 1024
@@ -107,6 +107,18 @@
 `define ABD_TIME_K 14                       // T = E*t / Et in u10.6
 `define ABD_EVENT_E_WIDTH 32                // event energy totals in the frame header
 
+// SPLIT MODE: a cell within reach of two seeds is shared by weight
+`define ABD_SEED_WEIGHT_WIDTH 9             // G, sixteenths of log2 of the seed's S2
+`define ABD_LOG2_FRAC_BITS 6                // bits below the leading one that index LOG2_FRAC
+`define ABD_SPLIT_ATTEN_WIDTH 8             // sixteenths of a factor of two
+`define ABD_SPLIT_ATTEN_ENTRIES 19          // one per squared distance 0 to 18
+`define ABD_SPLIT_D_WIDTH 11                // signed weight difference D
+`define ABD_SPLIT_D_LIMIT 128               // |D| at or beyond gives the whole cell to one seed
+`define ABD_SPLIT_F_WIDTH 9                 // fraction f of s1, 0 to 256
+`define ABD_SPLIT_F_ONE 256
+`define ABD_SHARED_WIDTH 7                  // shared cells of a cluster, saturating
+`define ABD_SHARED_MAX 127
+
 // OUTPUT
 `define ABD_OUT_LANES 4
 `define ABD_OUT_WIDTH 256
@@ -164,15 +176,15 @@
 // Bits of the written word that each unit with tables takes
 `define ABD_CFG_WDATA_UNP 13:0              // layer gain and region, type weight, row prescale
 `define ABD_CFG_WDATA_HST 10:8              // row half width
-`define ABD_CFG_WDATA_CLU 20:16             // layer R2
+`define ABD_CFG_WDATA_CLU 20:0              // layer R2 in 20:16, split attenuation in 7:0
 `define ABD_CFG_WDATA_BDT 19:0              // tree node or leaf
 
 // Place of those bits on rdo's bus of written data copies
 `define ABD_CFG_WDATA_COPY_UNP 13:0
 `define ABD_CFG_WDATA_COPY_HST 16:14
-`define ABD_CFG_WDATA_COPY_CLU 21:17
-`define ABD_CFG_WDATA_COPY_BDT 41:22
-`define ABD_CFG_WDATA_COPY_WIDTH 42
+`define ABD_CFG_WDATA_COPY_CLU 37:17
+`define ABD_CFG_WDATA_COPY_BDT 57:38
+`define ABD_CFG_WDATA_COPY_WIDTH 58
 
 // SCALAR CONFIGURATION VECTOR, one per bank
 `define ABD_CS_P 4:0
@@ -188,7 +200,8 @@
 `define ABD_CS_OUT_THRESHOLD 127:99
 `define ABD_CS_TREE_COUNT 133:128
 `define ABD_CS_TIME_MODE 134
-`define ABD_CS_WIDTH 135
+`define ABD_CS_SPLIT_MODE 135
+`define ABD_CS_WIDTH 136
 
 // CELL RECORD on the unpacker and clustering buses
 `define ABD_CELL_ROW 5:0
@@ -220,7 +233,8 @@
 `define ABD_CSUM_LAST 374:369
 `define ABD_CSUM_ET 403:375
 `define ABD_CSUM_ETT 442:404
-`define ABD_CSUM_WIDTH 443
+`define ABD_CSUM_SHARED 449:443
+`define ABD_CSUM_WIDTH 450
 
 // OUTPUT CLUSTER RECORD, bit positions within the 256-bit record (lane k at 64k)
 `define ABD_REC_VALID 63
@@ -241,11 +255,13 @@
 `define ABD_REC_WIDTH_LAYER 223:208
 `define ABD_REC_TIME_VALID 55               // Et > 0
 `define ABD_REC_TIME 207:192                // cluster time T, u10.6
+`define ABD_REC_SHARED 54:48                // shared cells, saturated at 127
 
 // Frame header, bit positions within the 256-bit header (lane k at 64k)
 `define ABD_FH_MARKER 63:56
 `define ABD_FH_EPOCH 55
 `define ABD_FH_P 54:50
+`define ABD_FH_SPLIT_MODE 49                // the event's SPLIT_MODE
 `define ABD_FH_TIME_MODE 48                 // the event's TIME_MODE
 `define ABD_FH_BUNCH 47:36
 `define ABD_FH_SEQ 35:20
@@ -266,6 +282,7 @@
 `define ABD_ADDR_LAYER_BASE 14'h0100       // 0x0400
 `define ABD_ADDR_TYPE_BASE 14'h0140        // 0x0500
 `define ABD_ADDR_ROW_BASE 14'h0180         // 0x0600
+`define ABD_ADDR_SPLIT_ATTEN_BASE 14'h01C0 // 0x0700, one word per squared distance
 `define ABD_ADDR_LANE_STAT_BASE 14'h0200   // 0x0800, 8 words per lane
 `define ABD_ADDR_CHIP_STAT_BASE 14'h0280   // 0x0A00
 `define ABD_ADDR_TREE_BASE 14'h0800        // 0x2000, 32 words per tree
@@ -275,6 +292,8 @@
 `define ABD_LAYER_GAIN 11:0
 `define ABD_LAYER_REGION 13:12
 `define ABD_LAYER_R2 20:16
+// Split attenuation register field
+`define ABD_SPLIT_ATTEN_FIELD 7:0
 // Row register fields
 `define ABD_ROWREG_PRESCALE 7:0
 `define ABD_ROWREG_HALF_WIDTH 10:8
