@@ -3,6 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .config import ROWS, PHI_BINS
+from . import split
 
 HIST_MAX = (1 << 20) - 1
 SEEDS_MAX = 128
@@ -61,6 +62,7 @@ class ClusterSums:
     last: int = 0
     Et: int = 0         # energy of the timed cells
     Ett: int = 0        # E times ToA over the timed cells
+    shared: int = 0     # shared member cells, saturated at 127
 
 
 # HISTOGRAM AND SMOOTHING
@@ -168,6 +170,48 @@ def assign(cells_of_word, pair, seeds, cfg):
     return ids
 
 
+def nearest_two(cell, window, seeds, cfg):
+    """(distance, ID) of the two nearest candidates, nearest first, ties to the lower ID."""
+    candidates = []
+    for index in window:
+        seed_row, seed_phi = seeds[index]
+        drow = cell.row - seed_row
+        dphi = cell.phi - seed_phi
+        distance = drow * drow + dphi * dphi
+        if abs(drow) <= 3 and abs(dphi) <= 3 and distance <= cfg.r2[cell.layer]:
+            candidates.append((distance, index))
+    return sorted(candidates)[:2]
+
+
+def assign_parts(cells_of_word, pair, seeds, weights, cfg):
+    """Parts of every cell, each a list of (ID, energy) of its member clusters.
+
+    With split mode clear the list holds the nearest seed with the whole energy, or nothing. In
+    split mode a cell with two candidates has s1's part first when s1 is a member, and s2's part.
+    """
+    window = seed_window(seeds, pair)
+    assert len(window) <= SEED_WINDOW
+    result = []
+    for cell in cells_of_word:
+        assert pair <= cell.row <= pair + 1
+        nearest = nearest_two(cell, window, seeds, cfg)
+        if not nearest:
+            result.append([])
+        elif len(nearest) == 1 or not cfg.split_mode:
+            result.append([(nearest[0][1], cell.E)])
+        else:
+            (d1, s1), (d2, s2) = nearest
+            d = split.difference(weights[s1], d1, weights[s2], d2, cfg.split_atten)
+            e1, e2 = split.parts(cell.E, split.fraction(d))
+            if e2 == 0:
+                result.append([(s1, e1)])
+            elif e1 == 0:
+                result.append([(s2, e2)])
+            else:
+                result.append([(s1, e1), (s2, e2)])
+    return result
+
+
 def assign_eight(cells_of_word, pair, seeds, cfg):
     """The literal eight-candidate search, kept to check that it equals assign."""
     window = seed_window(seeds, pair)
@@ -188,31 +232,41 @@ def assign_eight(cells_of_word, pair, seeds, cfg):
 
 # ACCUMULATION
 def accumulate(cells, ids, n_seeds):
+    """Sums of every cluster of whole cells, one ID per cell and -1 for an unclustered cell."""
+    return accumulate_parts(cells, [[(index, cell.E)] if index >= 0 else [] for cell, index in
+                                    zip(cells, ids)], n_seeds)
+
+
+def accumulate_parts(cells, parts, n_seeds):
+    """Sums of every cluster from the parts of every cell (assign_parts)."""
     sums = [ClusterSums() for _ in range(n_seeds)]
-    for cell, index in zip(cells, ids):
-        if index < 0:
-            continue
-        total = sums[index]
-        energy = cell.E
-        total.E += energy
-        total.Ex += energy * cell.row
-        total.Ex2 += energy * cell.row * cell.row
-        total.Ey += energy * cell.phi
-        total.Ey2 += energy * cell.phi * cell.phi
-        total.El += energy * cell.layer
-        total.El2 += energy * cell.layer * cell.layer
-        if cell.region < 3:
-            total.Er[cell.region] += energy
-        if cell.timed:
-            total.Et += energy
-            total.Ett += energy * cell.toa
-        if total.count == 0:
-            total.first = total.last = cell.layer
-        else:
-            total.first = min(total.first, cell.layer)
-            total.last = max(total.last, cell.layer)
-        total.count += 1
+    for cell, cell_parts in zip(cells, parts):
+        for index, energy in cell_parts:
+            add_part(sums[index], cell, energy, len(cell_parts) == 2)
     return sums
+
+
+def add_part(total, cell, energy, shared):
+    total.E += energy
+    total.Ex += energy * cell.row
+    total.Ex2 += energy * cell.row * cell.row
+    total.Ey += energy * cell.phi
+    total.Ey2 += energy * cell.phi * cell.phi
+    total.El += energy * cell.layer
+    total.El2 += energy * cell.layer * cell.layer
+    if cell.region < 3:
+        total.Er[cell.region] += energy
+    if cell.timed:
+        total.Et += energy
+        total.Ett += energy * cell.toa
+    if total.count == 0:
+        total.first = total.last = cell.layer
+    else:
+        total.first = min(total.first, cell.layer)
+        total.last = max(total.last, cell.layer)
+    total.count += 1
+    if shared:
+        total.shared = min(total.shared + 1, split.SHARED_MAX)
 
 
 # RELEASE AND STORAGE CAP
@@ -283,7 +337,9 @@ class EventClusters:
     window_cap: bool
     q_cap: bool
     words: list
-    ids: list           # cluster ID per cell, in word order; -1 unclustered
+    ids: list           # primary cluster ID per cell, in word order; -1 unclustered
+    parts: list         # per cell, the (ID, energy) of each member cluster, primary first
+    weights: list       # G of every kept seed
     cells: list         # every accepted cell, in word order
     sums: list
     unclustered: int
@@ -295,19 +351,21 @@ def cluster_event(tc_cycles, cfg):
     cells = [cell for cycle in tc_cycles for cell in cycle.cells]
     smoothed = smooth(histogram(cells, cfg), cfg)
     seeds, seed_cap, window_cap = find_seeds(smoothed, cfg)
+    weights = [split.seed_weight(int(smoothed[row, phi])) for row, phi in seeds]
     words, q_cap = release(tc_cycles, cfg)
 
     ordered = []
-    ids = []
+    parts = []
     for word in words:
         ordered += word.cells
         if word.stored:
-            ids += assign(word.cells, word.pair, seeds, cfg)
+            parts += assign_parts(word.cells, word.pair, seeds, weights, cfg)
         else:
-            ids += [-1] * len(word.cells)
+            parts += [[] for _ in word.cells]
 
-    sums = accumulate(ordered, ids, len(seeds))
-    unclustered = sum(cell.E for cell, index in zip(ordered, ids) if index < 0)
+    ids = [cell_parts[0][0] if cell_parts else -1 for cell_parts in parts]
+    sums = accumulate_parts(ordered, parts, len(seeds))
+    unclustered = sum(cell.E for cell, cell_parts in zip(ordered, parts) if not cell_parts)
     total = sum(cell.E for cell in ordered)
-    return EventClusters(seeds, seed_cap, window_cap, q_cap, words, ids, ordered, sums,
-                         unclustered, total)
+    return EventClusters(seeds, seed_cap, window_cap, q_cap, words, ids, parts, weights, ordered,
+                         sums, unclustered, total)

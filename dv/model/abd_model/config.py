@@ -82,6 +82,8 @@ class Config:
         self.out_threshold = 0
         self.tree_count = 0
         self.time_mode = 0
+        self.split_mode = 0
+        self.split_atten = [8 * d for d in range(19)]
         self.gain = [256] * LAYERS
         self.region = [default_region(layer) for layer in range(LAYERS)]
         self.r2 = [8] * LAYERS
