@@ -7,7 +7,8 @@ case as found, its severity, the fix now in the design or the specification, and
 the test or run that covers it. A covering test named here exists in the
 repository; where it does not exist yet the row says so. Rows 22 to 25 come
 from a review of the time mode against the requirements and the plan, by
-reading, before its RTL was written.
+reading, before its RTL was written, and rows 26 to 31 from the same kind of
+review of the split mode.
 
 .. list-table::
    :header-rows: 1
@@ -250,3 +251,75 @@ reading, before its RTL was written.
      - ``make synth UNIT=acc`` (320 macros) and ``make pnr UNIT=acc`` (32
        macros at its layout size, routed and met at both corners), see
        ``syn/README.rst``
+   * - 26
+     - The first split rule divided the two seed weights by restoring division
+       on 13-bit remainders after a 22 x 8 weight multiply, a 31-bit sum and a
+       normalizing shift. At one subtract per stage that is 12 stages, which with
+       acc's add takes L_MIN from 115 to 128, past the limit of 126.
+     - high
+     - The weights are compared in the log domain. sed gives each seed ``G`` in
+       sixteenths of log2 of its smoothed value, the attenuation table is in the
+       same unit, a 128-entry constant table gives the fraction from the
+       difference, and each part is one 16 x 9 multiply. clu adds 4 stages with
+       the two-nearest search and acc 2, so L_MIN is 121.
+     - The stage table of the split path in ``doc/architecture.rst``;
+       ``make test-latency`` with split mode and time mode in all four
+       combinations; ``make synth UNIT=sed``, ``clu`` and ``acc`` (not yet run
+       on the split RTL, see ``doc/known_issues.rst``)
+   * - 27
+     - With the first rule, seeds of ``A1 = 1,006,908`` at squared distance 1
+       and ``A2 = 1,896,177`` at 2 and a cell of ``E = 65,200`` gave
+       ``f = 98`` against 99.03 exact and ``E1`` 273.5 below the exact share,
+       past the bound of 255.7, because flooring the fraction and truncating the
+       weights erred the same way.
+     - high
+     - ``f`` is rounded from a table of the exact function of the difference,
+       so ``|E1 - E / (1 + 2^(-D/16))| <= E / 512 + 1``, and the log of the seed
+       value is bounded on its own (``|G / 16 - log2(A)| <= 0.06``).
+     - ``test-clu-split`` (every ``D`` from -607 to 607 and at least 20,000
+       shared cells against double precision), ``test-sed-weight`` (every
+       ``A`` from 0 to 2^22 - 1), ``test-model`` (the rule itself over every
+       ``A`` and 20,000 shared cells of model events)
+   * - 28
+     - A merged entry of 32 cells' ``E*y^2`` is 37 bits, so adding the primary
+       and the secondary entry of one bank is a 38-bit add, past the one 32-bit
+       add a stage may hold.
+     - medium
+     - The per-bank add is split over two stages with a held carry, like the
+       bank's own sums, and counted in the latency.
+     - ``test-acc`` (both merged sets on every bank, sums against the model);
+       ``make synth UNIT=acc`` and ``make pnr UNIT=acc`` (not yet run on the
+       split RTL)
+   * - 29
+     - The plan claimed release 1.0 unchanged in every setting while L_MIN
+       grows: ``LATENCY = 118`` is legal on release 1.0 and refused once the
+       split stages are in the pipeline, whatever the split mode.
+     - medium
+     - The specification and the README state that L_MIN grows from 115 to 121
+       in every mode; with split mode clear the records are unchanged.
+     - ``make test-latency`` (L_MIN in the four mode combinations), ``test-rdo``
+       (a write of 120 refused, 121 taken), the latency changes of
+       ``test-top-mode_change``
+   * - 30
+     - In split mode a shared cell counts in two clusters, so a check of the
+       requirement that each cell joins at most one cluster fails on the first
+       shared cell.
+     - medium
+     - A decision, not a weakening: the invariant holds and is checked with
+       split mode clear, the reset state. In split mode the checker asserts
+       that a cell's energy goes to at most two clusters in two parts whose sum
+       is the cell's energy. The specification and the README say so.
+     - ``abd_ctp_split_checker`` and ``abd_clu_checker`` in every whole-chip
+       and clu test; ``test-top-split_showers`` and the split occupancy cases
+       (shared cells compared with the model)
+   * - 31
+     - With the first rule and a table cut to zero beyond some distance, a cell
+       whose two nearest seeds both weighed 0 went whole to s1, against the
+       sentence that such seeds take no part.
+     - low
+     - The log-domain table has no zero weight, and the rule alone decides: a
+       difference of 128 or more gives the whole cell to the heavier seed, s1
+       or s2.
+     - ``test-clu-split`` and ``test-clu`` (``D`` at -128, -127, 0, 127 and
+       128, whole cells to s2)
+
