@@ -32,6 +32,9 @@ rtl/sed/abd_sed.v
 rtl/clu/abd_clu_control.v
 rtl/clu/abd_clu_seeds.v
 rtl/clu/abd_clu_assign.v
+rtl/clu/abd_clu_split_table.v
+rtl/clu/abd_clu_split_cell.v
+rtl/clu/abd_clu_split.v
 rtl/clu/abd_clu.v
 rtl/acc/abd_acc_segment_node.v
 rtl/acc/abd_acc_segment_total.v

@@ -36,6 +36,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu*.v" -match "*'energy_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu*.v" -match "*'seed_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s1_cell'*"
 
+// The low bits of the split products are the fraction that the rounding shift drops
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu_split_cell.v" -match "*'product_*'*"
+
 // clu releases on the close of raw rows; rows finished, the final count and the cap flags are for acc
 // and for the bound checker, which holds sed to its timing
 lint_off -rule UNUSEDSIGNAL -file "*rtl/clu/abd_clu.v" -match "*'s_sed_rows_done'*"
