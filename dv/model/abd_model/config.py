@@ -19,9 +19,11 @@ ADDR_SEED_THRESHOLD = 0x0120
 ADDR_OUT_THRESHOLD = 0x0124
 ADDR_TREE_COUNT = 0x0128
 ADDR_TIME_MODE = 0x012C
+ADDR_SPLIT_MODE = 0x0130
 ADDR_LAYER = 0x0400
 ADDR_TYPE_WEIGHT = 0x0500
 ADDR_ROW = 0x0600
+ADDR_SPLIT_ATTEN = 0x0700
 ADDR_LANE_STAT = 0x0800
 ADDR_CHIP_STAT = 0x0A00
 ADDR_TREE = 0x2000
@@ -35,6 +37,7 @@ TREES = 32
 TREE_NODES = 15
 TREE_LEAVES = 16
 LANES = 16
+SPLIT_ATTEN_ENTRIES = 19
 
 P_MIN = 6
 P_MAX = 24
@@ -66,7 +69,7 @@ class Config:
     """One bank of configuration registers and tables."""
 
     # L_MIN, the design constant below which a LATENCY write is refused
-    latency_min = 115
+    latency_min = 121
 
     def __init__(self):
         self.p = 6
@@ -83,7 +86,7 @@ class Config:
         self.tree_count = 0
         self.time_mode = 0
         self.split_mode = 0
-        self.split_atten = [8 * d for d in range(19)]
+        self.split_atten = [8 * d for d in range(SPLIT_ATTEN_ENTRIES)]
         self.gain = [256] * LAYERS
         self.region = [default_region(layer) for layer in range(LAYERS)]
         self.r2 = [8] * LAYERS
@@ -104,7 +107,7 @@ class Config:
     # REGISTER DECODE
     def _locate(self, addr):
         addr &= 0xFFFC
-        if ADDR_TM_PERIOD <= addr <= ADDR_TIME_MODE:
+        if ADDR_TM_PERIOD <= addr <= ADDR_SPLIT_MODE:
             return ("scalar", addr)
         if ADDR_LAYER <= addr < ADDR_LAYER + 4 * LAYERS:
             return ("layer", (addr - ADDR_LAYER) >> 2)
@@ -112,6 +115,8 @@ class Config:
             return ("type", (addr - ADDR_TYPE_WEIGHT) >> 2)
         if ADDR_ROW <= addr < ADDR_ROW + 4 * ROWS:
             return ("row", (addr - ADDR_ROW) >> 2)
+        if ADDR_SPLIT_ATTEN <= addr < ADDR_SPLIT_ATTEN + 4 * SPLIT_ATTEN_ENTRIES:
+            return ("atten", (addr - ADDR_SPLIT_ATTEN) >> 2)
         if ADDR_TREE <= addr < ADDR_TREE + 0x80 * TREES:
             tree = (addr - ADDR_TREE) >> 7
             index = ((addr - ADDR_TREE) & 0x7F) >> 2
@@ -143,6 +148,7 @@ class Config:
                 ADDR_OUT_THRESHOLD: self.out_threshold,
                 ADDR_TREE_COUNT: self.tree_count,
                 ADDR_TIME_MODE: self.time_mode,
+                ADDR_SPLIT_MODE: self.split_mode,
             }[index]
         if kind == "layer":
             return self.gain[index] | (self.region[index] << 12) | (self.r2[index] << 16)
@@ -150,6 +156,8 @@ class Config:
             return self.type_weight[index]
         if kind == "row":
             return self.prescale[index] | (self.half_width[index] << 8)
+        if kind == "atten":
+            return self.split_atten[index]
         if kind == "node":
             tree, node = index
             return self.tree_threshold[tree][node] | (self.tree_feature[tree][node] << 16)
@@ -188,6 +196,10 @@ class Config:
                 return False
             self.prescale[index] = data & 0xFF
             self.half_width[index] = half_width
+            return True
+
+        if kind == "atten":
+            self.split_atten[index] = data & 0xFF
             return True
 
         if kind == "node":
@@ -251,6 +263,8 @@ class Config:
             self.tree_count = value
         elif addr == ADDR_TIME_MODE:
             self.time_mode = data & 1
+        elif addr == ADDR_SPLIT_MODE:
+            self.split_mode = data & 1
         else:
             return False
         return True
@@ -258,10 +272,11 @@ class Config:
     # REGISTER IMAGE
     def addresses(self):
         """Every banked register address in map order."""
-        result = list(range(ADDR_TM_PERIOD, ADDR_TIME_MODE + 4, 4))
+        result = list(range(ADDR_TM_PERIOD, ADDR_SPLIT_MODE + 4, 4))
         result += [ADDR_LAYER + 4 * layer for layer in range(LAYERS)]
         result += [ADDR_TYPE_WEIGHT + 4 * kind for kind in range(4)]
         result += [ADDR_ROW + 4 * row for row in range(ROWS)]
+        result += [ADDR_SPLIT_ATTEN + 4 * d for d in range(SPLIT_ATTEN_ENTRIES)]
         for tree in range(TREES):
             base = ADDR_TREE + 0x80 * tree
             result += [base + 4 * node for node in range(TREE_NODES)]
@@ -294,6 +309,12 @@ class Config:
         return cfg
 
     def check(self):
+        tables = {"gain": LAYERS, "region": LAYERS, "r2": LAYERS, "type_weight": 4,
+                  "prescale": ROWS, "half_width": ROWS, "split_atten": SPLIT_ATTEN_ENTRIES}
+        for name, length in tables.items():
+            if len(getattr(self, name)) != length:
+                raise RegisterError("%s holds %d entries, not %d"
+                                    % (name, len(getattr(self, name)), length))
         probe = Config()
         for addr, value in self.image().items():
             if not probe.write(addr, value) or probe.read(addr) != value:

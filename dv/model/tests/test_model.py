@@ -429,12 +429,12 @@ def vote_pending_at_failed_word0():
 def chip_mode_change():
     model = chip.run(stimulus.build(run.load_case("mode_change")).stimulus)
     frames_on_schedule(model)
-    # P 12 -> 6 and L 126 -> 115 with no tail gap in the old orbit of 1032:
-    # 9 * (0 + g + 6) + 115 >= 9 * 12 + 126 gives g = 8 (Transition gap)
-    assert [gap for _, _, gap, _ in model.orbits] == [0, 8, 0]
+    # P 12 -> 6 and L 126 -> 121 with no tail gap in the old orbit of 1032:
+    # 9 * (0 + g + 6) + 121 >= 9 * 12 + 126 gives g = 7 (Transition gap)
+    assert [gap for _, _, gap, _ in model.orbits] == [0, 7, 0]
     assert not [r for r in model.apb_results if not r[3]]
     orbit1 = [e for e in model.events if e.orbit == 1]
-    assert orbit1[0].bunch == 8 and orbit1[0].p == 6 and orbit1[-1].bunch + 6 <= 1032
+    assert orbit1[0].bunch == 7 and orbit1[0].p == 6 and orbit1[-1].bunch + 6 <= 1032
 
 
 @check
@@ -730,6 +730,55 @@ def timed_by_word(result, group):
         cells = [c for c in cycle.cells if frontend.time_group(c.slot // 2) == group]
         table[cycle.k] = (len(cells), sum(c.timed for c in cells))
     return table
+
+
+@check
+def split_registers():
+    cfg = Config()
+    assert Config.latency_min == 121
+    assert not cfg.write(config.ADDR_LATENCY, 120) and cfg.write(config.ADDR_LATENCY, 121)
+
+    # SPLIT_MODE, a banked scalar with bit 0 only
+    assert cfg.split_mode == 0 and cfg.read(config.ADDR_SPLIT_MODE) == 0
+    assert cfg.is_banked(config.ADDR_SPLIT_MODE)
+    assert cfg.write(config.ADDR_SPLIT_MODE, 0xFFFFFFFF) and cfg.read(config.ADDR_SPLIT_MODE) == 1
+    assert cfg.write(config.ADDR_SPLIT_MODE, 2) and cfg.split_mode == 0
+
+    # SPLIT_ATTEN[d], a banked table of 19 entries of 8 bits, reset 8d
+    for d in range(19):
+        addr = config.ADDR_SPLIT_ATTEN + 4 * d
+        assert cfg.is_banked(addr) and cfg.read(addr) == 8 * d
+        assert cfg.write(addr, 0xFFFFFF00 | (255 - d)) and cfg.read(addr) == 255 - d
+        assert cfg.split_atten[d] == 255 - d
+    assert cfg.write(config.ADDR_SPLIT_ATTEN + 2, 7) and cfg.split_atten[0] == 7
+
+    # Unmapped neighbours complete with PSLVERR
+    for addr in (0x0134, 0x0138, 0x03FC, config.ADDR_SPLIT_ATTEN + 4 * 19, 0x07FC):
+        assert not cfg.is_banked(addr) and not cfg.write(addr, 1), hex(addr)
+    assert cfg.is_banked(ADDR_ROW + 4 * 63)
+
+    # Register image, writes from reset and case-file keys
+    addresses = Config().addresses()
+    assert addresses == sorted(addresses)
+    assert config.ADDR_SPLIT_MODE in addresses
+    assert [a for a in addresses if 0x0700 <= a < 0x0800] == [0x0700 + 4 * d for d in range(19)]
+    atten = [3 * d + 1 for d in range(19)]
+    built = Config.from_dict({"split_mode": 1, "split_atten": atten})
+    assert built.split_mode == 1 and built.split_atten == atten
+    writes = built.writes_from()
+    assert writes == [(config.ADDR_SPLIT_MODE, 1)] + [(0x0700 + 4 * d, atten[d]) for d in range(19)]
+    copy = Config()
+    for addr, data in writes:
+        assert copy.write(addr, data)
+    assert copy == built
+    assert Config.from_dict({"split_atten": {"18": 0}}).split_atten[18] == 0
+    for bad in ({"split_mode": 2}, {"split_atten": [0] * 18}, {"split_atten": [256] + [0] * 18},
+                {"split_atten": [-1] + [0] * 18}, {"latency": 120}):
+        try:
+            Config.from_dict(bad)
+        except config.RegisterError:
+            continue
+        raise AssertionError("accepted %s" % bad)
 
 
 @check
