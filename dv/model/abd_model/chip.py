@@ -467,7 +467,8 @@ class Chip:
             flags=flags, orbit=event.orbit, clusters=len(clusters.seeds),
             eligible=selection.eligible, sent=len(selection.sent), total=clusters.total,
             unclustered=clusters.unclustered, not_sent=selection.not_sent,
-            usable=result.usable0, error_lanes=result.error_lanes, time_mode=cfg.time_mode)
+            usable=result.usable0, error_lanes=result.error_lanes, time_mode=cfg.time_mode,
+            split_mode=cfg.split_mode)
         words = output.frame_words(header, selection, clusters.sums, cfg)
 
         event.result = result

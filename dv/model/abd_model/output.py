@@ -1,6 +1,6 @@
 from dataclasses import dataclass
 
-from . import props
+from . import props, split
 
 OUT_MARKER = 0xC5
 SLOTS_MAX = 128
@@ -75,7 +75,9 @@ def cluster_record(cluster_id, sums, cfg):
     score = tree_score(features(fields, sums), cfg) & 0xFFFF
     time_valid = int(bool(cfg.time_mode) and sums.Et > 0)
     time = props.cluster_time(sums.Et, sums.Ett) if time_valid else 0
-    lane0 = (1 << 63) | (cluster_id << 56) | (time_valid << 55) | (sums.count << 32) | sums.E
+    shared = min(sums.shared, split.SHARED_MAX) if cfg.split_mode else 0
+    lane0 = (1 << 63) | (cluster_id << 56) | (time_valid << 55) | (shared << 48) \
+        | (sums.count << 32) | sums.E
     lane1 = (fields["mean_row"] << 48) | (fields["mean_phi"] << 32) \
         | (fields["mean_layer"] << 16) | score
     lane2 = (fields["frac0"] << 48) | (fields["frac1"] << 32) | (fields["frac2"] << 16) \
@@ -103,11 +105,13 @@ class FrameHeader:
     usable: int
     error_lanes: int
     time_mode: int = 0
+    split_mode: int = 0
 
 
 def header_word(h):
-    lane0 = (OUT_MARKER << 56) | (h.epoch << 55) | (h.p << 50) | ((h.bunch & 0xFFF) << 36) \
-        | (h.time_mode << 48) | ((h.seq & 0xFFFF) << 20) | (h.n << 12) | h.flags
+    lane0 = (OUT_MARKER << 56) | (h.epoch << 55) | (h.p << 50) | (h.split_mode << 49) \
+        | (h.time_mode << 48) | ((h.bunch & 0xFFF) << 36) | ((h.seq & 0xFFFF) << 20) \
+        | (h.n << 12) | h.flags
     lane1 = ((h.orbit & MASK32) << 32) | (h.clusters << 24) | (h.eligible << 16) | (h.sent << 8)
     lane2 = ((h.total & MASK32) << 32) | (h.unclustered & MASK32)
     lane3 = ((h.not_sent & MASK32) << 32) | (h.usable << 16) | h.error_lanes
@@ -122,14 +126,14 @@ def parse_header(value):
         orbit=lane1 >> 32, clusters=(lane1 >> 24) & 0xFF, eligible=(lane1 >> 16) & 0xFF,
         sent=(lane1 >> 8) & 0xFF, total=lane2 >> 32, unclustered=lane2 & MASK32,
         not_sent=lane3 >> 32, usable=(lane3 >> 16) & 0xFFFF, error_lanes=lane3 & 0xFFFF,
-        time_mode=(lane0 >> 48) & 1)
+        time_mode=(lane0 >> 48) & 1, split_mode=(lane0 >> 49) & 1)
 
 
 def parse_record(value):
     lane0, lane1, lane2, lane3 = word_to_lanes(value)
     return {
         "valid": lane0 >> 63, "id": (lane0 >> 56) & 0x7F, "time_valid": (lane0 >> 55) & 1,
-        "count": (lane0 >> 32) & 0xFFFF,
+        "shared": (lane0 >> 48) & 0x7F, "count": (lane0 >> 32) & 0xFFFF,
         "E": lane0 & MASK32, "mean_row": lane1 >> 48, "mean_phi": (lane1 >> 32) & 0xFFFF,
         "mean_layer": (lane1 >> 16) & 0xFFFF, "score": lane1 & 0xFFFF,
         "frac0": lane2 >> 48, "frac1": (lane2 >> 32) & 0xFFFF, "frac2": (lane2 >> 16) & 0xFFFF,

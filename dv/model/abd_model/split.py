@@ -22,7 +22,7 @@ F_TABLE = [_round(256 / (1 + 2 ** (-d / 16))) for d in range(D_LIMIT)]
 
 
 def seed_weight(a):
-    """G of a seed with smoothed value a: 16 * msb(a) + LOG2_FRAC[six bits below the leading one]."""
+    """G of a seed with smoothed value a: 16 * msb(a) + LOG2_FRAC[the six bits below it]."""
     if a <= 1:
         return 0
     n = a.bit_length() - 1

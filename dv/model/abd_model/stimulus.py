@@ -127,6 +127,57 @@ def equidistant(rng, cfg, **_):
     return Content(cells)
 
 
+OVERLAP_SEPARATIONS = ([2, 2], [0, 3], [3, 0], [1, 3], [3, 2], [2, 3])
+
+
+def _overlap_shower(cells, row, phi, peak, rng, cfg, jitter=True, layers=3, size=2, falloff=3):
+    for drow in range(-size, size + 1):
+        for dphi in range(-size, size + 1):
+            energy = peak >> (falloff * (abs(drow) + abs(dphi)))
+            if energy == 0 or not (0 <= row + drow < cfg.rows and 0 <= phi + dphi < cfg.phi_bins):
+                continue
+            for layer in rng.sample(range(47), layers):
+                if jitter:
+                    energy_drawn = max(1, energy - rng.randrange(energy // 4 + 1))
+                else:
+                    energy_drawn = energy
+                cells.append(make_cell(row + drow, phi + dphi, layer, energy_drawn))
+
+
+def overlap(rng, cfg, separation=None, ratio=0.5, peak=800, falloff=3, equidistant=False, **_):
+    """Pairs of overlapping showers, so that the cells between two seeds lie within reach of both
+    at the default R2 of 8 and are shared in split mode.
+
+    Each pair has its peaks separation = [rows, phi bins] apart (rows 0 to 3), the second peak
+    ratio times the first, and the energy falling by a factor 2^falloff per step from each peak
+    over a 5 x 5 patch of three layers. separation is one pair or a list of them, each placed
+    in its own band of 9 rows while the geometry has room. With equidistant, one more pair of
+    equal showers 4 phi bins apart, without the energy jitter so that their seeds have equal
+    smoothed values, gets a cell of raw energy 101 in the bin midway between the peaks.
+    """
+    if separation is None:
+        separation = OVERLAP_SEPARATIONS
+    elif separation and isinstance(separation[0], int):
+        separation = [separation]
+    pairs = [(list(pair), ratio, True) for pair in separation]
+    if equidistant:
+        pairs.append(([0, 4], 1, False))
+    cells = []
+    for band, (pair, pair_ratio, jitter) in enumerate(pairs):
+        drow, dphi = pair
+        row = 9 * band + 3
+        if row + drow + 2 >= cfg.rows:
+            break
+        phi = rng.randrange(3 + max(0, -dphi), max(4 + max(0, -dphi),
+                                                   cfg.phi_bins - 3 - max(0, dphi)))
+        second = max(1, int(round(peak * pair_ratio)))
+        _overlap_shower(cells, row, phi, peak, rng, cfg, jitter, falloff=falloff)
+        _overlap_shower(cells, row + drow, phi + dphi, second, rng, cfg, jitter, falloff=falloff)
+        if not jitter:
+            cells.append(make_cell(row + drow // 2, phi + dphi // 2, 0, 101))
+    return Content(cells)
+
+
 def tower_section(rng, cfg, count=100, fifth=True, per_row=1, partials=4, **_):
     """Tower partials, one to partials per tower, and a fifth on one tower."""
     lanes = [lane for lane in range(LANES) if cfg.lane_mask >> lane & 1]
@@ -165,6 +216,7 @@ GENERATORS = {
     "window_overflow": window_overflow,
     "seed_rows": seed_rows,
     "equidistant": equidistant,
+    "overlap": overlap,
     "towers": tower_section,
     "mixed": mixed,
     "listed": listed,

@@ -1,4 +1,5 @@
 import json
+import math
 import os
 import random
 import sys
@@ -6,10 +7,12 @@ import tempfile
 import traceback
 import zlib
 
+import numpy as np
+
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 
 from abd_model import (chip, cluster, config, frontend, output, packet, props,  # noqa: E402
-                       readout, readout_check, run, stimulus)
+                       readout, readout_check, run, split, stimulus)
 from abd_model.config import Config, ADDR_LAYER, ADDR_ROW, ADDR_TM_PERIOD  # noqa: E402
 
 CHECKS = []
@@ -1056,6 +1059,338 @@ def fold_stops_after_vote_loss():
     assert result.lanes[7].lost_at == 14
     assert result.lanes[14].time_check == 0 and result.error_lanes == 1 << 7
     assert all(t == n for n, t in timed_by_word(result, 2).values())
+
+
+# SPLIT MODE
+# Tables as the specification prints them (Seeds, Cluster assignment)
+SPEC_LOG2_FRAC = [
+    0, 0, 1, 1, 1, 2, 2, 2, 3, 3, 3, 4, 4, 4, 5, 5,
+    5, 5, 6, 6, 6, 7, 7, 7, 7, 8, 8, 8, 8, 9, 9, 9,
+    9, 10, 10, 10, 10, 11, 11, 11, 11, 11, 12, 12, 12, 12, 13, 13,
+    13, 13, 13, 14, 14, 14, 14, 14, 15, 15, 15, 15, 15, 15, 16, 16]
+SPEC_F = [
+    128, 131, 134, 136, 139, 142, 145, 147, 150, 153, 155, 158, 161, 163, 166, 168,
+    171, 173, 176, 178, 180, 183, 185, 187, 189, 191, 193, 195, 197, 199, 201, 203,
+    205, 207, 208, 210, 212, 213, 215, 216, 218, 219, 220, 222, 223, 224, 225, 226,
+    228, 229, 230, 231, 232, 233, 233, 234, 235, 236, 237, 238, 238, 239, 240, 240,
+    241, 242, 242, 243, 243, 244, 244, 245, 245, 246, 246, 246, 247, 247, 248, 248,
+    248, 249, 249, 249, 249, 250, 250, 250, 250, 251, 251, 251, 251, 252, 252, 252,
+    252, 252, 252, 253, 253, 253, 253, 253, 253, 253, 253, 254, 254, 254, 254, 254,
+    254, 254, 254, 254, 254, 254, 254, 255, 255, 255, 255, 255, 255, 255, 255, 255]
+SPLIT_CFG = {"split_mode": 1, "p": 6, "out_count": 53}
+
+
+def spec_weights(values):
+    """G of the specification for an array of smoothed values, computed in NumPy."""
+    values = np.asarray(values, dtype=np.int64)
+    n = np.zeros_like(values)
+    for bit in range(1, 23):
+        n = np.where(values >> bit != 0, bit, n)
+    m = ((values << 6) >> n) & 63
+    weights = 16 * n + np.asarray(SPEC_LOG2_FRAC, dtype=np.int64)[m]
+    return np.where(values <= 1, 0, weights)
+
+
+def spec_fraction(d):
+    if d >= 128:
+        return 256
+    if d <= -128:
+        return 0
+    return SPEC_F[d] if d >= 0 else 256 - SPEC_F[-d]
+
+
+@check
+def split_seed_weight():
+    assert split.LOG2_FRAC == SPEC_LOG2_FRAC
+    for m in range(64):
+        # m = 46 gives 12.5018, the nearest to a half
+        exact = 16 * math.log2(1 + m / 64)
+        assert abs(exact % 1 - 0.5) > 0.001 and SPEC_LOG2_FRAC[m] == math.floor(exact + 0.5)
+    assert split.seed_weight(0) == split.seed_weight(1) == 0
+
+    # Every A from 2 to 2^22 - 1, the model's scalar G against the formula in NumPy
+    values = np.arange(2, 1 << 22, dtype=np.int64)
+    weights = spec_weights(values)
+    assert weights.max() == 352 and weights.min() == 16
+    model = np.fromiter((split.seed_weight(a) for a in range(2, 1 << 22)), dtype=np.int64,
+                        count=len(values))
+    assert np.array_equal(model, weights), int(values[np.argmax(model != weights)])
+    error = np.abs(weights / 16 - np.log2(values))
+    worst = int(np.argmax(error))
+    print("     G: worst |G/16 - log2 A| = %.5f at A = %d (bound 0.06)"
+          % (error[worst], values[worst]))
+    assert error[worst] <= 0.06
+
+
+@check
+def split_fraction_table():
+    assert split.F_TABLE == SPEC_F
+    for d in range(128):
+        exact = 256 / (1 + 2 ** (-d / 16))
+        assert abs(exact % 1 - 0.5) > 0.005 and SPEC_F[d] == math.floor(exact + 0.5)
+    for d in range(-700, 701):
+        assert split.fraction(d) == spec_fraction(d), d
+        if -128 < d < 128:
+            assert split.fraction(d) + split.fraction(-d) == 256
+    assert [split.fraction(d) for d in (-128, -127, -1, 0, 1, 127, 128)] == \
+        [0, 1, 125, 128, 131, 255, 256]
+
+    # E1 + E2 = E, and the accuracy bound over every 16-bit E and every D of the table
+    for e in list(range(0, 300)) + [65535, 65200, 65199, 32767, 1000, 1001]:
+        for f in range(257):
+            e1, e2 = split.parts(e, f)
+            assert e1 + e2 == e and 0 <= e1 <= e and e1 == (e * f + 128) // 256
+    energies = np.arange(1, 1 << 16, dtype=np.int64)
+    worst = (0.0, 0, 0)
+    for d in range(-127, 128):
+        e1 = (energies * spec_fraction(d) + 128) >> 8
+        ratio = np.abs(e1 - energies / (1 + 2.0 ** (-d / 16))) / (energies / 512 + 1)
+        index = int(np.argmax(ratio))
+        if ratio[index] > worst[0]:
+            worst = (float(ratio[index]), int(energies[index]), d)
+    print("     E1 over every E < 2^16 and |D| < 128: worst error / (E/512 + 1) = %.4f at E = %d,"
+          " D = %d" % worst)
+    assert worst[0] <= 1
+
+
+def spec_parts(cell, seeds, weights, cfg, atten):
+    """The parts of a cell by the rule of the specification, from its candidates."""
+    candidates = []
+    for index, (row, phi) in enumerate(seeds):
+        drow, dphi = cell.row - row, cell.phi - phi
+        distance = drow * drow + dphi * dphi
+        if abs(drow) <= 3 and abs(dphi) <= 3 and distance <= cfg.r2[cell.layer]:
+            candidates.append((distance, index))
+    candidates.sort()
+    if not candidates:
+        return [], None
+    if len(candidates) == 1 or not cfg.split_mode:
+        return [(candidates[0][1], cell.E)], None
+    (d1, s1), (d2, s2) = candidates[:2]
+    d = (weights[s1] - atten[d1]) - (weights[s2] - atten[d2])
+    e1 = (cell.E * spec_fraction(d) + 128) >> 8
+    e2 = cell.E - e1
+    members = [(s1, e1)] if e1 or cell.E == 0 else []
+    members += [(s2, e2)] if e2 else []
+    return members, d
+
+
+def split_events(rng, count):
+    """Split-mode events of overlapping showers with varied ratios, gains and tables."""
+    for trial in range(count):
+        values = dict(SPLIT_CFG)
+        if trial % 3 == 1:
+            values["gain"] = [rng.choice((256, 1024, 4095)) for _ in range(47)]
+            values["type_weight"] = [rng.choice((64, 128, 255)) for _ in range(4)]
+        if trial % 4 == 2:
+            values["split_atten"] = [rng.randrange(256) for _ in range(19)]
+        elif trial % 4 == 3:
+            values["split_atten"] = [0] * 19
+        cfg = Config.from_dict(values)
+        spec = {"kind": "overlap", "seed": 1000 + trial, "ratio": rng.choice((1, 0.7, 0.5, 0.3)),
+                "falloff": rng.choice((2, 3)), "peak": rng.choice((800, 1023)),
+                "equidistant": trial % 5 == 0}
+        if trial % 2:
+            spec["separation"] = [[rng.randrange(4), rng.randrange(-3, 4)] for _ in range(6)]
+        cells = stimulus.make_event(spec, cfg).cells
+        yield cfg, through_model(cells, cfg)
+
+
+@check
+def split_parts_against_rule():
+    rng = random.Random(77)
+    shared = []
+    events = 0
+    while len(shared) < 20000:
+        for cfg, (_, result, clusters) in split_events(rng, 40):
+            events += 1
+            assert result.flags & frontend.FLAGS_LANE_FAULTS == 0
+            smoothed = cluster.smooth(cluster.histogram(clusters.cells, cfg), cfg)
+            weights = spec_weights([int(smoothed[row, phi]) for row, phi in clusters.seeds])
+            assert clusters.weights == [int(w) for w in weights]
+            stored = [word.stored for word in clusters.words for _ in word.cells]
+            for cell, parts, kept in zip(clusters.cells, clusters.parts, stored):
+                expected, d = spec_parts(cell, clusters.seeds, clusters.weights, cfg,
+                                         cfg.split_atten)
+                if not kept:
+                    expected = []
+                assert parts == expected, (cell, parts, expected)
+                assert len(parts) <= 2 and sum(e for _, e in parts) == (cell.E if parts else 0)
+                if len(parts) == 2:
+                    assert parts[0][0] != parts[1][0]
+                    shared.append((cell.E, d, parts[0][1]))
+            split_event_invariants(clusters)
+    energies = np.array([e for e, _, _ in shared], dtype=np.float64)
+    d = np.array([d for _, d, _ in shared], dtype=np.float64)
+    e1 = np.array([e1 for _, _, e1 in shared], dtype=np.float64)
+    ratio = np.abs(e1 - energies / (1 + 2.0 ** (-d / 16))) / (energies / 512 + 1)
+    worst = int(np.argmax(ratio))
+    print("     %d shared cells from %d events (E %d to %d, D %d to %d): worst error / (E/512 + 1)"
+          " = %.4f at E = %d, D = %d" % (len(shared), events, energies.min(), energies.max(),
+                                         d.min(), d.max(), ratio[worst], energies[worst],
+                                         d[worst]))
+    assert ratio[worst] <= 1
+
+
+def split_event_invariants(clusters):
+    """Energy invariant, members and shared counts of one split-mode event."""
+    assert sum(s.E for s in clusters.sums) + clusters.unclustered == clusters.total
+    assert clusters.total == sum(cell.E for cell in clusters.cells)
+    assert sum(s.count for s in clusters.sums) == sum(len(p) for p in clusters.parts)
+    shared = [0] * len(clusters.seeds)
+    for parts in clusters.parts:
+        if len(parts) == 2:
+            for index, _ in parts:
+                shared[index] += 1
+    assert [s.shared for s in clusters.sums] == [min(n, 127) for n in shared]
+    assert clusters.ids == [p[0][0] if p else -1 for p in clusters.parts]
+    assert clusters.unclustered == sum(c.E for c, p in zip(clusters.cells, clusters.parts) if not p)
+
+
+@check
+def split_clear_is_one_cluster_per_cell():
+    rng = random.Random(78)
+    kinds = ("overlap", "showers", "sparse", "full", "equidistant", "seed_rows", "mixed")
+    for trial in range(60):
+        values = {"p": rng.choice((6, 12)), "seed_threshold": rng.choice((16, 64))}
+        if trial % 2:
+            values["split_atten"] = [rng.randrange(256) for _ in range(19)]
+        cfg = Config.from_dict(values)
+        spec = {"kind": kinds[trial % len(kinds)], "seed": 2000 + trial}
+        cells = stimulus.make_event(spec, cfg).cells
+        _, result, clusters = through_model(cells, cfg)
+        event_invariants(cells, cfg, result, clusters)
+        ids = []
+        for word in clusters.words:
+            if word.stored:
+                ids += cluster.assign(word.cells, word.pair, clusters.seeds, cfg)
+            else:
+                ids += [-1] * len(word.cells)
+        assert clusters.ids == ids
+        assert clusters.parts == [[(i, c.E)] if i >= 0 else [] for c, i in zip(clusters.cells, ids)]
+        assert clusters.sums == cluster.accumulate(clusters.cells, ids, len(clusters.seeds))
+        assert all(s.shared == 0 for s in clusters.sums)
+        # One-cluster invariant: cell counts add up to the clustered cells
+        assert sum(s.count for s in clusters.sums) == sum(1 for i in ids if i >= 0)
+
+        # The same event in split mode keeps its seeds, weights and unclustered cells
+        split_cfg = cfg.copy()
+        split_cfg.split_mode = 1
+        _, _, shared = through_model(stimulus.make_event(spec, split_cfg).cells, split_cfg)
+        assert shared.seeds == clusters.seeds and shared.weights == clusters.weights
+        assert shared.unclustered == clusters.unclustered and shared.total == clusters.total
+        assert [bool(p) for p in shared.parts] == [i >= 0 for i in ids]
+        assert [p[0][0] for p in shared.parts if len(p) == 2] == \
+            [i for i, p in zip(ids, shared.parts) if len(p) == 2]
+        split_event_invariants(shared)
+
+
+@check
+def split_equidistant_halves():
+    cfg = Config.from_dict(SPLIT_CFG)
+    for seed in range(4):
+        cells = stimulus.make_event({"kind": "overlap", "seed": seed, "separation": [],
+                                     "equidistant": True}, cfg).cells
+        _, _, clusters = through_model(cells, cfg)
+        (row, phi), (row2, phi2) = clusters.seeds
+        assert row == row2 and phi2 == phi + 4
+        assert clusters.weights[0] == clusters.weights[1]
+        middle = [(c, p) for c, p in zip(clusters.cells, clusters.parts)
+                  if (c.row, c.phi, c.layer, c.e) == (row, phi + 2, 0, 101)]
+        assert len(middle) == 1 and middle[0][1] == [(0, 51), (1, 50)]
+
+    # D at and around the table's ends: the whole cell to one seed, s2 included
+    seeds = [(10, 10), (10, 13)]
+    cell = frontend.calibrate(stimulus.make_cell(10, 11, 0, 1000), cfg)
+    for d, expected in ((128, [(0, 1000)]), (127, [(0, 996), (1, 4)]), (0, [(0, 500), (1, 500)]),
+                        (-127, [(0, 4), (1, 996)]), (-128, [(1, 1000)])):
+        # d1 = 1 and d2 = 4 at the reset table differ by 24 in attenuation
+        weights = [200, 200 - d + 24]
+        parts = cluster.assign_parts([cell], 10, seeds, weights, cfg)[0]
+        assert parts == expected, (d, parts)
+    zero = frontend.calibrate(stimulus.make_cell(10, 11, 0, 0), cfg)
+    assert cluster.assign_parts([zero], 10, seeds, [200, 200], cfg)[0] == [(0, 0)]
+    assert cluster.assign_parts([zero], 10, seeds, [0, 352], cfg)[0] == [(0, 0)]
+
+
+@check
+def split_header_and_record_fields():
+    header = output.FrameHeader(1, 24, 4095, 0xFFFF, 128, 0x3FF, 7, 128, 128, 128, 10, 2, 3,
+                                0xFFFF, 0xFFFF, time_mode=1, split_mode=0)
+    for split_mode in (0, 1):
+        for time_mode in (0, 1):
+            header.split_mode, header.time_mode = split_mode, time_mode
+            value = output.header_word(header)
+            assert output.parse_header(value) == header
+            assert (value >> 49) & 1 == split_mode and (value >> 48) & 1 == time_mode
+    header.split_mode = 0
+    clear = output.header_word(header)
+    header.split_mode = 1
+    assert output.header_word(header) ^ clear == 1 << 49
+
+    cells = [frontend.calibrate(stimulus.make_cell(5, 7, 3, 900), Config())]
+    cfg = Config.from_dict({"split_mode": 1})
+    for count in (0, 1, 100, 127, 128, 300):
+        sums = cluster.accumulate(cells, [0], 1)[0]
+        plain = output.cluster_record(5, sums, cfg)
+        sums.shared = count
+        value = output.cluster_record(5, sums, cfg)
+        record = output.parse_record(value)
+        assert record["shared"] == min(count, 127) and record["count"] == 1
+        assert value ^ plain == min(count, 127) << 48
+        assert output.cluster_record(5, sums, Config()) == plain
+
+    # Saturation of the count in the sums
+    total = cluster.ClusterSums()
+    for _ in range(130):
+        cluster.add_part(total, cells[0], 1, True)
+    assert total.shared == 127 and total.count == 130
+
+
+@check
+def split_mode_in_frames_and_readout():
+    case = {"config": {"orbit_length": 1024, "out_count": 53, "l1a_latency": 30},
+            "crossings": 1150,
+            "changes": [{"crossing": 500, "config": {"split_mode": 1}}],
+            "events": [{"kind": "overlap", "seed": 3, "ratio": 1}, {"kind": "mixed", "seed": 4}],
+            "repeat": True}
+    scenario = stimulus.build(case)
+    model = chip.run(scenario.stimulus)
+    frames_on_schedule(model)
+    modes = {(e.orbit, e.header.split_mode, e.cfg.split_mode) for e in model.events
+             if e.header is not None}
+    assert modes == {(0, 0, 0), (1, 1, 1)}, modes
+    shared_records = 0
+    for event in model.events:
+        if event.header is None:
+            continue
+        assert output.parse_header(event.words[0]).split_mode == event.cfg.split_mode
+        for slot, value in enumerate(event.words[1:]):
+            if not value:
+                continue
+            record = output.parse_record(value)
+            sums = event.clusters.sums[record["id"]]
+            assert record["shared"] == (sums.shared if event.cfg.split_mode else 0)
+            shared_records += record["shared"] > 0
+        if not event.cfg.split_mode:
+            assert all(len(p) <= 1 for p in event.clusters.parts)
+    assert shared_records > 50
+
+    # Full readout records carry the frame words unchanged
+    lock = scenario.lock_cycle
+    slots = {lock + 9 * crossing: (0, 1) for crossing in range(1024 + 30, 1024 + 120)}
+    result, _ = readout.simulate(model, scenario.stimulus.cycles, slots)
+    by_seq = {event.seq: event for event in model.events}
+    full = 0
+    for record in result.records:
+        if record.full:
+            event = by_seq[record.event.seq]
+            sent = len(event.selection.sent)
+            lanes = [lane for value in event.words[:1 + sent]
+                     for lane in output.word_to_lanes(value)]
+            assert record.words[2:2 + len(lanes)] == lanes
+            full += event.cfg.split_mode
+    assert full >= 5
 
 
 def main():
