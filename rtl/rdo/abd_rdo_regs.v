@@ -48,7 +48,7 @@ module abd_rdo_regs (
   localparam [6:0] LATENCY_MIN = `ABD_LATENCY_MIN;
 
   // Word addresses of the blocks that are not listed in the shared definitions
-  localparam [ADDR_WIDTH-1:0] SCALARS = 12;
+  localparam [ADDR_WIDTH-1:0] SCALARS = 13;
   localparam [ADDR_WIDTH-1:0] LANE_STAT_WORDS = 14'h0080;
   localparam [ADDR_WIDTH-1:0] CHIP_STAT_WORDS = 14'h0080;
   localparam [ADDR_WIDTH-1:0] TREE_WORDS = 14'h0400;
@@ -68,6 +68,7 @@ module abd_rdo_regs (
   localparam [3:0] SCALAR_OUT_THRESHOLD = 4'd9;
   localparam [3:0] SCALAR_TREE_COUNT = 4'd10;
   localparam [3:0] SCALAR_TIME_MODE = 4'd11;
+  localparam [3:0] SCALAR_SPLIT_MODE = 4'd12;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_DECODE = 3'd1;  // local access, or configuration port request
@@ -240,6 +241,7 @@ module abd_rdo_regs (
       SCALAR_OUT_THRESHOLD: local_rdata[28:0] = shadow[`ABD_CS_OUT_THRESHOLD];
       SCALAR_TREE_COUNT: local_rdata[5:0] = shadow[`ABD_CS_TREE_COUNT];
       SCALAR_TIME_MODE: local_rdata[0] = shadow[`ABD_CS_TIME_MODE];
+      SCALAR_SPLIT_MODE: local_rdata[0] = shadow[`ABD_CS_SPLIT_MODE];
       default: local_rdata = {DATA_WIDTH{1'b0}};
     endcase
     if (!is_scalar) local_rdata = {DATA_WIDTH{1'b0}};
@@ -266,6 +268,7 @@ module abd_rdo_regs (
       SCALAR_OUT_THRESHOLD: shadow_written[`ABD_CS_OUT_THRESHOLD] = wdata[28:0];
       SCALAR_TREE_COUNT: shadow_written[`ABD_CS_TREE_COUNT] = wdata[5:0];
       SCALAR_TIME_MODE: shadow_written[`ABD_CS_TIME_MODE] = wdata[0];
+      SCALAR_SPLIT_MODE: shadow_written[`ABD_CS_SPLIT_MODE] = wdata[0];
       default: shadow_written = shadow;
     endcase
 
@@ -490,6 +493,7 @@ module abd_rdo_regs (
   assign scalars_reset[`ABD_CS_OUT_THRESHOLD] = 29'd0;
   assign scalars_reset[`ABD_CS_TREE_COUNT] = 6'd0;
   assign scalars_reset[`ABD_CS_TIME_MODE] = 1'b0;
+  assign scalars_reset[`ABD_CS_SPLIT_MODE] = 1'b0;
 
   always @(posedge clk) begin
     if (rst) begin

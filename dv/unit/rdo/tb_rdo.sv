@@ -2,10 +2,13 @@
 
 module tb_rdo;
 
-  localparam int REGISTERS = 127;  // 12 scalars, 47 layers, 4 type weights, 64 rows
-  localparam int FIRST_TABLE = 12;
-  localparam int FIRST_TYPE = 59;
-  localparam int FIRST_ROW = 63;
+  localparam int REGISTERS = 147;  // 13 scalars, 47 layers, 4 type weights, 64 rows, 19 attenuations
+  localparam int FIRST_TABLE = 13;
+  localparam int FIRST_TYPE = 60;
+  localparam int FIRST_ROW = 64;
+  localparam int FIRST_ATTEN = 128;
+  localparam int SCALAR_TIME_MODE = 11;
+  localparam int SCALAR_SPLIT_MODE = 12;
   localparam int ACCESS_LIMIT = 400;  // pclk cycles before an access counts as hung
   localparam int CLK_HALF = 1389;  // 360 MHz
   localparam int PCLK_HALF = 4999;  // about 100 MHz, drifting against clk
@@ -84,6 +87,14 @@ module tb_rdo;
     cfg_wdata[`ABD_CFG_WDATA_UNP] = unit_cfg_wdata[`ABD_CFG_WDATA_COPY_UNP];
   end
 
+  // SPLIT_ATTEN lives in clu alone, so its entries are taken from clu's copy only
+  logic [31:0] clu_wdata;
+
+  always_comb begin
+    clu_wdata = '0;
+    clu_wdata[`ABD_CFG_WDATA_CLU] = unit_cfg_wdata[`ABD_CFG_WDATA_COPY_CLU];
+  end
+
   abd_rdo u_dut (
       .pclk          (pclk),
       .presetn       (presetn),
@@ -149,10 +160,11 @@ module tb_rdo;
   // REGISTER DESCRIPTION
   function automatic int register_index(input logic [13:0] word);
     int address = int'(word);
-    if (address >= 'h040 && address < 'h04C) return address - 'h040;
+    if (address >= 'h040 && address < 'h04D) return address - 'h040;
     if (address >= 'h100 && address < 'h12F) return FIRST_TABLE + address - 'h100;
     if (address >= 'h140 && address < 'h144) return FIRST_TYPE + address - 'h140;
     if (address >= 'h180 && address < 'h1C0) return FIRST_ROW + address - 'h180;
+    if (address >= 'h1C0 && address < 'h1D3) return FIRST_ATTEN + address - 'h1C0;
     return -1;
   endfunction
 
@@ -160,23 +172,25 @@ module tb_rdo;
     if (index < FIRST_TABLE) return 14'h040 + 14'(index);
     if (index < FIRST_TYPE) return 14'h100 + 14'(index - FIRST_TABLE);
     if (index < FIRST_ROW) return 14'h140 + 14'(index - FIRST_TYPE);
-    return 14'h180 + 14'(index - FIRST_ROW);
+    if (index < FIRST_ATTEN) return 14'h180 + 14'(index - FIRST_ROW);
+    return 14'h1C0 + 14'(index - FIRST_ATTEN);
   endfunction
 
   function automatic logic [31:0] register_mask(input int index);
     logic [31:0] scalar_masks[FIRST_TABLE] = '{
         32'h1F, 32'h7F, 32'hFF, 32'hFFFF, 32'hFFF, 32'h3FF, 32'hF, 32'hFF7F, 32'h3FFFFF,
-        32'h1FFFFFFF, 32'h3F, 32'h1
+        32'h1FFFFFFF, 32'h3F, 32'h1, 32'h1
     };
     if (index < FIRST_TABLE) return scalar_masks[index];
     if (index < FIRST_TYPE) return 32'h1F3FFF;
     if (index < FIRST_ROW) return 32'hFF;
-    return 32'h7FF;
+    if (index < FIRST_ATTEN) return 32'h7FF;
+    return 32'hFF;
   endfunction
 
   function automatic logic [31:0] register_reset(input int index);
     logic [31:0] scalar_resets[FIRST_TABLE] = '{
-        6, 126, 16, 32'hFFFF, 3564, 500, 2, 64 | 192 << 8, 64, 0, 0, 0
+        6, 126, 16, 32'hFFFF, 3564, 500, 2, 64 | 192 << 8, 64, 0, 0, 0, 0
     };
     int layer;
     if (index < FIRST_TABLE) return scalar_resets[index];
@@ -185,7 +199,8 @@ module tb_rdo;
       return 32'd256 | (layer <= 12 ? 0 : layer <= 25 ? 1 : 2) << 12 | 8 << 16;
     end
     if (index < FIRST_ROW) return 32'd64;
-    return 32'd128 | 1 << 8;
+    if (index < FIRST_ATTEN) return 32'd128 | 1 << 8;
+    return 32'(8 * (index - FIRST_ATTEN));
   endfunction
 
   function automatic bit register_in_range(input int index, input logic [31:0] data);
@@ -199,7 +214,7 @@ module tb_rdo;
       10: return data[5:0] <= 32;
       default: begin
         if (index >= FIRST_TABLE && index < FIRST_TYPE) return data[20:16] <= 18;
-        if (index >= FIRST_ROW) return data[10:8] <= 6;
+        if (index >= FIRST_ROW && index < FIRST_ATTEN) return data[10:8] <= 6;
         return 1'b1;
       end
     endcase
@@ -254,7 +269,8 @@ module tb_rdo;
             if (!register_in_range(cfg_index, cfg_wdata))
               fail($sformatf("out-of-range write %0h to %0h forwarded", cfg_wdata, cfg_addr));
             if (cfg_bank !== !active_epoch) fail("write forwarded to the active bank");
-            unit_table[cfg_bank][cfg_index] <= cfg_wdata & register_mask(cfg_index);
+            unit_table[cfg_bank][cfg_index] <=
+                (cfg_index >= FIRST_ATTEN ? clu_wdata : cfg_wdata) & register_mask(cfg_index);
           end else begin
             cfg_rdata <= unit_table[cfg_bank][cfg_index];
           end
@@ -495,7 +511,8 @@ module tb_rdo;
         active[`ABD_CS_ROWS] !== expected_value[active_epoch][7][6:0] ||
         active[`ABD_CS_PHI_BINS] !== expected_value[active_epoch][7][15:8] ||
         active[`ABD_CS_OUT_THRESHOLD] !== expected_value[active_epoch][9][28:0] ||
-        active[`ABD_CS_TIME_MODE] !== expected_value[active_epoch][11][0])
+        active[`ABD_CS_TIME_MODE] !== expected_value[active_epoch][SCALAR_TIME_MODE][0] ||
+        active[`ABD_CS_SPLIT_MODE] !== expected_value[active_epoch][SCALAR_SPLIT_MODE][0])
       fail($sformatf("active scalars at the port differ %s", when));
   endtask
 
@@ -515,7 +532,7 @@ module tb_rdo;
         10: value[5:0] = 6'($urandom_range(32));
         default: begin
           if (index >= FIRST_TABLE && index < FIRST_TYPE) value[20:16] = 5'($urandom_range(18));
-          if (index >= FIRST_ROW) value[10:8] = 3'($urandom_range(6));
+          if (index >= FIRST_ROW && index < FIRST_ATTEN) value[10:8] = 3'($urandom_range(6));
         end
       endcase
     end
@@ -557,8 +574,39 @@ module tb_rdo;
   endtask
 
   // SEQUENCES
+  // SPLIT_MODE, every SPLIT_ATTEN entry and the unmapped words after the table
+  task automatic split_registers();
+    access(0, 14'h04C, 0);
+    access(1, 14'h04C, 1);
+    access(0, 14'h04C, 0);
+    access(1, 14'h04C, 32'hFFFF_FFFE);
+    access(0, 14'h04C, 0);
+    access(1, 14'h04C, 32'hFFFF_FFFF);
+    access(0, 14'h04C, 0);
+    for (int entry = 0; entry < `ABD_SPLIT_ATTEN_ENTRIES; entry++) begin
+      access(0, 14'h1C0 + 14'(entry), 0);
+      access(1, 14'h1C0 + 14'(entry), 32'hFF);
+      access(0, 14'h1C0 + 14'(entry), 0);
+      access(1, 14'h1C0 + 14'(entry), 32'h0);
+      access(0, 14'h1C0 + 14'(entry), 0);
+      access(1, 14'h1C0 + 14'(entry), {24'($urandom()), 8'(entry * 13 + 7)});
+      access(0, 14'h1C0 + 14'(entry), 0);
+    end
+    for (int word = 'h1D3; word < 'h200; word++) begin
+      access(0, 14'(word), 0);
+      access(1, 14'(word), 32'h1);
+    end
+  endtask
+
+  // New values in SPLIT_MODE and every SPLIT_ATTEN entry, so that a commit moves all of them
+  task automatic split_sweep();
+    access(1, 14'h04C, 32'(!expected_value[!active_epoch][SCALAR_SPLIT_MODE][0]));
+    for (int entry = 0; entry < `ABD_SPLIT_ATTEN_ENTRIES; entry++)
+      access(1, 14'h1C0 + 14'(entry), $urandom());
+  endtask
+
   task automatic register_classes();
-    logic [13:0] unmapped[] = '{14'h006, 14'h03F, 14'h04B, 14'h0FF, 14'h12F, 14'h144, 14'h1C0,
+    logic [13:0] unmapped[] = '{14'h006, 14'h03F, 14'h04D, 14'h0FF, 14'h12F, 14'h144, 14'h1D3,
                                  14'h207, 14'h290, 14'h800, 14'h80F, 14'h830, 14'hC00, 14'h3FFF};
     logic [13:0] statistics[] = '{14'h004, 14'h005, 14'h200, 14'h205, 14'h27E, 14'h280, 14'h288,
                                    14'h289, 14'h28C, 14'h28F};
@@ -609,6 +657,7 @@ module tb_rdo;
     access(1, 14'h185, 32'hFFFF_F6FF);
     access(1, 14'h810, 12 << 16);
     access(1, 14'h810, 11 << 16);
+    split_registers();
     random_writes(150);
     check_all_registers("after writes");
 
@@ -627,11 +676,14 @@ module tb_rdo;
     int requests;
     locked = with_lock;
     random_writes(40);
+    split_sweep();
     requests = commit_requests;
     access(1, 14'h2, 1);
     if (with_lock) begin
       check_status({2'b00, 1'b1, active_epoch, 2'b01}, "while pending");
       access(1, 14'h040, 12);
+      access(1, 14'h04C, 32'(!expected_value[!active_epoch][SCALAR_SPLIT_MODE][0]));
+      access(1, 14'h1C0 + 14'($urandom_range(18)), $urandom());
       access(1, 14'h2, 1);
       access(1, 14'h3, 1);
       access(0, 14'h105, 0);
@@ -640,6 +692,8 @@ module tb_rdo;
       check_status({2'b00, 1'b1, active_epoch, 2'b10}, "while busy");
       access(1, 14'h186, 3);
       access(0, 14'h186, 0);
+      access(1, 14'h1D2, 32'h55);
+      access(0, 14'h1D2, 0);
     end
     wait_commit_done();
     if (commit_requests != requests + 1) fail("commit not requested exactly once");
