@@ -193,6 +193,42 @@ module abd_prp_checker #(
     for (int stage = 1; stage < LATENCY; stage++) timed_reg[stage] <= timed_reg[stage-1];
   end
 
+  // SHARED CELLS
+  // The shared count of each record is the one of its sums LATENCY cycles earlier
+  logic [LANES*`ABD_SHARED_WIDTH-1:0] shared_in;
+  logic [LANES*`ABD_SHARED_WIDTH-1:0] shared_reg[LATENCY];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_shared
+    logic [`ABD_CSUM_WIDTH-1:0] csum;
+    logic [`ABD_OUT_WIDTH-1:0]  record;
+
+    assign csum = s_acc_csum[lane*`ABD_CSUM_WIDTH+:`ABD_CSUM_WIDTH];
+    assign record = m_prp_record[lane*`ABD_OUT_WIDTH+:`ABD_OUT_WIDTH];
+    assign shared_in[lane*`ABD_SHARED_WIDTH+:`ABD_SHARED_WIDTH] = csum[`ABD_CSUM_SHARED];
+
+    // Only the shared fields are read here
+    wire unused_fields = &{1'b0, csum, record};
+
+    shared_is_sums_shared :
+    assert property (@(posedge clk) disable iff (rst)
+      m_prp_valid && m_prp_lane_valid[lane] && clean_reg[LATENCY-1] |->
+        record[`ABD_REC_SHARED] ==
+          shared_reg[LATENCY-1][lane*`ABD_SHARED_WIDTH+:`ABD_SHARED_WIDTH]);
+
+    cover_shared :
+    cover property (@(posedge clk) disable iff (rst)
+      m_prp_valid && m_prp_lane_valid[lane] && record[`ABD_REC_SHARED] != '0);
+
+    cover_shared_saturated :
+    cover property (@(posedge clk) disable iff (rst)
+      m_prp_valid && m_prp_lane_valid[lane] && record[`ABD_REC_SHARED] == `ABD_SHARED_MAX);
+  end
+
+  always_ff @(posedge clk) begin
+    shared_reg[0] <= shared_in;
+    for (int stage = 1; stage < LATENCY; stage++) shared_reg[stage] <= shared_reg[stage-1];
+  end
+
   // COVER POINTS
   cover_end_beside_group :
   cover property (@(posedge clk) disable iff (rst) s_acc_valid && s_acc_event_end);

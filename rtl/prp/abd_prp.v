@@ -131,6 +131,7 @@ module abd_prp #(
       wire [`ABD_CELL_COUNT_WIDTH-1:0] cell_count;
       wire [`ABD_LAYER_WIDTH-1:0] first_layer;
       wire [`ABD_LAYER_WIDTH-1:0] last_layer;
+      wire [`ABD_SHARED_WIDTH-1:0] shared;
       wire [15:0] cluster_time;
       wire time_valid;
 
@@ -153,6 +154,7 @@ module abd_prp #(
           .cell_count(cell_count),
           .first_layer(first_layer),
           .last_layer(last_layer),
+          .shared(shared),
           .cluster_time_reg(cluster_time),
           .time_valid_reg(time_valid)
       );
@@ -163,7 +165,7 @@ module abd_prp #(
       assign record[`ABD_REC_VALID] = lane_valid_pipe_reg[OUT_STAGE][lane];
       assign record[`ABD_REC_ID] = lane_id_reg[lane];
       assign record[`ABD_REC_TIME_VALID] = time_valid;
-      assign record[54:48] = 7'd0;
+      assign record[`ABD_REC_SHARED] = shared;
       assign record[`ABD_REC_COUNT] = {3'd0, cell_count};
       assign record[`ABD_REC_ENERGY] = {3'd0, energy};
       assign record[`ABD_REC_MEAN_ROW] = mean_row;

@@ -20,6 +20,7 @@ module abd_prp_lane #(
     output wire [`ABD_CELL_COUNT_WIDTH-1:0] cell_count,
     output wire [     `ABD_LAYER_WIDTH-1:0] first_layer,
     output wire [     `ABD_LAYER_WIDTH-1:0] last_layer,
+    output wire [    `ABD_SHARED_WIDTH-1:0] shared,
     output reg  [                     15:0] cluster_time_reg,
     output reg                              time_valid_reg
 );
@@ -28,21 +29,26 @@ module abd_prp_lane #(
   localparam OUT_STAGE = 12;
 
   // SUMS PASSED THROUGH
-  localparam SIDE_WIDTH = `ABD_SUM_E_WIDTH + `ABD_CELL_COUNT_WIDTH + 2 * `ABD_LAYER_WIDTH;
+  localparam SIDE_WIDTH = `ABD_SUM_E_WIDTH + `ABD_CELL_COUNT_WIDTH + 2 * `ABD_LAYER_WIDTH +
+      `ABD_SHARED_WIDTH;
 
   reg [SIDE_WIDTH-1:0] side_pipe_reg[1:OUT_STAGE];
   integer stage;
 
   always @(posedge clk) begin
     side_pipe_reg[1] <= {
-      csum[`ABD_CSUM_E], csum[`ABD_CSUM_COUNT], csum[`ABD_CSUM_FIRST], csum[`ABD_CSUM_LAST]
+      csum[`ABD_CSUM_E],
+      csum[`ABD_CSUM_COUNT],
+      csum[`ABD_CSUM_FIRST],
+      csum[`ABD_CSUM_LAST],
+      csum[`ABD_CSUM_SHARED]
     };
     for (stage = 2; stage <= OUT_STAGE; stage = stage + 1) begin
       side_pipe_reg[stage] <= side_pipe_reg[stage-1];
     end
   end
 
-  assign {energy, cell_count, first_layer, last_layer} = side_pipe_reg[OUT_STAGE];
+  assign {energy, cell_count, first_layer, last_layer, shared} = side_pipe_reg[OUT_STAGE];
 
   // RECIPROCAL
   wire [ 4:0] exponent;

@@ -12,11 +12,14 @@ CSUM_FIELDS = (  # name, low bit, width
     ("e", 0, 29), ("ex", 29, 35), ("ex2", 64, 41), ("ey", 105, 37), ("ey2", 142, 45),
     ("el", 187, 35), ("el2", 222, 41), ("er0", 263, 29), ("er1", 292, 29), ("er2", 321, 29),
     ("count", 350, 13), ("first", 363, 6), ("last", 369, 6), ("et", 375, 29), ("ett", 404, 39),
+    ("shared", 443, 7),
 )
-CSUM_WIDTH = 443
+CSUM_WIDTH = 450
 RECORD_WIDTH = 256
 TOA_MAX = 1023
 TIME_CLUSTERS = 20000
+SHARED_MAX = 127
+SHARED_CLUSTERS = 2000
 
 
 # CLUSTER TIME
@@ -154,12 +157,37 @@ def time_limit_sums(rng, total):
         yield sums
 
 
+def shared_sums(rng, total):
+    """Clusters of the split mode: shared counts from 0 to the saturated 127, with and without
+    timed cells, and the counts of the edges on clusters of one cell and of the most cells."""
+    for cells in prp_accuracy.random_clusters(rng, total):
+        count = cells.shape[0]
+        kind = rng.random()
+        if kind < 0.5:
+            shared = int(rng.integers(0, min(count, SHARED_MAX) + 1))
+        elif kind < 0.9:
+            shared = int(rng.choice([0, 1, 2, 63, 64, 126, SHARED_MAX]))
+        else:
+            shared = min(count, SHARED_MAX)
+        sums = timed_sums(cells, toa_of(rng, count) if rng.random() < 0.3 else np.zeros(count, dtype=np.int64))
+        sums["shared"] = shared
+        yield sums
+    for count in (1, 2, prp_accuracy.CELLS_MAX):
+        cells = prp_accuracy.cluster(rng, count, "max", "window")
+        for shared in (0, 1, min(count, SHARED_MAX)):
+            sums = timed_sums(cells, np.zeros(count, dtype=np.int64))
+            sums["shared"] = shared
+            yield sums
+
+
 def record(sums, cluster_id):
     props = prp_accuracy.properties(sums)
     time = props["time"]
     assert time == cluster_time(sums["et"], sums["ett"]), ("model T differs", sums["et"], sums["ett"])
+    shared = sums.get("shared", 0)
     lanes = [
-        (1 << 63) | (cluster_id << 56) | (props["time_valid"] << 55) | (sums["count"] << 32) | sums["e"],
+        (1 << 63) | (cluster_id << 56) | (props["time_valid"] << 55) | (shared << 48) | (sums["count"] << 32)
+        | sums["e"],
         (props["mean_row"] << 48) | (props["mean_phi"] << 32) | (props["mean_layer"] << 16),
         (props["frac"][0] << 48) | (props["frac"][1] << 32) | (props["frac"][2] << 16)
         | (sums["first"] << 6) | sums["last"],
@@ -170,6 +198,7 @@ def record(sums, cluster_id):
 
 def csum_word(sums):
     fields = dict(sums)
+    fields.setdefault("shared", 0)
     fields["er0"], fields["er1"], fields["er2"] = sums["er"]
     return pack(fields, CSUM_FIELDS)
 
@@ -301,6 +330,15 @@ def main():
         + list(time_limit_sums(time_rng, 400))
     timed, seq, timed_count = timed_events(time_rng, seq, iter(time_sums), len(time_sums))
     cycles += [Cycle() for _ in range(20)] + timed
+
+    # Shared counts of the split mode after the timed clusters, which keep them at 0 as with
+    # SPLIT_MODE clear
+    shared_rng = np.random.default_rng(2047 + seed)
+    split_sums = list(shared_sums(shared_rng, SHARED_CLUSTERS))
+    split, seq, split_count = timed_events(shared_rng, seq, iter(split_sums), len(split_sums))
+    cycles += [Cycle() for _ in range(20)] + split
+    with_shared = sum(1 for sums in split_sums if sums["shared"] > 0)
+    saturated = sum(1 for sums in split_sums if sums["shared"] == SHARED_MAX)
     time_valid = sum(1 for sums in time_sums if sums["et"] > 0)
     stimulus = [cycle.stimulus() for cycle in cycles]
     expected = [line for cycle in cycles for line in cycle.expected()]
@@ -311,6 +349,7 @@ def main():
     print("%d cycles, %d expected transfers, %d back-to-back ends, %d ends beside a group, "
           "edge clusters left %d" % (len(stimulus), len(expected), back_to_back, shared, len(edges)))
     print("%d timed clusters, %d with time valid" % (timed_count, time_valid))
+    print("%d split-mode clusters, %d with shared cells, %d saturated" % (split_count, with_shared, saturated))
 
 
 if __name__ == "__main__":

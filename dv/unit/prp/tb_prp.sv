@@ -59,6 +59,7 @@ module tb_prp;
   int records_checked;
   int timed_checked;
   int untimed_checked;
+  int shared_checked;
   int ends_checked;
   int dropped;
   int reset_start;
@@ -73,6 +74,7 @@ module tb_prp;
     records_checked = 0;
     timed_checked = 0;
     untimed_checked = 0;
+    shared_checked = 0;
     ends_checked = 0;
     dropped = 0;
     reset_start = 0;
@@ -171,7 +173,7 @@ module tb_prp;
       errors++;
     end
     if (records_checked == 0 || ends_checked == 0 || dropped == 0 || back_to_back == 0 || shared == 0 ||
-        timed_checked == 0 || untimed_checked == 0)
+        timed_checked == 0 || untimed_checked == 0 || shared_checked == 0)
     begin
       $display("FAIL a kind of transfer was never checked");
       errors++;
@@ -183,6 +185,7 @@ module tb_prp;
              shared);
     $display("prp: %0d clusters with time valid and %0d without checked", timed_checked,
              untimed_checked);
+    $display("prp: %0d clusters with shared cells checked", shared_checked);
     if (errors == 0) $display("PASS tb_prp");
     $finish;
   end
@@ -231,6 +234,7 @@ module tb_prp;
                 if (item.lane_valid[lane]) begin
                   if (item.record[lane*256+`ABD_REC_TIME_VALID]) timed_checked++;
                   else untimed_checked++;
+                  if (item.record[lane*256+48+:`ABD_SHARED_WIDTH] != 0) shared_checked++;
                   for (int field = 0; field < 16; field++) begin
                     if (m_prp_record[lane*256+field*16+:16] !== item.record[lane*256+field*16+:16]) begin
                       $display("FAIL cycle %0d: base %0d lane %0d bits %0d+:16 got %h expected %h", cycle,
