@@ -67,6 +67,7 @@ module abd_out #(
   reg [`ABD_SEQ_WIDTH-1:0] set_seq_reg[0:SETS-1];
   reg set_epoch_reg[0:SETS-1];
   reg set_time_mode_reg[0:SETS-1];
+  reg set_split_mode_reg[0:SETS-1];
   reg [`ABD_P_WIDTH-1:0] set_p_reg[0:SETS-1];
   reg [`ABD_BUNCH_WIDTH-1:0] set_bunch_reg[0:SETS-1];
   reg [`ABD_ORBIT_WIDTH-1:0] set_orbit_reg[0:SETS-1];
@@ -296,16 +297,17 @@ module abd_out #(
     end
 
     if (s_unp_event_valid) begin
-      set_epoch_reg[unp_set]     <= s_unp_event_epoch;
-      set_time_mode_reg[unp_set] <= event_scalars[`ABD_CS_TIME_MODE];
-      set_p_reg[unp_set]         <= s_unp_event_p;
-      set_bunch_reg[unp_set]     <= s_unp_event_bunch;
-      set_orbit_reg[unp_set]     <= s_unp_event_orbit;
-      set_total_reg[unp_set]     <= s_unp_event_total;
-      set_usable_reg[unp_set]    <= s_unp_event_usable;
-      set_errors_reg[unp_set]    <= s_unp_event_error_lanes;
-      set_slots_reg[unp_set]     <= event_slots;
-      set_threshold_reg[unp_set] <= event_scalars[`ABD_CS_OUT_THRESHOLD];
+      set_epoch_reg[unp_set]      <= s_unp_event_epoch;
+      set_time_mode_reg[unp_set]  <= event_scalars[`ABD_CS_TIME_MODE];
+      set_split_mode_reg[unp_set] <= event_scalars[`ABD_CS_SPLIT_MODE];
+      set_p_reg[unp_set]          <= s_unp_event_p;
+      set_bunch_reg[unp_set]      <= s_unp_event_bunch;
+      set_orbit_reg[unp_set]      <= s_unp_event_orbit;
+      set_total_reg[unp_set]      <= s_unp_event_total;
+      set_usable_reg[unp_set]     <= s_unp_event_usable;
+      set_errors_reg[unp_set]     <= s_unp_event_error_lanes;
+      set_slots_reg[unp_set]      <= event_slots;
+      set_threshold_reg[unp_set]  <= event_scalars[`ABD_CS_OUT_THRESHOLD];
     end
 
     if (s_prp_event_end) begin
@@ -361,7 +363,7 @@ module abd_out #(
     `ABD_OUT_MARKER,
     set_epoch_reg[frame2_set],
     set_p_reg[frame2_set],
-    1'b0,
+    set_split_mode_reg[frame2_set],
     set_time_mode_reg[frame2_set],
     set_bunch_reg[frame2_set],
     frame2_seq_reg,

@@ -13,13 +13,16 @@ CHIP_STAT_BASE = 0x280
 STAT_TRUNCATED = 6
 STAT_LATE = 7
 CS_P, CS_OUT_COUNT, CS_OUT_THRESHOLD, CS_TIME_MODE = (0, 5), (12, 8), (99, 29), (134, 1)
+CS_SPLIT_MODE = (135, 1)
+FH_SPLIT_MODE = 49      # header lane 0 bit 49, from the Output frame section of the specification
 
 
-def scalars(p, out_count, threshold, time_mode=0):
+def scalars(p, out_count, threshold, time_mode=0, split_mode=0):
     word = p << CS_P[0]
     word |= out_count << CS_OUT_COUNT[0]
     word |= threshold << CS_OUT_THRESHOLD[0]
     word |= time_mode << CS_TIME_MODE[0]
+    word |= split_mode << CS_SPLIT_MODE[0]
     return word
 
 
@@ -31,6 +34,7 @@ class Timeline:
         self.ends = []
         self.frame_ends = []
         self.time_mode_headers = [0, 0]
+        self.split_mode_headers = [0, 0]
         self.early = dict(clusters_before_tags=0, end_before_tags=0, empty=0, during_frame=0)
 
     def extend(self, cycles):
@@ -66,18 +70,19 @@ def groups_of(rng, count):
 
 
 def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, seq, early=False,
-            time_modes=(0, 0)):
+            time_modes=(0, 0), split_modes=(0, 0)):
     """Back-to-back events at period 9P; config maps epoch to (out_count, threshold).
 
-    time_modes holds the TIME_MODE of the two banks, which the header of each event carries.
+    time_modes and split_modes hold the TIME_MODE and SPLIT_MODE of the two banks, which the header
+    of each event carries.
 
     With early set, clusters and the event end may come before the tags, as soon as the previous
     event has ended, as they do when seeds lie in the first rows.
     """
     timeline.extend(start)
     for cycle in range(start, start + events * 9 * p + latency + 9 * p + 10):
-        timeline.at(cycle)["scalars"] = (scalars(p, *config[0], time_modes[0]),
-                                         scalars(p, *config[1], time_modes[1]))
+        timeline.at(cycle)["scalars"] = (scalars(p, *config[0], time_modes[0], split_modes[0]),
+                                         scalars(p, *config[1], time_modes[1], split_modes[1]))
     previous_end = start
     frame_starts = []
     for event in range(events):
@@ -159,8 +164,11 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
         header_cycle = frame_start + FRAME_LEAD
         timeline.frame_ends.append(header_cycle + selection.n)
         timeline.extend(header_cycle + selection.n + 1)
-        timeline.expected[header_cycle] = (1, 1, output.header_word(header), 0, 0)
+        # The model's header word has no split mode field yet, so the bit is placed here
+        header_value = output.header_word(header) | split_modes[epoch] << FH_SPLIT_MODE
+        timeline.expected[header_cycle] = (1, 1, header_value, 0, 0)
         timeline.time_mode_headers[time_modes[epoch]] += 1
+        timeline.split_mode_headers[split_modes[epoch]] += 1
         for slot in range(selection.n):
             word = records[selection.sent[slot]] if slot < len(selection.sent) else 0
             timeline.expected[header_cycle + 1 + slot] = (1, 0, word, 0, 0)
@@ -252,6 +260,15 @@ def main():
                             seq, early=True, time_modes=(0, 1))
     cycle, seq, _ = segment(rng, timeline, cycle, 24, 90, 4, {0: (128, 0), 1: (128, 0)}, "full", "alternate", seq,
                             time_modes=(1, 1))
+
+    # SPLIT_MODE set in one bank, then in the other beside TIME_MODE, then in both
+    cycle += 20
+    cycle, seq, _ = segment(rng, timeline, cycle, 6, 126, 12, {0: (53, 0), 1: (20, 1000)}, "random", "random", seq,
+                            split_modes=(0, 1))
+    cycle, seq, _ = segment(rng, timeline, cycle, 12, 100, 8, {0: (128, 0), 1: (128, 0)}, "random", "alternate",
+                            seq, early=True, time_modes=(0, 1), split_modes=(1, 0))
+    cycle, seq, _ = segment(rng, timeline, cycle, 9, 126, 6, {0: (80, 0), 1: (80, 0)}, "random", "random", seq,
+                            time_modes=(1, 1), split_modes=(1, 1))
     timeline.extend(cycle + 20)
 
     lines = []
@@ -276,6 +293,7 @@ def main():
     print("%d cycles, %d frames" % (len(lines), frames))
     print("early events: " + ", ".join("%s %d" % item for item in timeline.early.items()))
     print("headers with TIME_MODE clear %d, set %d" % tuple(timeline.time_mode_headers))
+    print("headers with SPLIT_MODE clear %d, set %d" % tuple(timeline.split_mode_headers))
 
 
 if __name__ == "__main__":

@@ -60,6 +60,7 @@ module tb_out;
     int errors;
     int frames;
     int words;
+    int split_headers;
     logic reset_line;
     logic unp_valid, prp_valid, end_valid, frame_valid;
     logic [1:0] unused_line;
@@ -76,6 +77,7 @@ module tb_out;
     errors = 0;
     frames = 0;
     words = 0;
+    split_headers = 0;
     unused_line = '0;
     s_twr_event_valid = 1'b0;
     s_twr_event_seq = '0;
@@ -112,6 +114,7 @@ module tb_out;
         end
         frames += int'(expected_sof);
         words += int'(expected_valid);
+        split_headers += int'(expected_sof && expected_data[`ABD_FH_SPLIT_MODE]);
       end
       if (errors > 20) $fatal(1, "too many errors");
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog");
@@ -121,8 +124,9 @@ module tb_out;
     end
 
     $display("out: %0d cycles, %0d frames and %0d frame words compared", cycle, frames, words);
-    if (frames == 0) begin
-      $display("FAIL no frame compared");
+    $display("out: %0d headers with the split mode compared", split_headers);
+    if (frames == 0 || split_headers == 0) begin
+      $display("FAIL no frame compared, or none in split mode");
       errors++;
     end
     if (errors == 0) $display("PASS tb_out");
