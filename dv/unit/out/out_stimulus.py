@@ -14,7 +14,6 @@ STAT_TRUNCATED = 6
 STAT_LATE = 7
 CS_P, CS_OUT_COUNT, CS_OUT_THRESHOLD, CS_TIME_MODE = (0, 5), (12, 8), (99, 29), (134, 1)
 CS_SPLIT_MODE = (135, 1)
-FH_SPLIT_MODE = 49      # header lane 0 bit 49, from the Output frame section of the specification
 
 
 def scalars(p, out_count, threshold, time_mode=0, split_mode=0):
@@ -159,14 +158,13 @@ def segment(rng, timeline, start, p, latency, events, config, mode, epoch_mode, 
             flags=unp_flags | prp_flags | (int(selection.truncated) << 7), orbit=tags["orbit"],
             clusters=count & 0xFF, eligible=selection.eligible, sent=len(selection.sent),
             total=total, unclustered=unclustered, not_sent=selection.not_sent,
-            usable=tags["usable"], error_lanes=tags["errors"], time_mode=time_modes[epoch])
+            usable=tags["usable"], error_lanes=tags["errors"], time_mode=time_modes[epoch],
+            split_mode=split_modes[epoch])
         timeline.truncated += int(selection.truncated)
         header_cycle = frame_start + FRAME_LEAD
         timeline.frame_ends.append(header_cycle + selection.n)
         timeline.extend(header_cycle + selection.n + 1)
-        # The model's header word has no split mode field yet, so the bit is placed here
-        header_value = output.header_word(header) | split_modes[epoch] << FH_SPLIT_MODE
-        timeline.expected[header_cycle] = (1, 1, header_value, 0, 0)
+        timeline.expected[header_cycle] = (1, 1, output.header_word(header), 0, 0)
         timeline.time_mode_headers[time_modes[epoch]] += 1
         timeline.split_mode_headers[split_modes[epoch]] += 1
         for slot in range(selection.n):

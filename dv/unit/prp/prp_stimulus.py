@@ -3,8 +3,10 @@
 import fractions
 import pathlib
 import sys
+import types
 
 import numpy as np
+from abd_model import output
 
 import prp_accuracy
 
@@ -20,6 +22,7 @@ TOA_MAX = 1023
 TIME_CLUSTERS = 20000
 SHARED_MAX = 127
 SHARED_CLUSTERS = 2000
+MODEL_CONFIG = types.SimpleNamespace(tree_count=0, time_mode=1, split_mode=1)
 
 
 # CLUSTER TIME
@@ -193,7 +196,15 @@ def record(sums, cluster_id):
         | (sums["first"] << 6) | sums["last"],
         (props["width_row"] << 48) | (props["width_phi"] << 32) | (props["width_layer"] << 16) | time,
     ]
-    return sum(lane << (64 * k) for k, lane in enumerate(lanes))
+    value = sum(lane << (64 * k) for k, lane in enumerate(lanes))
+    # prp has no tree score and no mode of its own, so the model's record is taken with no trees and
+    # both modes set, which gives time valid from Et alone and the shared count as it is
+    model = output.cluster_record(cluster_id, types.SimpleNamespace(
+        E=sums["e"], Ex=sums["ex"], Ex2=sums["ex2"], Ey=sums["ey"], Ey2=sums["ey2"], El=sums["el"],
+        El2=sums["el2"], Er=sums["er"], count=sums["count"], first=sums["first"], last=sums["last"],
+        Et=sums["et"], Ett=sums["ett"], shared=shared), MODEL_CONFIG)
+    assert value == model, ("record differs from the model's", cluster_id, sums)
+    return value
 
 
 def csum_word(sums):
