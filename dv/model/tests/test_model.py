@@ -429,12 +429,12 @@ def vote_pending_at_failed_word0():
 def chip_mode_change():
     model = chip.run(stimulus.build(run.load_case("mode_change")).stimulus)
     frames_on_schedule(model)
-    # P 12 -> 6 and L 126 -> 115 with no tail gap in the old orbit of 1032:
-    # 9 * (0 + g + 6) + 115 >= 9 * 12 + 126 gives g = 8 (Transition gap)
-    assert [gap for _, _, gap, _ in model.orbits] == [0, 8, 0]
+    # P 12 -> 6 and L 126 -> 121 with no tail gap in the old orbit of 1032:
+    # 9 * (0 + g + 6) + 121 >= 9 * 12 + 126 gives g = 7 (Transition gap)
+    assert [gap for _, _, gap, _ in model.orbits] == [0, 7, 0]
     assert not [r for r in model.apb_results if not r[3]]
     orbit1 = [e for e in model.events if e.orbit == 1]
-    assert orbit1[0].bunch == 8 and orbit1[0].p == 6 and orbit1[-1].bunch + 6 <= 1032
+    assert orbit1[0].bunch == 7 and orbit1[0].p == 6 and orbit1[-1].bunch + 6 <= 1032
 
 
 @check
