@@ -3,8 +3,14 @@ TB_DUT ?= -f rtl/abd_ctp.f
 # (top_case.py --seed), so its cases and logs are kept apart from those of SEED 1
 TB_SEED_SUFFIX := $(if $(filter-out 1,$(SEED)),_seed$(SEED))
 TB_CASES := $(BUILD)/tb/cases$(TB_SEED_SUFFIX)
+# The split-mode checker of the top binds to the clu_* buses of the split mode, so it is built in
+# only with TB_SPLIT_CHECKER=1 until the RTL has them
+TB_SPLIT_CHECKER ?= 0
+TB_SPLIT_CHECKER_FILE := dv/checkers/abd_ctp_split_checker.sv
+TB_CHECKERS := $(filter-out $(TB_SPLIT_CHECKER_FILE),$(wildcard dv/checkers/*.sv)) \
+  $(if $(filter 1,$(TB_SPLIT_CHECKER)),$(TB_SPLIT_CHECKER_FILE))
 TB_SOURCES := +incdir+rtl --timescale 1ps/1ps $(TB_DUT) \
-  $(wildcard dv/checkers/*.sv) \
+  $(TB_CHECKERS) \
   dv/unit/common/abd_ram_1rw_checker.sv \
   dv/unit/common/abd_ram_1r1w_checker.sv \
   dv/unit/common/abd_ram_driver_reset.sv \
@@ -33,13 +39,19 @@ TOP_CASES += lane_mask out_threshold zero_energy rdo_reset_busy smoke
 TOP_CASES += apb_pclk_equal apb_pclk_div32
 TOP_CASES += time_occupancy_p12 time_occupancy_p24 time_occupancy_p6 time_mode_change \
   time_lane_faults time_lane_mask time_resets time_short_section time_mode_change_full
+TOP_CASES += split_occupancy_p12 split_occupancy_p24 split_occupancy_p6 \
+  split_time_occupancy_p12 split_time_occupancy_p24 split_time_occupancy_p6 split_showers \
+  split_caps split_mode_change split_lane_faults split_resets
 TOP_LATENCY_CASES := latency_p6 latency_p12 time_latency_p6 time_latency_p12
+TOP_LATENCY_CASES += split_latency_p6 split_latency_p12 split_time_latency_p6 split_time_latency_p12
 
-# The occupancy cases, with time mode clear and set, hold 2,000 events each and run whole as soaks
-# outside CI (make soak). make test runs them over their first 3,100 crossings, which is three
-# orbits of 1,024 crossings at every P.
+# The occupancy cases, with time mode and split mode clear and set, hold 2,000 events each and run
+# whole as soaks outside CI (make soak). make test runs them over their first 3,100 crossings,
+# which is three orbits of 1,024 crossings at every P.
 OCCUPANCY_SOAKS := occupancy_p6 occupancy_p12 occupancy_p24
 OCCUPANCY_SOAKS += time_occupancy_p6 time_occupancy_p12 time_occupancy_p24
+OCCUPANCY_SOAKS += split_occupancy_p6 split_occupancy_p12 split_occupancy_p24
+OCCUPANCY_SOAKS += split_time_occupancy_p6 split_time_occupancy_p12 split_time_occupancy_p24
 SHORT_CROSSINGS := 3100
 
 # Directed lane-fault tests, each a +test selection of tb_ctp on the case top_directed

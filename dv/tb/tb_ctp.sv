@@ -790,6 +790,7 @@ module tb_ctp
     int cells;
     int clustered;
     int counted;
+    int shared;
     int last_expected;
     logic [`ABD_OUT_WIDTH-1:0] data;
     bit sof;
@@ -837,9 +838,9 @@ module tb_ctp
       u_scoreboard.expected.push_back('{frame, sof, data});
     end
     forever begin
-      u_reader.next_event(seq, frame, cells, clustered, counted, ok);
+      u_reader.next_event(seq, frame, cells, clustered, counted, shared, ok);
       if (!ok) break;
-      u_scoreboard.events[frame] = '{seq, frame, cells, clustered, counted};
+      u_scoreboard.events[frame] = '{seq, frame, cells, clustered, counted, shared};
     end
     last_expected = u_scoreboard.expected.size() > 0 ?
         u_scoreboard.expected[$].cycle : 0;

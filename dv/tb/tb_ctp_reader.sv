@@ -196,11 +196,13 @@ module tb_ctp_reader
   endtask
 
   // EVENT BOOKKEEPING
-  // One line per frame: seq, frame cycle, cells, clustered cells, sum of cluster cell counts.
+  // One line per frame: seq, frame cycle, cells, clustered cells, sum of cluster cell counts,
+  // shared cells.
   task automatic next_event(output int seq, output int frame, output int cells,
-                            output int clustered, output int counted, output bit ok);
-    ok = event_file != 0 && $fscanf(event_file, " %d %d %d %d %d", seq, frame, cells, clustered,
-                                    counted) == 5;
+                            output int clustered, output int counted, output int shared,
+                            output bit ok);
+    ok = event_file != 0 && $fscanf(event_file, " %d %d %d %d %d %d", seq, frame, cells,
+                                    clustered, counted, shared) == 6;
   endtask
 
 endmodule

@@ -12,6 +12,7 @@ module tb_ctp_scoreboard
     int cells;
     int clustered;
     int counted;
+    int shared;
   } event_t;
 
   word_t expected[$];
@@ -96,7 +97,9 @@ module tb_ctp_scoreboard
       int seq;
       int slots;
       int sent_cells;
+      int sent_shared;
       int received;
+      bit split_mode;
       if (!observed[index].sof || observed[index].cycle + int'(observed[index].data[`ABD_FH_SLOTS]) >=
           horizon) begin
         index++;
@@ -109,8 +112,10 @@ module tb_ctp_scoreboard
       not_sent = lane_of(observed[index].data, 3)[63:32];
       seq = int'(observed[index].data[`ABD_FH_SEQ]);
       slots = int'(observed[index].data[`ABD_FH_SLOTS]);
+      split_mode = observed[index].data[`ABD_FH_SPLIT_MODE];
       balance = unclustered + not_sent;
       sent_cells = 0;
+      sent_shared = 0;
       received = 0;
       for (int slot = 1; slot <= slots && index + slot < observed.size(); slot++) begin
         word_t record = observed[index+slot];
@@ -119,6 +124,7 @@ module tb_ctp_scoreboard
         if (record.data[`ABD_REC_VALID]) begin
           balance += record.data[`ABD_REC_ENERGY];
           sent_cells += int'(record.data[`ABD_REC_COUNT]);
+          sent_shared += int'(record.data[`ABD_REC_SHARED]);
         end
       end
       // A frame cut short by a core reset cannot balance; its missing words are reported by the
@@ -126,12 +132,18 @@ module tb_ctp_scoreboard
       if (received == slots && balance != total && balance_errors++ < SHOWN_MAX)
         $display("frame seq %0d at cycle %0d: energy balance 0x%08h, input total 0x%08h", seq,
                  observed[index].cycle, balance, total);
+      // A cell joins at most one cluster with split mode clear. In split mode a shared cell is a
+      // member of exactly two clusters, so it counts twice in the cell counts and in the shared
+      // counts.
       if (events.exists(observed[index].cycle)) begin
         event_t model = events[observed[index].cycle];
-        if ((model.clustered != model.counted || model.counted > model.cells ||
-             sent_cells > model.counted) && cell_errors++ < SHOWN_MAX)
-          $display("frame seq %0d (model seq %0d): %0d cells, %0d clustered, %0d in clusters, %0d sent",
-                   seq, model.seq, model.cells, model.clustered, model.counted, sent_cells);
+        if ((model.clustered + model.shared != model.counted || model.clustered > model.cells ||
+             model.shared > model.clustered || (!split_mode && model.shared != 0) ||
+             sent_cells > model.counted || sent_shared > 2 * model.shared) &&
+            cell_errors++ < SHOWN_MAX)
+          $display("frame seq %0d (model seq %0d, split mode %0d): %0d cells, %0d clustered, %0d shared, %0d in clusters, %0d sent, %0d sent shared",
+                   seq, model.seq, split_mode, model.cells, model.clustered, model.shared,
+                   model.counted, sent_cells, sent_shared);
       end
       index++;
     end

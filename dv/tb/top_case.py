@@ -211,6 +211,69 @@ def check_time_mode(case, model, cycles):
     return failures
 
 
+def shared_cells(clusters):
+    """Cells of an event that are members of two clusters."""
+    return sum(1 for cell_parts in clusters.parts if len(cell_parts) == 2)
+
+
+def split_settings(case):
+    """Split modes that the case's configuration and changes set."""
+    modes = {case.get("config", {}).get("split_mode", 0)}
+    modes |= {change["config"]["split_mode"] for change in case.get("changes", [])
+              if "split_mode" in change["config"]}
+    return modes
+
+
+def check_split_mode(case, model, cycles):
+    """Fails a case whose change of split mode or attenuation reaches no event with a complete
+    frame in the run, and a split case whose events with a frame share no cell, because either
+    would pass without testing the split mode."""
+    failures = 0
+    for change in case.get("changes", []):
+        settings = {name: value for name, value in change["config"].items()
+                    if name in ("split_mode", "split_atten")}
+        if not settings:
+            continue
+        taken = [event for event in model.events
+                 if event.crossing >= change["crossing"] and event.clusters is not None
+                 and event.frame_end < cycles
+                 and all(getattr(event.cfg, name) == value for name, value in settings.items())]
+        print("split setting %s written at crossing %d: %d events with a frame in the run"
+              % (json.dumps(settings, sort_keys=True), change["crossing"], len(taken)))
+        if not taken:
+            print("FAIL case: the split setting written at crossing %d takes effect on no event "
+                  "with a frame in the run" % change["crossing"])
+            failures += 1
+    if 1 not in split_settings(case):
+        return failures
+
+    # Shared cells per event and records that carry a shared count in the expected frames
+    framed = [event for event in model.events
+              if event.clusters is not None and event.frame_end < cycles]
+    split_events = [event for event in framed if event.cfg.split_mode]
+    shared = [shared_cells(event.clusters) for event in split_events]
+    records = 0
+    split_frame = False
+    for _, value, sof in model.out:
+        if sof:
+            split_frame = bool(value >> 49 & 1)
+        elif split_frame and value >> 63 & 1 and value >> 48 & 0x7F:
+            records += 1
+    print("split mode: %d of %d events with a frame, %d with shared cells, %d shared cells, "
+          "largest %d in one event, %d sent records with a shared count"
+          % (len(split_events), len(framed), sum(1 for count in shared if count),
+             sum(shared), max(shared, default=0), records))
+    clear = [event for event in framed if not event.cfg.split_mode
+             and shared_cells(event.clusters)]
+    if clear:
+        print("FAIL model: %d events with split mode clear share cells" % len(clear))
+        failures += 1
+    if not sum(shared):
+        print("FAIL case: split mode is set but no event with a frame in the run shares a cell")
+        failures += 1
+    return failures
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the files of one top-level case")
     parser.add_argument("case")
@@ -261,6 +324,8 @@ def main(argv=None):
         return 1
     if check_time_mode(case, model, scenario.stimulus.cycles):
         return 1
+    if check_split_mode(case, model, scenario.stimulus.cycles):
+        return 1
     run.write_files(scenario, model, args.folder)
 
     # A busy reset is checked by the testbench on its first cycle
@@ -294,9 +359,10 @@ def main(argv=None):
             if event.clusters is None:
                 continue
             ids = event.clusters.ids
-            handle.write("%d %d %d %d %d\n" % (
+            handle.write("%d %d %d %d %d %d\n" % (
                 event.seq, event.frame, len(ids), sum(1 for index in ids if index >= 0),
-                sum(total.count for total in event.clusters.sums)))
+                sum(total.count for total in event.clusters.sums),
+                shared_cells(event.clusters)))
 
     print("%s: %d cycles, %d frames, %d output words, lock at cycle %d" % (
         os.path.basename(args.case), scenario.stimulus.cycles, len(model.events),
