@@ -400,6 +400,11 @@ module abd_ctp_split_checker (
   cover property (@(posedge clk) disable iff (rst)
       record_word && frame_split_mode_reg && m_out_data[`ABD_REC_VALID] && record_shared != '0);
 
+  // Reached by the shower pair of 30 layers in the P = 24 split occupancy cases
+  cover_record_shared_saturated :
+  cover property (@(posedge clk) disable iff (rst)
+      record_word && m_out_data[`ABD_REC_VALID] && record_shared == 7'(`ABD_SHARED_MAX));
+
   cover_split_time_shared_timed_record :
   cover property (@(posedge clk) disable iff (rst)
       record_word && frame_split_mode_reg && frame_time_mode_reg &&
