@@ -12,6 +12,8 @@ module abd_ctp_split_checker (
     input logic                                                 unp_first,
     input logic [                           `ABD_SEQ_WIDTH-1:0] unp_seq,
     input logic                                                 unp_epoch,
+    input logic [                   `ABD_RECORDS_PER_CYCLE-1:0] unp_cell_valid,
+    input logic [   `ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] unp_cell,
     input logic                                                 unp_event_valid,
     input logic [                           `ABD_SEQ_WIDTH-1:0] unp_event_seq,
     input logic [                       `ABD_EVENT_E_WIDTH-1:0] unp_event_total,
@@ -27,6 +29,7 @@ module abd_ctp_split_checker (
     input logic                                                 clu_event_end,
     input logic [                           `ABD_SEQ_WIDTH-1:0] clu_event_seq,
     input logic [                       `ABD_EVENT_E_WIDTH-1:0] clu_dropped_energy,
+    input logic                                                 clu_q_cap,
     input logic                                                 acc_valid,
     input logic [                           `ABD_SEQ_WIDTH-1:0] acc_seq,
     input logic [                                          3:0] acc_lane_valid,
@@ -237,6 +240,66 @@ module abd_ctp_split_checker (
   assert property (@(posedge clk) disable iff (rst)
       unp_event_valid && acc_done_reg[unp_event_seq] && !(acc_event_end &&
       acc_event_seq == unp_event_seq) |-> acc_energy_at_total == unp_event_total);
+
+  // CELLS AND PARTS
+  // Every cell of an event that has no Q cap reaches the clu bus, and its two parts add up to its
+  // energy. Each event keeps an order-free signature of its cells, the sum of a hash of (row,
+  // phi, layer, energy), once from the unp bus with the cell's energy and once from the clu bus
+  // with the sum of its parts, so a part that is wrong in one cell cannot be made up by another.
+  // Cells of energy 0 are left out on both sides.
+  function automatic logic [31:0] cell_hash(input logic [`ABD_CELL_WIDTH-1:0] record,
+                                            input logic [E_WIDTH-1:0] energy);
+    logic [63:0] key;
+    key = 64'({record[`ABD_CELL_LAYER], record[`ABD_CELL_PHI], record[`ABD_CELL_ROW], energy});
+    key = key * 64'h9E37_79B9_7F4A_7C15;
+    return key[63:32] ^ key[31:0];
+  endfunction
+
+  logic [31:0] unp_word_signature;
+  logic [31:0] clu_word_signature;
+
+  always_comb begin
+    unp_word_signature = '0;
+    clu_word_signature = '0;
+    for (int slot = 0; slot < CELLS; slot++) begin
+      automatic
+      logic [`ABD_CELL_WIDTH-1:0]
+      unp_record = unp_cell[slot*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
+      automatic
+      logic [`ABD_CELL_WIDTH-1:0]
+      clu_record = clu_cell[slot*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
+      automatic
+      logic [E_WIDTH-1:0]
+      parts = primary_energy(
+          slot
+      ) + (clu_cell_shared[slot] ? clu_cell_second_energy[slot*E_WIDTH+:E_WIDTH] : '0);
+      if (unp_cell_valid[slot] && unp_record[`ABD_CELL_ENERGY] != '0)
+        unp_word_signature += cell_hash(unp_record, unp_record[`ABD_CELL_ENERGY]);
+      if (clu_cell_valid[slot] && parts != '0) clu_word_signature += cell_hash(clu_record, parts);
+    end
+  end
+
+  logic [31:0] unp_signature_reg[SEQS];
+  logic [31:0] clu_signature_reg[SEQS];
+  logic [31:0] unp_signature_next;
+  logic [31:0] clu_signature_final;
+
+  assign unp_signature_next = (unp_first ? '0 : unp_signature_reg[unp_seq]) + unp_word_signature;
+  assign clu_signature_final = clu_signature_reg[clu_event_seq] +
+      (clu_valid && clu_seq == clu_event_seq ? clu_word_signature : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      if (clu_valid) clu_signature_reg[clu_seq] <= clu_signature_reg[clu_seq] + clu_word_signature;
+      if (unp_valid) unp_signature_reg[unp_seq] <= unp_signature_next;
+      if (unp_valid && unp_first) clu_signature_reg[unp_seq] <= '0;
+    end
+  end
+
+  // The TC section of an event ends on the unp bus before its release ends
+  a_cell_parts_give_cell_energy :
+  assert property (@(posedge clk) disable iff (rst)
+      clu_event_end && !clu_q_cap |-> clu_signature_final == unp_signature_reg[clu_event_seq]);
 
   // SHARED COUNTS FROM ACC
   logic [3:0] lane_shared_above_count;
