@@ -4,7 +4,8 @@ TB_DUT ?= -f rtl/abd_ctp.f
 TB_SEED_SUFFIX := $(if $(filter-out 1,$(SEED)),_seed$(SEED))
 TB_CASES := $(BUILD)/tb/cases$(TB_SEED_SUFFIX)
 # The split-mode checker of the top binds to the clu_* buses of the split mode, so it is built in
-# only with TB_SPLIT_CHECKER=1 until the RTL has them
+# only with TB_SPLIT_CHECKER=1 until the RTL has them. A build made without it is not remade when
+# the setting changes, so remove $(BUILD)/tb/obj first.
 TB_SPLIT_CHECKER ?= 0
 TB_SPLIT_CHECKER_FILE := dv/checkers/abd_ctp_split_checker.sv
 TB_CHECKERS := $(filter-out $(TB_SPLIT_CHECKER_FILE),$(wildcard dv/checkers/*.sv)) \
