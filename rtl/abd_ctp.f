@@ -26,6 +26,8 @@ rtl/hst/abd_hst_smooth_window.v
 rtl/hst/abd_hst_smooth.v
 rtl/hst/abd_hst_engine.v
 rtl/hst/abd_hst.v
+rtl/sed/abd_sed_log2_table.v
+rtl/sed/abd_sed_weight.v
 rtl/sed/abd_sed_peak.v
 rtl/sed/abd_sed_rank.v
 rtl/sed/abd_sed.v

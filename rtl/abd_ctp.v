@@ -170,6 +170,7 @@ module abd_ctp (
   wire [`ABD_SEQ_WIDTH-1:0]          sed_seq;
   wire [`ABD_SEED_WINDOW-1:0]        sed_seed_valid;
   wire [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] sed_seed_pos;
+  wire [`ABD_SEED_WINDOW*`ABD_SEED_WEIGHT_WIDTH-1:0] sed_seed_weight;
   wire [7:0]                         sed_first_id;
   wire [6:0]                         sed_rows_done;
   wire                               sed_event_end;
@@ -463,6 +464,7 @@ module abd_ctp (
       .m_sed_seq(sed_seq),
       .m_sed_seed_valid(sed_seed_valid),
       .m_sed_seed_pos(sed_seed_pos),
+      .m_sed_seed_weight(sed_seed_weight),
       .m_sed_first_id(sed_first_id),
       .m_sed_rows_done(sed_rows_done),
       .m_sed_event_end(sed_event_end),

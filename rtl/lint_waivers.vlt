@@ -98,3 +98,6 @@ lint_off -rule DECLFILENAME -file "*dv/checkers/abd_rdo_readout_checker.sv"
 
 // The histogram checker binds its row control part to the smoothing stage
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_hst_checker.sv"
+
+// The seed weights have no reader at the top level until clu takes them for the split mode
+lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*sed_seed_weight*"

@@ -34,6 +34,7 @@ module tb_gate_sed;
       .m_sed_seq(),
       .m_sed_seed_valid(m_sed_seed_valid),
       .m_sed_seed_pos(),
+      .m_sed_seed_weight(),
       .m_sed_first_id(),
       .m_sed_rows_done(),
       .m_sed_event_end(m_sed_event_end),

@@ -25,10 +25,13 @@ coverage_off -file "rtl/out/abd_out_energy_sum.v" -lines 17-28
 // The seed table's 256 entries decode every value of its 8-bit index, so its default arm is dead
 coverage_off -file "rtl/prp/abd_prp_recip_table.v" -lines 265
 
+// The fraction table's 64 entries decode every value of its 6-bit index, so its default arm is dead
+coverage_off -file "rtl/sed/abd_sed_log2_table.v" -lines 73
+
 // A width is at most half its coordinate's range (95.5 phi bins, 24,448 in u8.8), well below the
 // 2^16 at which the width path would clamp to 0xFFFF, so the clamp arm is dead for any real cluster
 coverage_off -file "rtl/prp/abd_prp_width.v" -lines 239
 
 // hst sends one or two rows on every valid cycle and takes two rows on its end cycle, so the rank
 // stage's row_valid is 01 or 11 and the fall-through of this if chain is dead
-coverage_off -file "rtl/sed/abd_sed.v" -lines 188
+coverage_off -file "rtl/sed/abd_sed.v" -lines 199

@@ -4,42 +4,44 @@
 module abd_sed #(
     parameter PHI_BINS = `ABD_PHI_BINS
 ) (
-    input                                                 clk,
-    input                                                 rst,
+    input                                                    clk,
+    input                                                    rst,
     // smoothed rows
-    input                                                 s_hst_valid,
-    input                                                 s_hst_first,
-    input      [                      `ABD_SEQ_WIDTH-1:0] s_hst_seq,
-    input                                                 s_hst_epoch,
-    input      [                                     1:0] s_hst_row_valid,
-    input      [                                     7:0] s_hst_row,
-    input      [        2*PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] s_hst_smooth,
-    input                                                 s_hst_event_end,
+    input                                                    s_hst_valid,
+    input                                                    s_hst_first,
+    input      [                         `ABD_SEQ_WIDTH-1:0] s_hst_seq,
+    input                                                    s_hst_epoch,
+    input      [                                        1:0] s_hst_row_valid,
+    input      [                                        7:0] s_hst_row,
+    input      [           2*PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] s_hst_smooth,
+    input                                                    s_hst_event_end,
     // configuration and statistics
-    input                                                 cfg_valid,
-    input                                                 cfg_write,
-    input      [                 `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
-    input                                                 stat_clear,
-    output reg [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output reg                                            cfg_hit,
-    input      [                       `ABD_CS_WIDTH-1:0] cfg_scalars0,
-    input      [                       `ABD_CS_WIDTH-1:0] cfg_scalars1,
+    input                                                    cfg_valid,
+    input                                                    cfg_write,
+    input      [                    `ABD_CFG_ADDR_WIDTH-1:0] cfg_addr,
+    input                                                    stat_clear,
+    output reg [                    `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output reg                                               cfg_hit,
+    input      [                          `ABD_CS_WIDTH-1:0] cfg_scalars0,
+    input      [                          `ABD_CS_WIDTH-1:0] cfg_scalars1,
     // seeds
-    output reg                                            m_sed_valid,
-    output reg [                      `ABD_SEQ_WIDTH-1:0] m_sed_seq,
-    output reg [                    `ABD_SEED_WINDOW-1:0] m_sed_seed_valid,
-    output reg [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] m_sed_seed_pos,
-    output reg [                                     7:0] m_sed_first_id,
-    output reg [                                     6:0] m_sed_rows_done,
-    output reg                                            m_sed_event_end,
-    output reg [                                     7:0] m_sed_seed_count,
-    output reg                                            m_sed_seed_cap,
-    output reg                                            m_sed_window_cap
+    output reg                                               m_sed_valid,
+    output reg [                         `ABD_SEQ_WIDTH-1:0] m_sed_seq,
+    output reg [                       `ABD_SEED_WINDOW-1:0] m_sed_seed_valid,
+    output reg [   `ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] m_sed_seed_pos,
+    output reg [`ABD_SEED_WINDOW*`ABD_SEED_WEIGHT_WIDTH-1:0] m_sed_seed_weight,
+    output reg [                                        7:0] m_sed_first_id,
+    output reg [                                        6:0] m_sed_rows_done,
+    output reg                                               m_sed_event_end,
+    output reg [                                        7:0] m_sed_seed_count,
+    output reg                                               m_sed_seed_cap,
+    output reg                                               m_sed_window_cap
 );
 
   localparam BINS = PHI_BINS;
   localparam SLOTS = `ABD_SEED_WINDOW;
   localparam POS_WIDTH = `ABD_SEED_POS_WIDTH;
+  localparam WEIGHT_WIDTH = `ABD_SEED_WEIGHT_WIDTH;
   localparam RANK_WIDTH = 6;
   localparam HISTORY = 7;  // rows r-7 to r-1 of the window cap
   localparam [7:0] SEEDS_MAX = `ABD_SEEDS_MAX;
@@ -67,6 +69,7 @@ module abd_sed #(
   wire [7:0] peak_row;
   wire [`ABD_SEQ_WIDTH-1:0] peak_seq;
   wire [2*BINS-1:0] peak_candidate;
+  wire [2*BINS*WEIGHT_WIDTH-1:0] peak_weight;
 
   abd_sed_peak #(
       .PHI_BINS(PHI_BINS)
@@ -87,7 +90,8 @@ module abd_sed #(
       .m_row_valid(peak_row_valid),
       .m_row(peak_row),
       .m_seq(peak_seq),
-      .m_candidate(peak_candidate)
+      .m_candidate(peak_candidate),
+      .m_weight(peak_weight)
   );
 
   // RANKS WITHIN THE ROW
@@ -123,6 +127,13 @@ module abd_sed #(
       .m_rank(rank),
       .m_count(rank_count)
   );
+
+  // The weights wait beside the rank stage
+  reg [2*BINS*WEIGHT_WIDTH-1:0] rank_weight_reg;
+
+  always @(posedge clk) begin
+    rank_weight_reg <= peak_weight;
+  end
 
   // CAP STATE
   reg [7:0] kept_reg;  // seeds kept in the event so far
@@ -193,9 +204,10 @@ module abd_sed #(
   end
 
   // COMPACTION
-  // Each lane lists the phi of its first 32 candidates; the second lane's list follows the kept
-  // part of the first.
+  // Each lane lists the phi and weight of its first 32 candidates; the second lane's list follows
+  // the kept part of the first.
   wire [2*SLOTS*POS_WIDTH-1:0] lane_list;
+  wire [2*SLOTS*WEIGHT_WIDTH-1:0] lane_weight_list;
 
   integer slot;
 
@@ -208,36 +220,50 @@ module abd_sed #(
         localparam [RANK_WIDTH-1:0] RANK = list_slot;
 
         reg [`ABD_PHI_WIDTH-1:0] phi;
+        reg [WEIGHT_WIDTH-1:0] weight;
         integer bin;
 
         always @(*) begin
           phi = {`ABD_PHI_WIDTH{1'b0}};
+          weight = {WEIGHT_WIDTH{1'b0}};
           for (bin = 0; bin < BINS; bin = bin + 1) begin
             if (rank_candidate[list_lane*BINS+bin] &&
-                rank[(list_lane*BINS+bin)*RANK_WIDTH+:RANK_WIDTH] == RANK)
+                rank[(list_lane*BINS+bin)*RANK_WIDTH+:RANK_WIDTH] == RANK) begin
               phi = phi | bin[`ABD_PHI_WIDTH-1:0];
+              weight = weight | rank_weight_reg[(list_lane*BINS+bin)*WEIGHT_WIDTH+:WEIGHT_WIDTH];
+            end
           end
         end
 
         assign lane_list[(list_lane*SLOTS+list_slot)*POS_WIDTH+:POS_WIDTH] = {
           rank_row[5:0] + list_lane[5:0], phi
         };
+        assign lane_weight_list[(list_lane*SLOTS+list_slot)*WEIGHT_WIDTH+:WEIGHT_WIDTH] = weight;
       end
     end
   endgenerate
 
   wire [SLOTS*POS_WIDTH-1:0] second_list = lane_list[SLOTS*POS_WIDTH+:SLOTS*POS_WIDTH];
   wire [SLOTS*POS_WIDTH-1:0] second_shifted = second_list << (kept0 * POS_WIDTH);
+  wire [SLOTS*WEIGHT_WIDTH-1:0] second_weights =
+      lane_weight_list[SLOTS*WEIGHT_WIDTH+:SLOTS*WEIGHT_WIDTH];
+  wire [SLOTS*WEIGHT_WIDTH-1:0] second_weights_shifted = second_weights << (kept0 * WEIGHT_WIDTH);
   reg [SLOTS*POS_WIDTH-1:0] position_next;
+  reg [SLOTS*WEIGHT_WIDTH-1:0] weight_next;
   reg [SLOTS-1:0] valid_next;
 
   wire [7:0] kept_here = kept0 + kept1;
 
+  // A slot past the kept seeds can hold a dropped candidate of the second row, so its weight is
+  // cleared and the weight bus reads zero wherever no seed is valid.
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       position_next[slot*POS_WIDTH+:POS_WIDTH] = slot < kept0 ?
           lane_list[slot*POS_WIDTH+:POS_WIDTH] : second_shifted[slot*POS_WIDTH+:POS_WIDTH];
       valid_next[slot] = slot < kept_here;
+      weight_next[slot*WEIGHT_WIDTH+:WEIGHT_WIDTH] = !valid_next[slot] ? {WEIGHT_WIDTH{1'b0}} :
+          slot < kept0 ? lane_weight_list[slot*WEIGHT_WIDTH+:WEIGHT_WIDTH] :
+          second_weights_shifted[slot*WEIGHT_WIDTH+:WEIGHT_WIDTH];
     end
   end
 
@@ -254,11 +280,13 @@ module abd_sed #(
       m_sed_valid <= 1'b0;
       m_sed_event_end <= 1'b0;
       m_sed_seed_valid <= {SLOTS{1'b0}};
+      m_sed_seed_weight <= {SLOTS * WEIGHT_WIDTH{1'b0}};
       m_sed_rows_done <= 7'd0;
     end else begin
       m_sed_valid <= rank_valid;
       m_sed_event_end <= rank_valid && rank_end;
       m_sed_seed_valid <= rank_valid ? valid_next : {SLOTS{1'b0}};
+      m_sed_seed_weight <= rank_valid ? weight_next : {SLOTS * WEIGHT_WIDTH{1'b0}};
       if (rank_valid) m_sed_rows_done <= rows_done_next;
     end
   end

@@ -4,28 +4,30 @@
 module abd_sed_peak #(
     parameter PHI_BINS = `ABD_PHI_BINS
 ) (
-    input                                         clk,
-    input                                         rst,
-    input                                         s_valid,
-    input                                         s_first,
-    input                                         s_end,
-    input      [                             1:0] s_row_valid,
-    input      [                             7:0] s_row,
-    input      [              `ABD_SEQ_WIDTH-1:0] s_seq,
-    input      [2*PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] s_smooth,
-    input      [           `ABD_SMOOTH_WIDTH-1:0] s_threshold,
-    output reg                                    m_valid,
-    output reg                                    m_first,
-    output reg                                    m_end,
-    output reg [                             1:0] m_row_valid,
-    output reg [                             7:0] m_row,
-    output reg [              `ABD_SEQ_WIDTH-1:0] m_seq,
-    output reg [                  2*PHI_BINS-1:0] m_candidate
+    input                                              clk,
+    input                                              rst,
+    input                                              s_valid,
+    input                                              s_first,
+    input                                              s_end,
+    input      [                                  1:0] s_row_valid,
+    input      [                                  7:0] s_row,
+    input      [                   `ABD_SEQ_WIDTH-1:0] s_seq,
+    input      [     2*PHI_BINS*`ABD_SMOOTH_WIDTH-1:0] s_smooth,
+    input      [                `ABD_SMOOTH_WIDTH-1:0] s_threshold,
+    output reg                                         m_valid,
+    output reg                                         m_first,
+    output reg                                         m_end,
+    output reg [                                  1:0] m_row_valid,
+    output reg [                                  7:0] m_row,
+    output reg [                   `ABD_SEQ_WIDTH-1:0] m_seq,
+    output reg [                       2*PHI_BINS-1:0] m_candidate,
+    output reg [2*PHI_BINS*`ABD_SEED_WEIGHT_WIDTH-1:0] m_weight
 );
 
   localparam BINS = PHI_BINS;
   localparam WIDTH = `ABD_SMOOTH_WIDTH;
   localparam ROW_BUS = BINS * WIDTH;
+  localparam WEIGHT_WIDTH = `ABD_SEED_WEIGHT_WIDTH;
 
   // LOCAL MAXIMUM
   // Strictly above the four earlier neighbours in raster order and at least equal to the four
@@ -84,6 +86,27 @@ module abd_sed_peak #(
   wire [BINS-1:0] lane0_peaks = peaks(older_reg, old_reg, lane0, s_threshold);
   wire [BINS-1:0] lane1_peaks = peaks(old_reg, lane0, lane1, s_threshold);
 
+  // SEED WEIGHTS
+  // Every centre bin gets its weight beside the comparators, so a kept seed finds its weight
+  // selected with its phi and the seed bus keeps its timing.
+  wire [2*BINS*WEIGHT_WIDTH-1:0] weight;
+
+  genvar weight_bin;
+
+  generate
+    for (weight_bin = 0; weight_bin < BINS; weight_bin = weight_bin + 1) begin : g_weight
+      abd_sed_weight u_lane0 (
+          .s_value (old_reg[weight_bin*WIDTH+:WIDTH]),
+          .m_weight(weight[weight_bin*WEIGHT_WIDTH+:WEIGHT_WIDTH])
+      );
+
+      abd_sed_weight u_lane1 (
+          .s_value (lane0[weight_bin*WIDTH+:WIDTH]),
+          .m_weight(weight[(BINS+weight_bin)*WEIGHT_WIDTH+:WEIGHT_WIDTH])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (rst) begin
       m_valid <= 1'b0;
@@ -104,6 +127,7 @@ module abd_sed_peak #(
     m_candidate <= {
       s_row_valid[1] ? lane1_peaks : {BINS{1'b0}}, s_row_valid[0] ? lane0_peaks : {BINS{1'b0}}
     };
+    m_weight <= weight;
   end
 
 endmodule
