@@ -13,6 +13,7 @@ module abd_sed_checker (
     input logic [15:0]                                    m_sed_seq,
     input logic [`ABD_SEED_WINDOW-1:0]                    m_sed_seed_valid,
     input logic [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] m_sed_seed_pos,
+    input logic [`ABD_SEED_WINDOW*`ABD_SEED_WEIGHT_WIDTH-1:0] m_sed_seed_weight,
     input logic [7:0]                                     m_sed_first_id,
     input logic [6:0]                                     m_sed_rows_done,
     input logic                                           m_sed_event_end,
@@ -22,6 +23,9 @@ module abd_sed_checker (
 );
 
   localparam int LATENCY = 3;
+  localparam int SLOTS = `ABD_SEED_WINDOW;
+  localparam int WEIGHT_WIDTH = `ABD_SEED_WEIGHT_WIDTH;
+  localparam int TOP_OCTAVE = 16 * (`ABD_SMOOTH_WIDTH - 1);
 
   // HANDSHAKES
   no_x_after_reset :
@@ -119,10 +123,34 @@ module abd_sed_checker (
     end
   end
 
-  // Seed positions are checked against the model by the testbench
+  // SEED WEIGHTS
+  logic [SLOTS-1:0] weight_zero;
+  logic [SLOTS-1:0] weight_top_octave;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      weight_zero[slot] = m_sed_seed_weight[slot*WEIGHT_WIDTH+:WEIGHT_WIDTH] == '0;
+      weight_top_octave[slot] = int'(m_sed_seed_weight[slot*WEIGHT_WIDTH+:WEIGHT_WIDTH]) >=
+          TOP_OCTAVE;
+    end
+  end
+
+  weight_only_with_seed :
+  assert property (@(posedge clk) disable iff (rst) (~m_sed_seed_valid & ~weight_zero) == '0);
+
+  // Seed positions and weights are checked against the model by the testbench
   wire unused = &{1'b0, s_hst_seq, m_sed_seed_pos};
 
   // COVER POINTS
+  cover_weight_zero :
+  cover property (@(posedge clk) disable iff (rst) (m_sed_seed_valid & weight_zero) != '0);
+
+  cover_weight_top_octave :
+  cover property (@(posedge clk) disable iff (rst) (m_sed_seed_valid & weight_top_octave) != '0);
+
+  cover_full_cycle_with_weights :
+  cover property (@(posedge clk) disable iff (rst) &m_sed_seed_valid && weight_zero == '0);
+
   cover_seed_cap :
   cover property (@(posedge clk) disable iff (rst) m_sed_event_end && m_sed_seed_cap);
 
@@ -146,6 +174,7 @@ bind abd_sed abd_sed_checker u_abd_sed_checker (
     .m_sed_seq(m_sed_seq),
     .m_sed_seed_valid(m_sed_seed_valid),
     .m_sed_seed_pos(m_sed_seed_pos),
+    .m_sed_seed_weight(m_sed_seed_weight),
     .m_sed_first_id(m_sed_first_id),
     .m_sed_rows_done(m_sed_rows_done),
     .m_sed_event_end(m_sed_event_end),

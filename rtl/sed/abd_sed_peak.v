@@ -21,7 +21,7 @@ module abd_sed_peak #(
     output reg [                                  7:0] m_row,
     output reg [                   `ABD_SEQ_WIDTH-1:0] m_seq,
     output reg [                       2*PHI_BINS-1:0] m_candidate,
-    output reg [2*PHI_BINS*`ABD_SEED_WEIGHT_WIDTH-1:0] m_weight
+    output     [2*PHI_BINS*`ABD_SEED_WEIGHT_WIDTH-1:0] m_weight
 );
 
   localparam BINS = PHI_BINS;
@@ -88,21 +88,22 @@ module abd_sed_peak #(
 
   // SEED WEIGHTS
   // Every centre bin gets its weight beside the comparators, so a kept seed finds its weight
-  // selected with its phi and the seed bus keeps its timing.
-  wire [2*BINS*WEIGHT_WIDTH-1:0] weight;
-
+  // selected with its phi and the seed bus keeps its timing. The weight modules hold the stage
+  // register, and their table and add run beside the rank stage.
   genvar weight_bin;
 
   generate
     for (weight_bin = 0; weight_bin < BINS; weight_bin = weight_bin + 1) begin : g_weight
       abd_sed_weight u_lane0 (
-          .s_value (old_reg[weight_bin*WIDTH+:WIDTH]),
-          .m_weight(weight[weight_bin*WEIGHT_WIDTH+:WEIGHT_WIDTH])
+          .clk(clk),
+          .s_value(old_reg[weight_bin*WIDTH+:WIDTH]),
+          .m_weight(m_weight[weight_bin*WEIGHT_WIDTH+:WEIGHT_WIDTH])
       );
 
       abd_sed_weight u_lane1 (
-          .s_value (lane0[weight_bin*WIDTH+:WIDTH]),
-          .m_weight(weight[(BINS+weight_bin)*WEIGHT_WIDTH+:WEIGHT_WIDTH])
+          .clk(clk),
+          .s_value(lane0[weight_bin*WIDTH+:WIDTH]),
+          .m_weight(m_weight[(BINS+weight_bin)*WEIGHT_WIDTH+:WEIGHT_WIDTH])
       );
     end
   endgenerate
@@ -127,7 +128,6 @@ module abd_sed_peak #(
     m_candidate <= {
       s_row_valid[1] ? lane1_peaks : {BINS{1'b0}}, s_row_valid[0] ? lane0_peaks : {BINS{1'b0}}
     };
-    m_weight <= weight;
   end
 
 endmodule

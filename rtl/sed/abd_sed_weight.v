@@ -2,6 +2,7 @@
 `include "abd_ctp_defs.vh"
 
 module abd_sed_weight (
+    input                               clk,
     input  [     `ABD_SMOOTH_WIDTH-1:0] s_value,
     output [`ABD_SEED_WEIGHT_WIDTH-1:0] m_weight
 );
@@ -33,22 +34,33 @@ module abd_sed_weight (
   wire zero1 = ~shifted2[WIDTH-1];
   wire [WIDTH-1:0] normalized = zero1 ? shifted2 << 1 : shifted2;
 
-  wire [4:0] msb = TOP - {zero16, zero8, zero4, zero2, zero1};
+  // A value of 0 leaves msb meaningless, so values below two are forced to 0
+  wire below_two = ~|s_value[WIDTH-1:1];
+
+  // STAGE REGISTER
+  // The table and the add run in the next stage, so neither half is longer than a comparator.
+  reg [4:0] msb_reg;
+  reg [FRAC_BITS-1:0] index_reg;
+  reg below_two_reg;
+
+  always @(posedge clk) begin
+    msb_reg <= TOP - {zero16, zero8, zero4, zero2, zero1};
+    index_reg <= normalized[WIDTH-2-:FRAC_BITS];
+    below_two_reg <= below_two;
+  end
 
   // FRACTION
   wire [4:0] fraction;
 
   abd_sed_log2_table u_table (
-      .index(normalized[WIDTH-2-:FRAC_BITS]),
+      .index(index_reg),
       .value(fraction)
   );
 
   // WEIGHT
-  // A value of 0 leaves msb meaningless, so values below two are forced to 0.
-  wire below_two = ~|s_value[WIDTH-1:1];
-  wire [WEIGHT_WIDTH-1:0] weight = {msb, 4'd0} + {4'd0, fraction};
+  wire [WEIGHT_WIDTH-1:0] weight = {msb_reg, 4'd0} + {4'd0, fraction};
 
-  assign m_weight = below_two ? {WEIGHT_WIDTH{1'b0}} : weight;
+  assign m_weight = below_two_reg ? {WEIGHT_WIDTH{1'b0}} : weight;
 
   wire unused_normalized = &{1'b0, normalized[WIDTH-1], normalized[WIDTH-FRAC_BITS-2:0]};
 

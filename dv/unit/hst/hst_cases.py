@@ -2,18 +2,24 @@
 """Stimulus at the unpacker bus and expected seeds of the hst and sed unit test."""
 
 import argparse
+import copy
 import os
 import random
 
-from abd_model.cluster import Cell, histogram, smooth, find_seeds
+from abd_model.cluster import Cell, HIST_MAX, histogram, smooth, find_seeds
 from abd_model.config import Config, ROWS, PHI_BINS
+from abd_model.split import seed_weight
 
 CELLS = 32
 H_MAX = (1 << 16) - 1
 ROW_CLOSED = 64
+HALF_WIDTH_MAX = 6
+# Largest smoothed value: three rows of saturated bins under the widest phi smoothing
+S2_MAX = sum(HIST_MAX >> abs(offset) for offset in range(-HALF_WIDTH_MAX, HALF_WIDTH_MAX + 1))
 
-# Packed unpacker bus, most significant field first
-UNP_FIELDS = [("reset", 1), ("valid", 1), ("first", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
+# Packed unpacker bus, most significant field first. A threshold line carries no bus word: its
+# cell field holds a new seed threshold in bits 21:0 and the bank in bit 22.
+UNP_FIELDS = [("reset", 1), ("threshold", 1), ("valid", 1), ("first", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
               ("open_row", 7), ("open_next", 7), ("pair", 6), ("cell_valid", 32),
               ("cells", 32 * 54)]
 
@@ -35,6 +41,8 @@ def cell_word(row, phi, h):
 def make_banks():
     bank0 = Config()
     bank0.half_width = [row % 7 for row in range(ROWS)]
+    # Rows 40 to 42 all take the widest smoothing, so a seed can reach S2_MAX
+    bank0.half_width[40] = bank0.half_width[42] = HALF_WIDTH_MAX
     bank1 = Config()
     bank1.rows = 48
     bank1.phi_bins = 160
@@ -163,6 +171,13 @@ def make_events(rng):
     add("cut_by_reset", 0, random_cells(rng, 300, 64, 192), "reset")
     add("after_reset", 1, random_cells(rng, 100, 48, 160, 4000), "eager")
     add("corner_cell", 1, [(47, 159, 3000)], "eager")
+    # Seed weights at the thresholds (64 in bank 0, where row 7 has no phi smoothing, and 200 in
+    # bank 1) with a cell one unit below each, and at the largest smoothed value
+    add("weight_at_threshold", 0, [(7, 30, 128), (7, 60, 127), (21, 90, 129)], "eager")
+    add("weight_at_threshold_bank1", 1, [(5, 20, 400), (5, 40, 399), (5, 60, 401), (9, 80, 1)],
+        "eager")
+    add("weight_largest", 0, [(row, phi, H_MAX) for row in range(40, 43) for phi in range(94, 107)
+                              for _ in range(17)], "eager", 12)
     for index in range(24):
         epoch = rng.randrange(2)
         rows = 64 if epoch == 0 else 48
@@ -173,17 +188,29 @@ def make_events(rng):
                              (low, min(rows - 1, low + rng.randint(0, 40))))
         add("random_%d" % index, epoch, cells, rng.choice(["eager", "lazy", "wide"]),
             rng.choice([6, 12, 24]))
+    # A threshold of 0 lets seeds of S2 = 1 (G = 0) through. S2 = 0 is never a seed, because a seed
+    # is strictly above its earlier neighbours. Bank 1 keeps this threshold to the end of the run.
+    add("threshold_zero", 1, 0, "retune")
+    add("weight_unit_seeds", 1, [(3, 10, 2), (3, 20, 3), (3, 30, 4), (3, 40, 1), (10, 50, 5),
+                                 (20, 70, 7)] + random_cells(rng, 40, 48, 160, 6), "eager")
     return events
 
 
 # STREAM AND EXPECTED SEEDS
 def build(rng, out):
     banks = make_banks()
+    active = [copy.deepcopy(bank) for bank in banks]
     lines = []
     expected = []
     seq = rng.randrange(1 << 16)
     for name, epoch, p, cells, mode in make_events(rng):
-        cfg = banks[epoch]
+        if mode == "retune":
+            # Idle words first, so no event of the bank is still in the seed finder
+            lines.extend(pack(UNP_FIELDS, {}) for _ in range(64))
+            lines.append(pack(UNP_FIELDS, {"threshold": 1, "cells": cells | (epoch << 22)}))
+            active[epoch].seed_threshold = cells
+            continue
+        cfg = active[epoch]
         if mode in ("three_open_at_end", "full_packet"):
             cycles = three_open_tail(schedule([c for c in cells if c[0] < 30], rng, "eager", 30),
                                      cells, rng, 30)
@@ -224,8 +251,10 @@ def build(rng, out):
 
         model_cells = [Cell(slot=0, row=row, phi=phi, layer=0, type=0, e=1, H=h)
                        for row, phi, h in cells]
-        seeds, seed_cap, window_cap = find_seeds(smooth(histogram(model_cells, cfg), cfg), cfg)
-        expected.append((name, seq, seeds, seed_cap, window_cap))
+        smoothed = smooth(histogram(model_cells, cfg), cfg)
+        seeds, seed_cap, window_cap = find_seeds(smoothed, cfg)
+        values = [int(smoothed[row, phi]) for row, phi in seeds]
+        expected.append((name, seq, seeds, values, seed_cap, window_cap, cfg.seed_threshold))
 
     for _ in range(40):
         lines.append(0)
@@ -234,14 +263,25 @@ def build(rng, out):
         for line in lines:
             handle.write("%x\n" % line)
     with open(os.path.join(out, "expected.hex"), "w") as handle:
-        for name, seq, seeds, seed_cap, window_cap in expected:
+        for name, seq, seeds, values, seed_cap, window_cap, threshold in expected:
             handle.write("%x %x %x %x\n" % (seq, len(seeds), int(seed_cap), int(window_cap)))
-            for row, phi in seeds:
-                handle.write("%x %x\n" % (row, phi))
+            for (row, phi), value in zip(seeds, values):
+                handle.write("%x %x %x\n" % (row, phi, seed_weight(value)))
     with open(os.path.join(out, "events.txt"), "w") as handle:
-        for name, seq, seeds, seed_cap, window_cap in expected:
-            handle.write("%04x %-24s seeds %3d seed_cap %d window_cap %d\n" %
-                         (seq, name, len(seeds), seed_cap, window_cap))
+        for name, seq, seeds, values, seed_cap, window_cap, threshold in expected:
+            handle.write("%04x %-26s seeds %3d seed_cap %d window_cap %d S2 %s\n" %
+                         (seq, name, len(seeds), seed_cap, window_cap,
+                          "%d to %d" % (min(values), max(values)) if values else "none"))
+
+    # The weight cases must reach the values they are there for
+    at_threshold = sum(value == threshold for _, _, _, values, _, _, threshold in expected
+                       for value in values)
+    unit_seeds = sum(value == 1 for item in expected for value in item[3])
+    largest = max(value for item in expected for value in item[3])
+    assert at_threshold >= 4 and unit_seeds >= 2 and largest == S2_MAX, \
+        (at_threshold, unit_seeds, largest)
+    print("hst cases: %d seeds at their threshold, %d of S2 = 1, largest S2 %d" %
+          (at_threshold, unit_seeds, largest))
     with open(os.path.join(out, "config.hex"), "w") as handle:
         for cfg in banks:
             handle.write("%x %x %x\n" % (cfg.rows, cfg.phi_bins, cfg.seed_threshold))

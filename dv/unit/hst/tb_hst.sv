@@ -4,7 +4,8 @@ module tb_hst;
 
   localparam int S = `ABD_SEED_DELAY;
   localparam int CELLS = `ABD_RECORDS_PER_CYCLE;
-  localparam int UNP_WIDTH = 1 + 1 + 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + CELLS + CELLS * `ABD_CELL_WIDTH;
+  localparam int WEIGHT_WIDTH = `ABD_SEED_WEIGHT_WIDTH;
+  localparam int UNP_WIDTH = 1 + 1 + 1 + 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + CELLS + CELLS * `ABD_CELL_WIDTH;
   localparam int SMOOTH_BUS = 2 * `ABD_PHI_BINS * `ABD_SMOOTH_WIDTH;
   localparam int WATCHDOG = 200000;
 
@@ -59,6 +60,7 @@ module tb_hst;
   wire [`ABD_SEQ_WIDTH-1:0] sed_seq;
   wire [`ABD_SEED_WINDOW-1:0] sed_seed_valid;
   wire [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] sed_seed_pos;
+  wire [`ABD_SEED_WINDOW*WEIGHT_WIDTH-1:0] sed_seed_weight;
   wire [7:0] sed_first_id;
   wire [6:0] sed_rows_done;
   wire sed_event_end;
@@ -123,6 +125,7 @@ module tb_hst;
       .m_sed_seq(sed_seq),
       .m_sed_seed_valid(sed_seed_valid),
       .m_sed_seed_pos(sed_seed_pos),
+      .m_sed_seed_weight(sed_seed_weight),
       .m_sed_first_id(sed_first_id),
       .m_sed_rows_done(sed_rows_done),
       .m_sed_event_end(sed_event_end),
@@ -139,12 +142,16 @@ module tb_hst;
     bit window_cap;
     int rows[$];
     int phis[$];
+    int weights[$];
   } event_t;
 
   event_t expected[$];
   int errors = 0;
   int events_checked = 0;
   int seeds_checked = 0;
+  int zero_weights = 0;
+  int top_octave_weights = 0;
+  int largest_weight = 0;
   int seed_cap_events = 0;
   int window_cap_events = 0;
   int half_width[2][`ABD_ROWS];
@@ -162,6 +169,7 @@ module tb_hst;
     logic window_cap;
     int row;
     int phi;
+    int weight;
     handle = $fopen(path, "r");
     if (handle == 0) $fatal(1, "cannot open %s", path);
     while ($fscanf(handle, "%h %h %h %h", seq, count, seed_cap, window_cap) == 4) begin
@@ -171,9 +179,10 @@ module tb_hst;
       item.seed_cap = seed_cap;
       item.window_cap = window_cap;
       for (int index = 0; index < count; index++) begin
-        void'($fscanf(handle, "%h %h", row, phi));
+        void'($fscanf(handle, "%h %h %h", row, phi, weight));
         item.rows.push_back(row);
         item.phis.push_back(phi);
+        item.weights.push_back(weight);
       end
       expected.push_back(item);
     end
@@ -241,6 +250,7 @@ module tb_hst;
   // SEED MONITOR
   int collected_rows[$];
   int collected_phis[$];
+  int collected_weights[$];
   int collected_seq = -1;
   int last_rows_done = 0;
 
@@ -249,6 +259,7 @@ module tb_hst;
     if (rst) begin
       collected_rows.delete();
       collected_phis.delete();
+      collected_weights.delete();
       collected_seq = -1;
     end else if (sed_valid) begin
       if (collected_seq < 0) begin
@@ -276,6 +287,7 @@ module tb_hst;
           position = sed_seed_pos[slot*`ABD_SEED_POS_WIDTH+:`ABD_SEED_POS_WIDTH];
           collected_rows.push_back(int'(position[`ABD_SEED_ROW]));
           collected_phis.push_back(int'(position[`ABD_SEED_PHI]));
+          collected_weights.push_back(int'(sed_seed_weight[slot*WEIGHT_WIDTH+:WEIGHT_WIDTH]));
         end
       end
 
@@ -283,6 +295,7 @@ module tb_hst;
         check_event();
         collected_rows.delete();
         collected_phis.delete();
+        collected_weights.delete();
         collected_seq = -1;
       end
     end
@@ -310,6 +323,13 @@ module tb_hst;
         fail($sformatf("event %h seed %0d at (%0d, %0d), expected (%0d, %0d)", item.seq, index,
                        collected_rows[index], collected_phis[index], item.rows[index],
                        item.phis[index]));
+      if (collected_weights[index] != item.weights[index])
+        fail($sformatf("event %h seed %0d at (%0d, %0d): weight %0d, expected %0d", item.seq, index,
+                       item.rows[index], item.phis[index], collected_weights[index],
+                       item.weights[index]));
+      zero_weights += int'(item.weights[index] == 0);
+      top_octave_weights += int'(item.weights[index] >= 16 * (`ABD_SMOOTH_WIDTH - 1));
+      if (item.weights[index] > largest_weight) largest_weight = item.weights[index];
     end
   endtask
 
@@ -414,9 +434,13 @@ module tb_hst;
         window_cap_events = 0;
         resets++;
         configure();
+      end else if (line[UNP_WIDTH-2]) begin
+        // New seed threshold of one bank, sent while none of its events is in flight
+        cfg_scalars[line[22]][`ABD_CS_SEED_THRESHOLD] <= line[21:0];
+        @(posedge clk);
       end else begin
         {unp_valid, unp_first, unp_seq, unp_epoch, unp_tc, unp_tc_end, unp_open_row, unp_open_next,
-         unp_pair, unp_cell_valid, unp_cell} <= line[UNP_WIDTH-2:0];
+         unp_pair, unp_cell_valid, unp_cell} <= line[UNP_WIDTH-3:0];
         lines++;
         @(posedge clk);
       end
@@ -455,6 +479,8 @@ module tb_hst;
 
     $display("tb_hst: %0d cycles, %0d events, %0d seeds checked, %0d resets", lines, events_checked,
              seeds_checked, resets);
+    $display("tb_hst: seed weights checked with every seed, %0d of G = 0, %0d in the top octave, largest G %0d",
+             zero_weights, top_octave_weights, largest_weight);
     $display("tb_hst: longest run of cycles closing two rows %0d", longest_double_close_run);
     $display("tb_hst: worst row close to rows_done %0d cycles, TC end to event end %0d cycles (S = %0d allows %0d)",
              worst_close, worst_end, S, S - 1);

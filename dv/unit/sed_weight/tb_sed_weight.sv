@@ -7,11 +7,18 @@ module tb_sed_weight;
   localparam int FRAC_BITS = `ABD_LOG2_FRAC_BITS;
   localparam real ERROR_LIMIT = 0.06;
 
+  logic clk;
   logic [WIDTH-1:0] value;
   wire [WEIGHT_WIDTH-1:0] weight;
 
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
   abd_sed_weight u_dut (
-      .s_value (value),
+      .clk(clk),
+      .s_value(value),
       .m_weight(weight)
   );
 
@@ -29,6 +36,7 @@ module tb_sed_weight;
   endfunction
 
   // SWEEP
+  // The weight of a value comes one cycle after the value
   initial begin
     longint mismatches;
     longint worst_at;
@@ -40,8 +48,9 @@ module tb_sed_weight;
     worst = 0.0;
     worst_at = 0;
     for (longint a = 0; a < (64'd1 << WIDTH); a++) begin
-      value = WIDTH'(a);
-      #1;
+      value <= WIDTH'(a);
+      @(posedge clk);
+      @(negedge clk);
       expected = expected_weight(a);
       if (int'(weight) != expected) begin
         mismatches++;
