@@ -63,7 +63,12 @@ Tests
    * - ``test-twr``
      - twr alone: up to five partials per tower, saturation, reset in mid-event
    * - ``test-hst``
-     - hst with sed: histogram, smoothing, seeds and both seed caps
+     - hst with sed: histogram, smoothing, seeds with their weights and both
+       seed caps
+   * - ``test-sed-weight``
+     - the seed weight of sed for every smoothed value from 0 to 2^22 - 1,
+       against the formula in real arithmetic, and the worst error of
+       ``G / 16`` against ``log2(A)``
    * - ``test-clu``, ``test-clu-macros``
      - clu alone, with and without RAM macros: release timing, Q cap,
        equidistant cells, the candidate limit and R2 copies into both banks
@@ -345,6 +350,16 @@ Histogram and seeds (hst, sed)
    * - more than 32 seeds in 8 rows (window cap)
      - ``test-hst``, ``test-top-clustering``
      - ``cover_window_cap``
+   * - seed weight ``G`` of every kept seed, bit exact, with seeds at the
+       seed threshold, of ``S2 = 1`` (threshold 0) and of the largest ``S2``
+       that the histogram can make (3,112,947)
+     - ``test-hst``
+     - ``cover_weight_zero``, ``cover_weight_top_octave``,
+       ``cover_full_cycle_with_weights``
+   * - ``G`` of every ``A`` from 0 to 2^22 - 1, and
+       ``|G / 16 - log2(A)| <= 0.06`` from 2 up
+     - ``test-sed-weight``
+     - none, exhaustive
 
 Clustering (clu)
 ----------------
