@@ -19,8 +19,8 @@ S2_MAX = sum(HIST_MAX >> abs(offset) for offset in range(-HALF_WIDTH_MAX, HALF_W
 
 # Packed unpacker bus, most significant field first. A threshold line carries no bus word: its
 # cell field holds a new seed threshold in bits 21:0 and the bank in bit 22.
-UNP_FIELDS = [("reset", 1), ("threshold", 1), ("valid", 1), ("first", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
-              ("open_row", 7), ("open_next", 7), ("pair", 6), ("cell_valid", 32),
+UNP_FIELDS = [("reset", 1), ("threshold", 1), ("valid", 1), ("first", 1), ("seq", 16), ("epoch", 1),
+              ("tc", 1), ("tc_end", 1), ("open_row", 7), ("open_next", 7), ("pair", 6), ("cell_valid", 32),
               ("cells", 32 * 54)]
 
 

@@ -5,7 +5,8 @@ module tb_hst;
   localparam int S = `ABD_SEED_DELAY;
   localparam int CELLS = `ABD_RECORDS_PER_CYCLE;
   localparam int WEIGHT_WIDTH = `ABD_SEED_WEIGHT_WIDTH;
-  localparam int UNP_WIDTH = 1 + 1 + 1 + 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + CELLS + CELLS * `ABD_CELL_WIDTH;
+  localparam int UNP_WIDTH = 1 + 1 + 1 + 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + CELLS +
+      CELLS * `ABD_CELL_WIDTH;
   localparam int SMOOTH_BUS = 2 * `ABD_PHI_BINS * `ABD_SMOOTH_WIDTH;
   localparam int WATCHDOG = 200000;
 
@@ -479,7 +480,7 @@ module tb_hst;
 
     $display("tb_hst: %0d cycles, %0d events, %0d seeds checked, %0d resets", lines, events_checked,
              seeds_checked, resets);
-    $display("tb_hst: seed weights checked with every seed, %0d of G = 0, %0d in the top octave, largest G %0d",
+    $display("tb_hst: seed weights %0d of G = 0, %0d in the top octave, largest G %0d",
              zero_weights, top_octave_weights, largest_weight);
     $display("tb_hst: longest run of cycles closing two rows %0d", longest_double_close_run);
     $display("tb_hst: worst row close to rows_done %0d cycles, TC end to event end %0d cycles (S = %0d allows %0d)",
