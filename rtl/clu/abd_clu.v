@@ -1,4 +1,4 @@
-// Cell release and nearest-seed assignment, 32 cells per cycle.
+// Cell release, nearest-seed assignment and the split of shared cells, 32 cells per cycle.
 `include "abd_ctp_defs.vh"
 
 module abd_clu #(
@@ -24,6 +24,7 @@ module abd_clu #(
     input  wire [                      `ABD_SEQ_WIDTH-1:0] s_sed_seq,
     input  wire [                         SEED_WINDOW-1:0] s_sed_seed_valid,
     input  wire [     SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input  wire [  SEED_WINDOW*`ABD_SEED_WEIGHT_WIDTH-1:0] s_sed_seed_weight,
     input  wire [                                     7:0] s_sed_first_id,
     input  wire [                                     6:0] s_sed_rows_done,
     input  wire                                            s_sed_event_end,
@@ -48,6 +49,9 @@ module abd_clu #(
     output reg  [    RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0] m_clu_cell_toa,
     output reg  [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_clustered,
     output reg  [RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_id,
+    output reg  [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_shared,
+    output reg  [RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_second_id,
+    output reg  [ RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] m_clu_cell_second_energy,
     output reg  [                                     6:0] m_clu_floor,
     output reg                                             m_clu_event_end,
     output reg  [                      `ABD_SEQ_WIDTH-1:0] m_clu_event_seq,
@@ -73,8 +77,15 @@ module abd_clu #(
   localparam [`ABD_R2_WIDTH-1:0] R2_RESET = 5'd8;
   localparam [`ABD_CFG_ADDR_WIDTH-1:0] Q_CAP_STAT_ADDR = `ABD_ADDR_CHIP_STAT_BASE + `ABD_CSTAT_Q_CAP;
   localparam [`ABD_CFG_DATA_WIDTH-1:0] STAT_MAX = {`ABD_CFG_DATA_WIDTH{1'b1}};
+  localparam WEIGHT_WIDTH = `ABD_SEED_WEIGHT_WIDTH;
+  localparam ATTEN_WIDTH = `ABD_SPLIT_ATTEN_WIDTH;
+  localparam ATTEN_ENTRIES = `ABD_SPLIT_ATTEN_ENTRIES;
+  localparam ENERGY_WIDTH = `ABD_ENERGY_WIDTH;
+  localparam REST_WIDTH = PAYLOAD_WIDTH - ENERGY_WIDTH;  // payload above the energy field
+  localparam [ATTEN_WIDTH-1:0] ATTEN_STEP = 8;
+  localparam [`ABD_R2_WIDTH-1:0] DISTANCE_LAST = ATTEN_ENTRIES - 1;
 
-  localparam END_STAGES = 4;  // event end from stage 1 to the output register
+  localparam END_STAGES = 8;  // event end from stage 1 to the output register
 
   // SIZE CHECK
   // A size the unit cannot take instantiates a module that does not exist, so elaboration stops.
@@ -139,7 +150,7 @@ module abd_clu #(
   // WORD RAMS
   // The read ports stay idle in reset, before the pointers and stage valids are known.
   // Row, phi and layer are the low bits of a cell record. They go in one RAM and the rest of each
-  // cell in another, read four cycles later, so the wide payload is not carried through the search.
+  // cell in another, read five cycles later, so the wide payload is not carried through the search.
   // In a time-mode word the cells of the time lanes never hold a record, and their payload holds
   // the ToA of the record lane cells instead. The epoch of the word selects the layout on both
   // sides, and its bank keeps its time mode until the last word of the epoch has left.
@@ -204,7 +215,7 @@ module abd_clu #(
   );
 
   // STAGE 1: WINDOW BASE AND RADII
-  // Stage n holds a word n cycles after its release decision, and m_clu shows it after six.
+  // Stage n holds a word n cycles after its release decision, and m_clu shows it after ten.
   reg                          s1_valid_reg;
   reg                          s1_slot_reg;
   reg [    `ABD_SEQ_WIDTH-1:0] s1_seq_reg;
@@ -240,6 +251,8 @@ module abd_clu #(
   wire [`ABD_ROW_WIDTH-1:0] s1_pair = word_read[CELLS*POSITION_WIDTH+CELLS+:`ABD_ROW_WIDTH];
   wire [FLOOR_WIDTH-1:0] s1_floor = word_read[WORD_WIDTH-1-:FLOOR_WIDTH];
   wire s1_time = s1_epoch_reg ? cfg_scalars1[`ABD_CS_TIME_MODE] : cfg_scalars0[`ABD_CS_TIME_MODE];
+  wire s1_split = s1_epoch_reg ? cfg_scalars1[`ABD_CS_SPLIT_MODE] :
+      cfg_scalars0[`ABD_CS_SPLIT_MODE];
 
   // R2 TABLE
   reg [`ABD_R2_WIDTH-1:0] r2_bank0_reg[0:LAYERS-1];
@@ -264,6 +277,7 @@ module abd_clu #(
   wire [                       ID_WIDTH-1:0] window_base;
   wire [                    SEED_WINDOW-1:0] window_seed_valid;
   wire [SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] window_seed_pos;
+  wire [       SEED_WINDOW*WEIGHT_WIDTH-1:0] window_seed_weight;
 
   abd_clu_seeds #(
       .SEED_WINDOW(SEED_WINDOW),
@@ -276,13 +290,15 @@ module abd_clu #(
       .s_sed_seq(s_sed_seq),
       .s_sed_seed_valid(s_sed_seed_valid),
       .s_sed_seed_pos(s_sed_seed_pos),
+      .s_sed_seed_weight(s_sed_seed_weight),
       .s_sed_first_id(s_sed_first_id),
       .lookup_slot(s1_slot_reg),
       .lookup_seq(s1_seq_reg),
       .lookup_pair(s1_pair),
       .window_base_reg(window_base),
       .window_seed_valid_reg(window_seed_valid),
-      .window_seed_pos_reg(window_seed_pos)
+      .window_seed_pos_reg(window_seed_pos),
+      .window_seed_weight_reg(window_seed_weight)
   );
 
   // STAGES 2 AND 3: WINDOW READ
@@ -302,6 +318,10 @@ module abd_clu #(
   reg [          ADDR_WIDTH-1:0] s3_address_reg;
   reg                            s2_time_reg;
   reg                            s3_time_reg;
+  reg                            s2_split_reg;
+  reg                            s3_split_reg;
+  reg                            s2_epoch_reg;
+  reg                            s3_epoch_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -323,6 +343,8 @@ module abd_clu #(
     s2_floor_reg <= s1_floor;
     s2_address_reg <= s1_address_reg;
     s2_time_reg <= s1_time;
+    s2_split_reg <= s1_split;
+    s2_epoch_reg <= s1_epoch_reg;
     s3_seq_reg <= s2_seq_reg;
     s3_cell_valid_reg <= s2_cell_valid_reg;
     s3_position_reg <= s2_position_reg;
@@ -330,11 +352,17 @@ module abd_clu #(
     s3_floor_reg <= s2_floor_reg;
     s3_address_reg <= s2_address_reg;
     s3_time_reg <= s2_time_reg;
+    s3_split_reg <= s2_split_reg;
+    s3_epoch_reg <= s2_epoch_reg;
   end
 
-  // STAGES 3 TO 5: NEAREST SEED
-  wire [            CELLS-1:0] match_found;
-  wire [CELLS*INDEX_WIDTH-1:0] match_index;
+  // STAGES 3 TO 6: TWO NEAREST SEEDS
+  wire [              CELLS-1:0] first_found;
+  wire [  CELLS*INDEX_WIDTH-1:0] first_index;
+  wire [CELLS*`ABD_R2_WIDTH-1:0] first_distance;
+  wire [              CELLS-1:0] second_found;
+  wire [  CELLS*INDEX_WIDTH-1:0] second_index;
+  wire [CELLS*`ABD_R2_WIDTH-1:0] second_distance;
 
   abd_clu_assign #(
       .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE),
@@ -347,33 +375,56 @@ module abd_clu #(
       .cell_r2(s3_r2_reg),
       .seed_valid(window_seed_valid),
       .seed_pos(window_seed_pos),
-      .match_found(match_found),
-      .match_index(match_index)
+      .first_found_reg(first_found),
+      .first_index_reg(first_index),
+      .first_distance_reg(first_distance),
+      .second_found_reg(second_found),
+      .second_index_reg(second_index),
+      .second_distance_reg(second_distance)
   );
 
-  reg                            s4_valid_reg;
-  reg                            s5_valid_reg;
-  reg [      `ABD_SEQ_WIDTH-1:0] s4_seq_reg;
-  reg [      `ABD_SEQ_WIDTH-1:0] s5_seq_reg;
-  reg [               CELLS-1:0] s4_cell_valid_reg;
-  reg [               CELLS-1:0] s5_cell_valid_reg;
-  reg [CELLS*POSITION_WIDTH-1:0] s4_position_reg;
-  reg [CELLS*POSITION_WIDTH-1:0] s5_position_reg;
-  reg [         FLOOR_WIDTH-1:0] s4_floor_reg;
-  reg [         FLOOR_WIDTH-1:0] s5_floor_reg;
-  reg [            ID_WIDTH-1:0] s4_base_reg;
-  reg [            ID_WIDTH-1:0] s5_base_reg;
-  reg [          ADDR_WIDTH-1:0] s4_address_reg;
-  reg                            s4_time_reg;
-  reg                            s5_time_reg;
+  reg                                s4_valid_reg;
+  reg                                s5_valid_reg;
+  reg                                s6_valid_reg;
+  reg [          `ABD_SEQ_WIDTH-1:0] s4_seq_reg;
+  reg [          `ABD_SEQ_WIDTH-1:0] s5_seq_reg;
+  reg [          `ABD_SEQ_WIDTH-1:0] s6_seq_reg;
+  reg [                   CELLS-1:0] s4_cell_valid_reg;
+  reg [                   CELLS-1:0] s5_cell_valid_reg;
+  reg [                   CELLS-1:0] s6_cell_valid_reg;
+  reg [    CELLS*POSITION_WIDTH-1:0] s4_position_reg;
+  reg [    CELLS*POSITION_WIDTH-1:0] s5_position_reg;
+  reg [    CELLS*POSITION_WIDTH-1:0] s6_position_reg;
+  reg [             FLOOR_WIDTH-1:0] s4_floor_reg;
+  reg [             FLOOR_WIDTH-1:0] s5_floor_reg;
+  reg [             FLOOR_WIDTH-1:0] s6_floor_reg;
+  reg [                ID_WIDTH-1:0] s4_base_reg;
+  reg [                ID_WIDTH-1:0] s5_base_reg;
+  reg [                ID_WIDTH-1:0] s6_base_reg;
+  reg [              ADDR_WIDTH-1:0] s4_address_reg;
+  reg [              ADDR_WIDTH-1:0] s5_address_reg;
+  reg                                s4_time_reg;
+  reg                                s5_time_reg;
+  reg                                s6_time_reg;
+  reg                                s4_split_reg;
+  reg                                s5_split_reg;
+  reg                                s6_split_reg;
+  reg                                s4_epoch_reg;
+  reg                                s5_epoch_reg;
+  reg                                s6_epoch_reg;
+  reg [SEED_WINDOW*WEIGHT_WIDTH-1:0] s4_weight_reg;
+  reg [SEED_WINDOW*WEIGHT_WIDTH-1:0] s5_weight_reg;
+  reg [SEED_WINDOW*WEIGHT_WIDTH-1:0] s6_weight_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       s4_valid_reg <= 1'b0;
       s5_valid_reg <= 1'b0;
+      s6_valid_reg <= 1'b0;
     end else begin
       s4_valid_reg <= s3_valid_reg;
       s5_valid_reg <= s4_valid_reg;
+      s6_valid_reg <= s5_valid_reg;
     end
   end
 
@@ -385,12 +436,28 @@ module abd_clu #(
     s4_base_reg <= window_base;
     s4_address_reg <= s3_address_reg;
     s4_time_reg <= s3_time_reg;
+    s4_split_reg <= s3_split_reg;
+    s4_epoch_reg <= s3_epoch_reg;
+    s4_weight_reg <= window_seed_weight;
     s5_seq_reg <= s4_seq_reg;
     s5_cell_valid_reg <= s4_cell_valid_reg;
     s5_position_reg <= s4_position_reg;
     s5_floor_reg <= s4_floor_reg;
     s5_base_reg <= s4_base_reg;
+    s5_address_reg <= s4_address_reg;
     s5_time_reg <= s4_time_reg;
+    s5_split_reg <= s4_split_reg;
+    s5_epoch_reg <= s4_epoch_reg;
+    s5_weight_reg <= s4_weight_reg;
+    s6_seq_reg <= s5_seq_reg;
+    s6_cell_valid_reg <= s5_cell_valid_reg;
+    s6_position_reg <= s5_position_reg;
+    s6_floor_reg <= s5_floor_reg;
+    s6_base_reg <= s5_base_reg;
+    s6_time_reg <= s5_time_reg;
+    s6_split_reg <= s5_split_reg;
+    s6_epoch_reg <= s5_epoch_reg;
+    s6_weight_reg <= s5_weight_reg;
   end
 
   abd_ram_1r1w #(
@@ -402,10 +469,174 @@ module abd_clu #(
       .write_enable(write_valid_reg),
       .write_address(write_address_reg),
       .write_data(write_payload_reg),
-      .read_enable(s4_valid_reg && !rst),
-      .read_address(s4_address_reg),
+      .read_enable(s5_valid_reg && !rst),
+      .read_address(s5_address_reg),
       .read_data(payload_read)
   );
+
+  // STAGE 6: WEIGHT AND ATTENUATION LOOKUPS
+  // The lookups run in parallel ahead of the split's four-term difference, which is registered
+  // in the split module. The spare payload of a time-mode word is not shown as cell data.
+  reg [ATTEN_WIDTH-1:0] atten_bank0_reg[0:ATTEN_ENTRIES-1];
+  reg [ATTEN_WIDTH-1:0] atten_bank1_reg[0:ATTEN_ENTRIES-1];
+  reg [CELLS*WEIGHT_WIDTH-1:0] weight_first;
+  reg [CELLS*WEIGHT_WIDTH-1:0] weight_second;
+  reg [CELLS*ATTEN_WIDTH-1:0] atten_first;
+  reg [CELLS*ATTEN_WIDTH-1:0] atten_second;
+  reg [CELLS*ENERGY_WIDTH-1:0] s6_energy;
+  reg [CELLS-1:0] s6_share;
+  reg [CELLS*REST_WIDTH-1:0] s6_rest;
+  reg [CELLS*TOA_WIDTH-1:0] s6_toa;
+  reg [PAYLOAD_WIDTH-1:0] s6_payload;
+  reg [INDEX_WIDTH-1:0] s6_first_index;
+  reg [INDEX_WIDTH-1:0] s6_second_index;
+  reg [`ABD_R2_WIDTH-1:0] s6_first_distance;
+  reg [`ABD_R2_WIDTH-1:0] s6_second_distance;
+
+  always @* begin : split_lookup
+    integer c;
+
+    for (c = 0; c < CELLS; c = c + 1) begin
+      s6_first_index = first_index[c*INDEX_WIDTH+:INDEX_WIDTH];
+      s6_second_index = second_index[c*INDEX_WIDTH+:INDEX_WIDTH];
+      s6_first_distance = first_distance[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH];
+      s6_second_distance = second_distance[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH];
+      weight_first[c*WEIGHT_WIDTH+:WEIGHT_WIDTH] =
+          s6_weight_reg[s6_first_index*WEIGHT_WIDTH+:WEIGHT_WIDTH];
+      weight_second[c*WEIGHT_WIDTH+:WEIGHT_WIDTH] =
+          s6_weight_reg[s6_second_index*WEIGHT_WIDTH+:WEIGHT_WIDTH];
+      atten_first[c*ATTEN_WIDTH+:ATTEN_WIDTH] = {ATTEN_WIDTH{1'b0}};
+      atten_second[c*ATTEN_WIDTH+:ATTEN_WIDTH] = {ATTEN_WIDTH{1'b0}};
+      if (s6_first_distance <= DISTANCE_LAST) begin
+        atten_first[c*ATTEN_WIDTH+:ATTEN_WIDTH] = s6_epoch_reg ?
+            atten_bank1_reg[s6_first_distance] : atten_bank0_reg[s6_first_distance];
+      end
+      if (s6_second_distance <= DISTANCE_LAST) begin
+        atten_second[c*ATTEN_WIDTH+:ATTEN_WIDTH] = s6_epoch_reg ?
+            atten_bank1_reg[s6_second_distance] : atten_bank0_reg[s6_second_distance];
+      end
+      s6_share[c] = s6_valid_reg && s6_split_reg && s6_cell_valid_reg[c] && second_found[c];
+
+      s6_payload  = payload_read[c*PAYLOAD_WIDTH+:PAYLOAD_WIDTH];
+      if (c >= TIMED_CELLS && s6_time_reg) s6_payload = {PAYLOAD_WIDTH{1'b0}};
+      s6_energy[c*ENERGY_WIDTH+:ENERGY_WIDTH] = s6_payload[ENERGY_WIDTH-1:0];
+      s6_rest[c*REST_WIDTH+:REST_WIDTH] = s6_payload[PAYLOAD_WIDTH-1:ENERGY_WIDTH];
+    end
+
+    s6_toa = {CELLS * TOA_WIDTH{1'b0}};
+    for (c = 0; c < TIMED_CELLS; c = c + 1) begin
+      if (s6_valid_reg && s6_time_reg && s6_cell_valid_reg[c]) begin
+        s6_toa[c*TOA_WIDTH+:TOA_WIDTH] =
+            payload_read[TIMED_CELLS*PAYLOAD_WIDTH+c*TOA_WIDTH+:TOA_WIDTH];
+      end
+    end
+  end
+
+  // STAGES 6 TO 9: SPLIT ARITHMETIC
+  wire [CELLS*ENERGY_WIDTH-1:0] part_first;
+  wire [CELLS*ENERGY_WIDTH-1:0] part_second;
+
+  abd_clu_split #(
+      .CELLS(CELLS)
+  ) u_split (
+      .clk(clk),
+      .weight_first(weight_first),
+      .weight_second(weight_second),
+      .atten_first(atten_first),
+      .atten_second(atten_second),
+      .energy(s6_energy),
+      .share(s6_share),
+      .part_first(part_first),
+      .part_second(part_second)
+  );
+
+  reg                            s7_valid_reg;
+  reg                            s8_valid_reg;
+  reg                            s9_valid_reg;
+  reg [      `ABD_SEQ_WIDTH-1:0] s7_seq_reg;
+  reg [      `ABD_SEQ_WIDTH-1:0] s8_seq_reg;
+  reg [      `ABD_SEQ_WIDTH-1:0] s9_seq_reg;
+  reg [               CELLS-1:0] s7_cell_valid_reg;
+  reg [               CELLS-1:0] s8_cell_valid_reg;
+  reg [               CELLS-1:0] s9_cell_valid_reg;
+  reg [CELLS*POSITION_WIDTH-1:0] s7_position_reg;
+  reg [CELLS*POSITION_WIDTH-1:0] s8_position_reg;
+  reg [CELLS*POSITION_WIDTH-1:0] s9_position_reg;
+  reg [         FLOOR_WIDTH-1:0] s7_floor_reg;
+  reg [         FLOOR_WIDTH-1:0] s8_floor_reg;
+  reg [         FLOOR_WIDTH-1:0] s9_floor_reg;
+  reg [            ID_WIDTH-1:0] s7_base_reg;
+  reg [            ID_WIDTH-1:0] s8_base_reg;
+  reg [            ID_WIDTH-1:0] s9_base_reg;
+  reg [    CELLS*REST_WIDTH-1:0] s7_rest_reg;
+  reg [    CELLS*REST_WIDTH-1:0] s8_rest_reg;
+  reg [    CELLS*REST_WIDTH-1:0] s9_rest_reg;
+  reg [     CELLS*TOA_WIDTH-1:0] s7_toa_reg;
+  reg [     CELLS*TOA_WIDTH-1:0] s8_toa_reg;
+  reg [     CELLS*TOA_WIDTH-1:0] s9_toa_reg;
+  reg [               CELLS-1:0] s7_found_reg;
+  reg [               CELLS-1:0] s8_found_reg;
+  reg [               CELLS-1:0] s9_found_reg;
+  reg [               CELLS-1:0] s7_share_reg;
+  reg [               CELLS-1:0] s8_share_reg;
+  reg [               CELLS-1:0] s9_share_reg;
+  reg [   CELLS*INDEX_WIDTH-1:0] s7_first_index_reg;
+  reg [   CELLS*INDEX_WIDTH-1:0] s8_first_index_reg;
+  reg [   CELLS*INDEX_WIDTH-1:0] s9_first_index_reg;
+  reg [   CELLS*INDEX_WIDTH-1:0] s7_second_index_reg;
+  reg [   CELLS*INDEX_WIDTH-1:0] s8_second_index_reg;
+  reg [   CELLS*INDEX_WIDTH-1:0] s9_second_index_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s7_valid_reg <= 1'b0;
+      s8_valid_reg <= 1'b0;
+      s9_valid_reg <= 1'b0;
+      s7_share_reg <= {CELLS{1'b0}};
+      s8_share_reg <= {CELLS{1'b0}};
+      s9_share_reg <= {CELLS{1'b0}};
+    end else begin
+      s7_valid_reg <= s6_valid_reg;
+      s8_valid_reg <= s7_valid_reg;
+      s9_valid_reg <= s8_valid_reg;
+      s7_share_reg <= s6_share;
+      s8_share_reg <= s7_share_reg;
+      s9_share_reg <= s8_share_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s7_seq_reg <= s6_seq_reg;
+    s7_cell_valid_reg <= s6_cell_valid_reg;
+    s7_position_reg <= s6_position_reg;
+    s7_floor_reg <= s6_floor_reg;
+    s7_base_reg <= s6_base_reg;
+    s7_rest_reg <= s6_rest;
+    s7_toa_reg <= s6_toa;
+    s7_found_reg <= first_found;
+    s7_first_index_reg <= first_index;
+    s7_second_index_reg <= second_index;
+    s8_seq_reg <= s7_seq_reg;
+    s8_cell_valid_reg <= s7_cell_valid_reg;
+    s8_position_reg <= s7_position_reg;
+    s8_floor_reg <= s7_floor_reg;
+    s8_base_reg <= s7_base_reg;
+    s8_rest_reg <= s7_rest_reg;
+    s8_toa_reg <= s7_toa_reg;
+    s8_found_reg <= s7_found_reg;
+    s8_first_index_reg <= s7_first_index_reg;
+    s8_second_index_reg <= s7_second_index_reg;
+    s9_seq_reg <= s8_seq_reg;
+    s9_cell_valid_reg <= s8_cell_valid_reg;
+    s9_position_reg <= s8_position_reg;
+    s9_floor_reg <= s8_floor_reg;
+    s9_base_reg <= s8_base_reg;
+    s9_rest_reg <= s8_rest_reg;
+    s9_toa_reg <= s8_toa_reg;
+    s9_found_reg <= s8_found_reg;
+    s9_first_index_reg <= s8_first_index_reg;
+    s9_second_index_reg <= s8_second_index_reg;
+  end
 
   // EVENT END CARRY
   reg [END_STAGES-1:0] end_pipe_reg;
@@ -434,32 +665,43 @@ module abd_clu #(
   end
 
   // OUTPUT
-  // The ToA of a cell leaves only with the cell, and the spare payload of a time-mode word is not
-  // shown as cell data.
+  // A cell whose s1 part is zero leaves whole to s2 as its primary part. A cell without a second
+  // candidate or with split mode clear has a zero s2 part and leaves whole to s1.
   reg [CELLS*`ABD_CELL_WIDTH-1:0] out_cell;
-  reg [CELLS*TOA_WIDTH-1:0] out_toa;
   reg [CELLS*ID_WIDTH-1:0] out_id;
-  reg [PAYLOAD_WIDTH-1:0] out_payload;
+  reg [CELLS-1:0] out_shared;
+  reg [CELLS*ID_WIDTH-1:0] out_second_id;
+  reg [CELLS*ENERGY_WIDTH-1:0] out_second_energy;
+  reg [ENERGY_WIDTH-1:0] out_first_part;
+  reg [ENERGY_WIDTH-1:0] out_second_part;
+  reg out_to_second;
+  reg [INDEX_WIDTH-1:0] out_index;
+  reg [INDEX_WIDTH-1:0] out_second_index;
 
   always @* begin : output_assemble
     integer c;
 
-    out_toa = {CELLS * TOA_WIDTH{1'b0}};
-    for (c = 0; c < TIMED_CELLS; c = c + 1) begin
-      if (s5_valid_reg && s5_time_reg && s5_cell_valid_reg[c]) begin
-        out_toa[c*TOA_WIDTH+:TOA_WIDTH] =
-            payload_read[TIMED_CELLS*PAYLOAD_WIDTH+c*TOA_WIDTH+:TOA_WIDTH];
-      end
-    end
     for (c = 0; c < CELLS; c = c + 1) begin
-      out_payload = payload_read[c*PAYLOAD_WIDTH+:PAYLOAD_WIDTH];
-      if (c >= TIMED_CELLS && s5_time_reg) out_payload = {PAYLOAD_WIDTH{1'b0}};
+      out_first_part = part_first[c*ENERGY_WIDTH+:ENERGY_WIDTH];
+      out_second_part = part_second[c*ENERGY_WIDTH+:ENERGY_WIDTH];
+      out_to_second = s9_share_reg[c] && out_first_part == {ENERGY_WIDTH{1'b0}} &&
+          out_second_part != {ENERGY_WIDTH{1'b0}};
+      out_shared[c] = s9_valid_reg && s9_share_reg[c] && out_first_part != {ENERGY_WIDTH{1'b0}} &&
+          out_second_part != {ENERGY_WIDTH{1'b0}};
+      out_index = out_to_second ? s9_second_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH] :
+          s9_first_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH];
+      out_second_index = s9_second_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH];
       out_cell[c*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH] = {
-        out_payload, s5_position_reg[c*POSITION_WIDTH+:POSITION_WIDTH]
+        s9_rest_reg[c*REST_WIDTH+:REST_WIDTH],
+        out_to_second ? out_second_part : out_first_part,
+        s9_position_reg[c*POSITION_WIDTH+:POSITION_WIDTH]
       };
-      out_id[c*ID_WIDTH+:ID_WIDTH] = match_found[c] ?
-          s5_base_reg + {{(ID_WIDTH - INDEX_WIDTH) {1'b0}}, match_index[c*INDEX_WIDTH+:INDEX_WIDTH]} :
-          {ID_WIDTH{1'b0}};
+      out_id[c*ID_WIDTH+:ID_WIDTH] = s9_found_reg[c] ?
+          s9_base_reg + {{(ID_WIDTH - INDEX_WIDTH) {1'b0}}, out_index} : {ID_WIDTH{1'b0}};
+      out_second_id[c*ID_WIDTH+:ID_WIDTH] = out_shared[c] ?
+          s9_base_reg + {{(ID_WIDTH - INDEX_WIDTH) {1'b0}}, out_second_index} : {ID_WIDTH{1'b0}};
+      out_second_energy[c*ENERGY_WIDTH+:ENERGY_WIDTH] = out_shared[c] ? out_second_part :
+          {ENERGY_WIDTH{1'b0}};
     end
   end
 
@@ -469,22 +711,26 @@ module abd_clu #(
       m_clu_event_end <= 1'b0;
       m_clu_cell_valid <= {CELLS{1'b0}};
       m_clu_cell_clustered <= {CELLS{1'b0}};
+      m_clu_cell_shared <= {CELLS{1'b0}};
     end else begin
-      m_clu_valid <= s5_valid_reg;
+      m_clu_valid <= s9_valid_reg;
       m_clu_event_end <= end_pipe_reg[END_STAGES-1];
 
       // The cell bits come from the word FIFO, which has no reset, so they are qualified here
-      m_clu_cell_valid <= s5_valid_reg ? s5_cell_valid_reg : {CELLS{1'b0}};
-      m_clu_cell_clustered <= s5_valid_reg ? match_found & s5_cell_valid_reg : {CELLS{1'b0}};
+      m_clu_cell_valid <= s9_valid_reg ? s9_cell_valid_reg : {CELLS{1'b0}};
+      m_clu_cell_clustered <= s9_valid_reg ? s9_found_reg & s9_cell_valid_reg : {CELLS{1'b0}};
+      m_clu_cell_shared <= out_shared;
     end
   end
 
   always @(posedge clk) begin
-    m_clu_seq <= s5_seq_reg;
+    m_clu_seq <= s9_seq_reg;
     m_clu_cell <= out_cell;
-    m_clu_cell_toa <= out_toa;
+    m_clu_cell_toa <= s9_toa_reg;
     m_clu_cell_id <= out_id;
-    m_clu_floor <= s5_floor_reg;
+    m_clu_cell_second_id <= out_second_id;
+    m_clu_cell_second_energy <= out_second_energy;
+    m_clu_floor <= s9_floor_reg;
     m_clu_event_seq <= end_seq_pipe_reg[END_STAGES-1];
     m_clu_dropped_energy <= end_energy_pipe_reg[END_STAGES-1];
     m_clu_q_cap <= end_q_cap_pipe_reg[END_STAGES-1];
@@ -495,6 +741,10 @@ module abd_clu #(
   wire [`ABD_CFG_ADDR_WIDTH-1:0] layer_offset = cfg_addr - `ABD_ADDR_LAYER_BASE;
   wire stat_hit = cfg_addr == Q_CAP_STAT_ADDR;
   wire layer_write = cfg_valid && cfg_write && layer_hit;
+  wire atten_hit = cfg_addr >= `ABD_ADDR_SPLIT_ATTEN_BASE &&
+      cfg_addr < `ABD_ADDR_SPLIT_ATTEN_BASE + ATTEN_ENTRIES;
+  wire [`ABD_CFG_ADDR_WIDTH-1:0] atten_offset = cfg_addr - `ABD_ADDR_SPLIT_ATTEN_BASE;
+  wire atten_write = cfg_valid && cfg_write && atten_hit;
 
   // A copy and a write on one cycle leave the written entry with the new value
   always @(posedge clk) begin : radius_register
@@ -521,6 +771,31 @@ module abd_clu #(
     end
   end
 
+  // Both banks reset to 8d, a Gaussian profile
+  always @(posedge clk) begin : atten_register
+    integer entry;
+
+    if (rst) begin
+      for (entry = 0; entry < ATTEN_ENTRIES; entry = entry + 1) begin
+        atten_bank0_reg[entry] <= ATTEN_STEP * entry[ATTEN_WIDTH-1:0];
+        atten_bank1_reg[entry] <= ATTEN_STEP * entry[ATTEN_WIDTH-1:0];
+      end
+    end else begin
+      for (entry = 0; entry < ATTEN_ENTRIES; entry = entry + 1) begin
+        if (atten_write && !cfg_bank && atten_offset == entry[`ABD_CFG_ADDR_WIDTH-1:0]) begin
+          atten_bank0_reg[entry] <= cfg_wdata[`ABD_SPLIT_ATTEN_FIELD];
+        end else if (cfg_copy && !cfg_bank) begin
+          atten_bank0_reg[entry] <= atten_bank1_reg[entry];
+        end
+        if (atten_write && cfg_bank && atten_offset == entry[`ABD_CFG_ADDR_WIDTH-1:0]) begin
+          atten_bank1_reg[entry] <= cfg_wdata[`ABD_SPLIT_ATTEN_FIELD];
+        end else if (cfg_copy && cfg_bank) begin
+          atten_bank1_reg[entry] <= atten_bank0_reg[entry];
+        end
+      end
+    end
+  end
+
   // Q CAP STATISTIC
   reg [`ABD_CFG_DATA_WIDTH-1:0] q_cap_events_reg;
   wire q_cap_event = end_pipe_reg[END_STAGES-1] && end_q_cap_pipe_reg[END_STAGES-1];
@@ -536,9 +811,11 @@ module abd_clu #(
   // READ PORT
   reg [`ABD_CFG_DATA_WIDTH-1:0] read_value;
   reg [`ABD_R2_WIDTH-1:0] read_r2;
+  reg [ATTEN_WIDTH-1:0] read_atten;
 
   always @* begin : read_select
     integer layer;
+    integer entry;
 
     read_r2 = {`ABD_R2_WIDTH{1'b0}};
     for (layer = 0; layer < LAYERS; layer = layer + 1) begin
@@ -546,8 +823,15 @@ module abd_clu #(
         read_r2 = cfg_bank ? r2_bank1_reg[layer] : r2_bank0_reg[layer];
       end
     end
+    read_atten = {ATTEN_WIDTH{1'b0}};
+    for (entry = 0; entry < ATTEN_ENTRIES; entry = entry + 1) begin
+      if (atten_offset == entry[`ABD_CFG_ADDR_WIDTH-1:0]) begin
+        read_atten = cfg_bank ? atten_bank1_reg[entry] : atten_bank0_reg[entry];
+      end
+    end
     read_value = {`ABD_CFG_DATA_WIDTH{1'b0}};
     if (layer_hit) read_value[`ABD_LAYER_R2] = read_r2;
+    if (atten_hit) read_value[`ABD_SPLIT_ATTEN_FIELD] = read_atten;
     if (stat_hit) read_value = q_cap_events_reg;
   end
 
@@ -557,11 +841,17 @@ module abd_clu #(
       cfg_hit   <= 1'b0;
     end else begin
       cfg_rdata <= cfg_valid && !cfg_write ? read_value : {`ABD_CFG_DATA_WIDTH{1'b0}};
-      cfg_hit   <= cfg_valid && (layer_hit || stat_hit);
+      cfg_hit   <= cfg_valid && (layer_hit || atten_hit || stat_hit);
     end
   end
 
-  // clu reads only the time mode of the scalars, and time lane cells carry no ToA
-  wire unused_inputs = ^{cfg_scalars0, cfg_scalars1, s_unp_cell_toa[CELLS*TOA_WIDTH-1:TOA_WORD_WIDTH]};
+  // clu reads only the time and split modes of the scalars, time lane cells carry no ToA, and bits
+  // 15:8 of the written word belong to no register that clu holds
+  wire unused_inputs = ^{
+    cfg_scalars0,
+    cfg_scalars1,
+    s_unp_cell_toa[CELLS*TOA_WIDTH-1:TOA_WORD_WIDTH],
+    cfg_wdata[15:8]
+  };
 
 endmodule

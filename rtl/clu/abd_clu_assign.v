@@ -1,4 +1,4 @@
-// Nearest qualifying seed of each of 32 cells among a window of 32 seeds.
+// Two nearest qualifying seeds of each of 32 cells among a window of 32 seeds.
 `include "abd_ctp_defs.vh"
 
 module abd_clu_assign #(
@@ -12,8 +12,12 @@ module abd_clu_assign #(
     input  wire [ RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] cell_r2,
     input  wire [                     SEED_WINDOW-1:0] seed_valid,
     input  wire [ SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] seed_pos,
-    output reg  [               RECORDS_PER_CYCLE-1:0] match_found,
-    output reg  [   RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] match_index
+    output reg  [               RECORDS_PER_CYCLE-1:0] first_found_reg,
+    output reg  [   RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] first_index_reg,
+    output reg  [ RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] first_distance_reg,
+    output reg  [               RECORDS_PER_CYCLE-1:0] second_found_reg,
+    output reg  [   RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] second_index_reg,
+    output reg  [ RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] second_distance_reg
 );
 
   localparam CELLS = RECORDS_PER_CYCLE;
@@ -22,7 +26,12 @@ module abd_clu_assign #(
   localparam [KEY_WIDTH-1:0] KEY_MISS = {KEY_WIDTH{1'b1}};
   localparam DIFFERENCE_WIDTH = `ABD_PHI_WIDTH + 1;  // row and phi differences alike
 
-  // Stage outputs: half the seeds per cell after the first level, 4 after the middle levels
+  // A survivor is the nearest and the second nearest seed of its group, each as a key and an
+  // index within the group, nearest in the upper half
+  localparam HALF_WIDTH = KEY_WIDTH + INDEX_WIDTH;
+  localparam PAIR_WIDTH = 2 * HALF_WIDTH;
+
+  // Stage outputs: pairs of seeds after the first level, 4 survivors after the middle levels
   localparam WIDE = SEEDS / 2;
   localparam NARROW = 4;
   localparam GROUP = WIDE / NARROW;  // first-level survivors per middle-level survivor
@@ -57,6 +66,48 @@ module abd_clu_assign #(
     end
   endfunction
 
+  // Merge of two survivors, every index of lower below every index of upper. The upper side wins
+  // a comparison only when strictly nearer, so a tie keeps the lower ID in both places.
+  function [PAIR_WIDTH-1:0] merge;
+    input [PAIR_WIDTH-1:0] lower;
+    input [PAIR_WIDTH-1:0] upper;
+    reg [HALF_WIDTH-1:0] lower_first;
+    reg [HALF_WIDTH-1:0] lower_second;
+    reg [HALF_WIDTH-1:0] upper_first;
+    reg [HALF_WIDTH-1:0] upper_second;
+    begin
+      {lower_first, lower_second} = lower;
+      {upper_first, upper_second} = upper;
+      if (upper_first[HALF_WIDTH-1-:KEY_WIDTH] < lower_first[HALF_WIDTH-1-:KEY_WIDTH]) begin
+        merge = {
+          upper_first,
+          upper_second[HALF_WIDTH-1-:KEY_WIDTH] < lower_first[HALF_WIDTH-1-:KEY_WIDTH] ?
+              upper_second : lower_first
+        };
+      end else begin
+        merge = {
+          lower_first,
+          upper_first[HALF_WIDTH-1-:KEY_WIDTH] < lower_second[HALF_WIDTH-1-:KEY_WIDTH] ?
+              upper_first : lower_second
+        };
+      end
+    end
+  endfunction
+
+  // Survivor of a group whose first part holds position part of the indices
+  function [PAIR_WIDTH-1:0] place;
+    input [PAIR_WIDTH-1:0] survivor;
+    input [INDEX_WIDTH-1:0] offset;
+    reg [HALF_WIDTH-1:0] first;
+    reg [HALF_WIDTH-1:0] second;
+    begin
+      {first, second} = survivor;
+      first[INDEX_WIDTH-1:0] = first[INDEX_WIDTH-1:0] | offset;
+      second[INDEX_WIDTH-1:0] = second[INDEX_WIDTH-1:0] | offset;
+      place = {first, second};
+    end
+  endfunction
+
   // DISTANCE AND FIRST LEVEL
   reg [POSITION_WIDTH-1:0] cell_word;
   reg [`ABD_SEED_POS_WIDTH-1:0] seed_word;
@@ -65,8 +116,9 @@ module abd_clu_assign #(
   reg [KEY_WIDTH-2:0] distance;
   reg [`ABD_R2_WIDTH-1:0] radius;
   reg [KEY_WIDTH-1:0] key[0:SEEDS-1];
-  reg [KEY_WIDTH-1:0] wide_key[0:CELLS*WIDE-1];
-  reg wide_index[0:CELLS*WIDE-1];
+  reg [KEY_WIDTH-1:0] wide_first_key[0:CELLS*WIDE-1];
+  reg [KEY_WIDTH-1:0] wide_second_key[0:CELLS*WIDE-1];
+  reg wide_odd[0:CELLS*WIDE-1];  // the nearer of the two is the odd seed
 
   always @* begin : distance_level
     integer c;
@@ -88,32 +140,33 @@ module abd_clu_assign #(
           key[s] = KEY_MISS;
         end
       end
-      // The higher index wins only when strictly nearer, so a tie keeps the lower ID at every level
       for (n = 0; n < WIDE; n = n + 1) begin
-        wide_key[c*WIDE+n]   = key[2*n+1] < key[2*n] ? key[2*n+1] : key[2*n];
-        wide_index[c*WIDE+n] = key[2*n+1] < key[2*n];
+        wide_odd[c*WIDE+n] = key[2*n+1] < key[2*n];
+        wide_first_key[c*WIDE+n] = wide_odd[c*WIDE+n] ? key[2*n+1] : key[2*n];
+        wide_second_key[c*WIDE+n] = wide_odd[c*WIDE+n] ? key[2*n] : key[2*n+1];
       end
     end
   end
 
-  reg [KEY_WIDTH-1:0] wide_key_reg[0:CELLS*WIDE-1];
-  reg wide_index_reg[0:CELLS*WIDE-1];
+  reg [KEY_WIDTH-1:0] wide_first_key_reg[0:CELLS*WIDE-1];
+  reg [KEY_WIDTH-1:0] wide_second_key_reg[0:CELLS*WIDE-1];
+  reg wide_odd_reg[0:CELLS*WIDE-1];
 
   always @(posedge clk) begin : wide_register
     integer n;
 
     for (n = 0; n < CELLS * WIDE; n = n + 1) begin
-      wide_key_reg[n]   <= wide_key[n];
-      wide_index_reg[n] <= wide_index[n];
+      wide_first_key_reg[n] <= wide_first_key[n];
+      wide_second_key_reg[n] <= wide_second_key[n];
+      wide_odd_reg[n] <= wide_odd[n];
     end
   end
 
   // MIDDLE LEVELS
-  // Each group is reduced in place, pair by pair, so the lower position wins a tie as before.
-  reg [KEY_WIDTH-1:0] group_key[0:GROUP-1];
-  reg [NARROW_INDEX_WIDTH-1:0] group_index[0:GROUP-1];
-  reg [KEY_WIDTH-1:0] narrow_key[0:CELLS*NARROW-1];
-  reg [NARROW_INDEX_WIDTH-1:0] narrow_index[0:CELLS*NARROW-1];
+  // Each group is reduced in place, pair by pair, with indices counted from the group's first seed.
+  reg [PAIR_WIDTH-1:0] group_survivor[0:GROUP-1];
+  reg [INDEX_WIDTH-1:0] group_base;
+  reg [PAIR_WIDTH-1:0] narrow[0:CELLS*NARROW-1];
 
   always @* begin : middle_levels
     integer c;
@@ -124,65 +177,79 @@ module abd_clu_assign #(
     for (c = 0; c < CELLS; c = c + 1) begin
       for (n = 0; n < NARROW; n = n + 1) begin
         for (g = 0; g < GROUP; g = g + 1) begin
-          group_key[g]   = wide_key_reg[c*WIDE+n*GROUP+g];
-          group_index[g] = {g[GROUP_WIDTH-1:0], wide_index_reg[c*WIDE+n*GROUP+g]};
+          group_base = 2 * g[INDEX_WIDTH-1:0];
+          group_survivor[g] = {
+            wide_first_key_reg[c*WIDE+n*GROUP+g],
+            group_base | {{(INDEX_WIDTH - 1) {1'b0}}, wide_odd_reg[c*WIDE+n*GROUP+g]},
+            wide_second_key_reg[c*WIDE+n*GROUP+g],
+            group_base | {{(INDEX_WIDTH - 1) {1'b0}}, !wide_odd_reg[c*WIDE+n*GROUP+g]}
+          };
         end
         for (span = GROUP / 2; span >= 1; span = span / 2) begin
           for (g = 0; g < span; g = g + 1) begin
-            if (group_key[2*g+1] < group_key[2*g]) begin
-              group_key[g]   = group_key[2*g+1];
-              group_index[g] = group_index[2*g+1];
-            end else begin
-              group_key[g]   = group_key[2*g];
-              group_index[g] = group_index[2*g];
-            end
+            group_survivor[g] = merge(group_survivor[2*g], group_survivor[2*g+1]);
           end
         end
-        narrow_key[c*NARROW+n]   = group_key[0];
-        narrow_index[c*NARROW+n] = group_index[0];
+        narrow[c*NARROW+n] = group_survivor[0];
       end
     end
   end
 
-  reg [KEY_WIDTH-1:0] narrow_key_reg[0:CELLS*NARROW-1];
-  reg [NARROW_INDEX_WIDTH-1:0] narrow_index_reg[0:CELLS*NARROW-1];
+  reg [KEY_WIDTH-1:0] narrow_first_key_reg[0:CELLS*NARROW-1];
+  reg [KEY_WIDTH-1:0] narrow_second_key_reg[0:CELLS*NARROW-1];
+  reg [NARROW_INDEX_WIDTH-1:0] narrow_first_index_reg[0:CELLS*NARROW-1];
+  reg [NARROW_INDEX_WIDTH-1:0] narrow_second_index_reg[0:CELLS*NARROW-1];
 
   always @(posedge clk) begin : narrow_register
     integer n;
 
     for (n = 0; n < CELLS * NARROW; n = n + 1) begin
-      narrow_key_reg[n]   <= narrow_key[n];
-      narrow_index_reg[n] <= narrow_index[n];
+      narrow_first_key_reg[n] <= narrow[n][PAIR_WIDTH-1-:KEY_WIDTH];
+      narrow_first_index_reg[n] <= narrow[n][HALF_WIDTH+:NARROW_INDEX_WIDTH];
+      narrow_second_key_reg[n] <= narrow[n][HALF_WIDTH-1-:KEY_WIDTH];
+      narrow_second_index_reg[n] <= narrow[n][NARROW_INDEX_WIDTH-1:0];
     end
   end
 
   // LAST TWO LEVELS
-  reg [KEY_WIDTH-1:0] half_key[0:1];
-  reg [NARROW_INDEX_WIDTH:0] half_index[0:1];
-  reg [KEY_WIDTH-1:0] best_key;
+  reg [PAIR_WIDTH-1:0] last_survivor[0:NARROW-1];
+  reg [INDEX_WIDTH-1:0] narrow_base;
+  reg [PAIR_WIDTH-1:0] best[0:CELLS-1];
 
   always @* begin : last_levels
     integer c;
-    integer s;
+    integer n;
 
     for (c = 0; c < CELLS; c = c + 1) begin
-      for (s = 0; s < 2; s = s + 1) begin
-        if (narrow_key_reg[c*NARROW+2*s+1] < narrow_key_reg[c*NARROW+2*s]) begin
-          half_key[s]   = narrow_key_reg[c*NARROW+2*s+1];
-          half_index[s] = {1'b1, narrow_index_reg[c*NARROW+2*s+1]};
-        end else begin
-          half_key[s]   = narrow_key_reg[c*NARROW+2*s];
-          half_index[s] = {1'b0, narrow_index_reg[c*NARROW+2*s]};
-        end
+      for (n = 0; n < NARROW; n = n + 1) begin
+        narrow_base = n[INDEX_WIDTH-1:0] << NARROW_INDEX_WIDTH;
+        last_survivor[n] = place(
+          {
+            narrow_first_key_reg[c*NARROW+n],
+            {(INDEX_WIDTH - NARROW_INDEX_WIDTH) {1'b0}},
+            narrow_first_index_reg[c*NARROW+n],
+            narrow_second_key_reg[c*NARROW+n],
+            {(INDEX_WIDTH - NARROW_INDEX_WIDTH) {1'b0}},
+            narrow_second_index_reg[c*NARROW+n]
+          },
+          narrow_base
+        );
       end
-      if (half_key[1] < half_key[0]) begin
-        best_key = half_key[1];
-        match_index[c*INDEX_WIDTH+:INDEX_WIDTH] = {1'b1, half_index[1]};
-      end else begin
-        best_key = half_key[0];
-        match_index[c*INDEX_WIDTH+:INDEX_WIDTH] = {1'b0, half_index[0]};
-      end
-      match_found[c] = !best_key[KEY_WIDTH-1];
+      best[c] = merge(merge(last_survivor[0], last_survivor[1]),
+                      merge(last_survivor[2], last_survivor[3]));
+    end
+  end
+
+  always @(posedge clk) begin : best_register
+    integer c;
+
+    for (c = 0; c < CELLS; c = c + 1) begin
+      first_found_reg[c] <= !best[c][PAIR_WIDTH-1];
+      first_distance_reg[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH] <= best[c][PAIR_WIDTH-2-:`ABD_R2_WIDTH];
+      first_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH] <= best[c][HALF_WIDTH+:INDEX_WIDTH];
+      second_found_reg[c] <= !best[c][HALF_WIDTH-1];
+      second_distance_reg[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH] <= best[c][HALF_WIDTH-2-:`ABD_R2_WIDTH];
+      second_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH] <= best[c][INDEX_WIDTH-1:0];
     end
   end
 

@@ -6,23 +6,27 @@ module abd_clu_seeds #(
     parameter SEEDS_MAX = `ABD_SEEDS_MAX,
     parameter ROWS = `ABD_ROWS
 ) (
-    input  wire                                       clk,
-    input  wire                                       rst,
-    input  wire                                       s_sed_valid,
-    input  wire [                 `ABD_SEQ_WIDTH-1:0] s_sed_seq,
-    input  wire [                    SEED_WINDOW-1:0] s_sed_seed_valid,
-    input  wire [SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
-    input  wire [                                7:0] s_sed_first_id,
-    input  wire                                       lookup_slot,
-    input  wire [                 `ABD_SEQ_WIDTH-1:0] lookup_seq,
-    input  wire [                 `ABD_ROW_WIDTH-1:0] lookup_pair,
-    output reg  [             `ABD_SEED_ID_WIDTH-1:0] window_base_reg,
-    output reg  [                    SEED_WINDOW-1:0] window_seed_valid_reg,
-    output reg  [SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] window_seed_pos_reg
+    input  wire                                          clk,
+    input  wire                                          rst,
+    input  wire                                          s_sed_valid,
+    input  wire [                    `ABD_SEQ_WIDTH-1:0] s_sed_seq,
+    input  wire [                       SEED_WINDOW-1:0] s_sed_seed_valid,
+    input  wire [   SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] s_sed_seed_pos,
+    input  wire [SEED_WINDOW*`ABD_SEED_WEIGHT_WIDTH-1:0] s_sed_seed_weight,
+    input  wire [                                   7:0] s_sed_first_id,
+    input  wire                                          lookup_slot,
+    input  wire [                    `ABD_SEQ_WIDTH-1:0] lookup_seq,
+    input  wire [                    `ABD_ROW_WIDTH-1:0] lookup_pair,
+    output reg  [                `ABD_SEED_ID_WIDTH-1:0] window_base_reg,
+    output reg  [                       SEED_WINDOW-1:0] window_seed_valid_reg,
+    output reg  [   SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] window_seed_pos_reg,
+    output reg  [SEED_WINDOW*`ABD_SEED_WEIGHT_WIDTH-1:0] window_seed_weight_reg
 );
 
   localparam WINDOW = SEED_WINDOW;
   localparam POS_WIDTH = `ABD_SEED_POS_WIDTH;
+  localparam WEIGHT_WIDTH = `ABD_SEED_WEIGHT_WIDTH;
+  localparam ENTRY_WIDTH = WEIGHT_WIDTH + POS_WIDTH;  // weight above the position
   localparam ID_WIDTH = $clog2(SEEDS_MAX);
   localparam SEEDS = SEEDS_MAX;
   localparam ROW_INDEX_WIDTH = $clog2(ROWS);
@@ -33,11 +37,12 @@ module abd_clu_seeds #(
   localparam [`ABD_ROW_WIDTH-1:0] REACH = 3;  // seed rows c-3 to c+4 cover a word of rows c, c+1
 
   // SED CAPTURE
-  reg                        sed_valid_reg;
-  reg [  `ABD_SEQ_WIDTH-1:0] sed_seq_reg;
-  reg [          WINDOW-1:0] seed_valid_reg;
-  reg [WINDOW*POS_WIDTH-1:0] seed_pos_reg;
-  reg [                 7:0] first_id_reg;
+  reg                           sed_valid_reg;
+  reg [     `ABD_SEQ_WIDTH-1:0] sed_seq_reg;
+  reg [             WINDOW-1:0] seed_valid_reg;
+  reg [   WINDOW*POS_WIDTH-1:0] seed_pos_reg;
+  reg [WINDOW*WEIGHT_WIDTH-1:0] seed_weight_reg;
+  reg [                    7:0] first_id_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -52,6 +57,7 @@ module abd_clu_seeds #(
       sed_seq_reg <= s_sed_seq;
       seed_valid_reg <= s_sed_seed_valid;
       seed_pos_reg <= s_sed_seed_pos;
+      seed_weight_reg <= s_sed_seed_weight;
       first_id_reg <= s_sed_first_id;
     end
   end
@@ -63,7 +69,7 @@ module abd_clu_seeds #(
   reg [`ABD_SEQ_WIDTH-1:0] table_seq_next[0:SLOTS-1];
   reg [COUNT_WIDTH-1:0] count_reg[0:SLOTS-1];
   reg [COUNT_WIDTH-1:0] count_next[0:SLOTS-1];
-  reg [POS_WIDTH-1:0] seed_table_reg[0:SLOTS*SEEDS-1];
+  reg [ENTRY_WIDTH-1:0] seed_table_reg[0:SLOTS*SEEDS-1];
   reg [ROWS-1:0] prefix_set_reg[0:SLOTS-1];
   reg [ROWS-1:0] prefix_set_next[0:SLOTS-1];
   reg [ID_WIDTH-1:0] prefix_id_reg[0:SLOTS*ROWS-1];  // first ID at or above the row
@@ -92,20 +98,27 @@ module abd_clu_seeds #(
   // SEED TABLE WRITE
   // Seed i has ID first + i, so it lands in lane (first + i) mod W of block (first + i) / W, for a
   // window of W seeds.
-  reg [   WINDOW*POS_WIDTH-1:0] rotated_pos;
+  reg [ WINDOW*ENTRY_WIDTH-1:0] seed_entry;
+  reg [ WINDOW*ENTRY_WIDTH-1:0] rotated_entry;
   reg [             WINDOW-1:0] rotated_valid;
   reg [ID_WIDTH-LANE_WIDTH-1:0] lane_block    [0:WINDOW-1];
   reg [        SLOTS*SEEDS-1:0] table_write;
 
   always @* begin : seed_rotate
+    integer lane;
     integer level;
 
-    rotated_pos   = seed_pos_reg;
+    for (lane = 0; lane < WINDOW; lane = lane + 1) begin
+      seed_entry[lane*ENTRY_WIDTH+:ENTRY_WIDTH] = {
+        seed_weight_reg[lane*WEIGHT_WIDTH+:WEIGHT_WIDTH], seed_pos_reg[lane*POS_WIDTH+:POS_WIDTH]
+      };
+    end
+    rotated_entry = seed_entry;
     rotated_valid = seed_valid_reg;
     for (level = 0; level < LANE_WIDTH; level = level + 1) begin
       if (first_id_reg[level]) begin
-        rotated_pos = (rotated_pos << ((1 << level) * POS_WIDTH)) |
-            (rotated_pos >> ((WINDOW - (1 << level)) * POS_WIDTH));
+        rotated_entry = (rotated_entry << ((1 << level) * ENTRY_WIDTH)) |
+            (rotated_entry >> ((WINDOW - (1 << level)) * ENTRY_WIDTH));
         rotated_valid = (rotated_valid << (1 << level)) | (rotated_valid >> (WINDOW - (1 << level)));
       end
     end
@@ -132,7 +145,7 @@ module abd_clu_seeds #(
 
     for (entry = 0; entry < SLOTS * SEEDS; entry = entry + 1) begin
       if (table_write[entry]) begin
-        seed_table_reg[entry] <= rotated_pos[(entry%WINDOW)*POS_WIDTH+:POS_WIDTH];
+        seed_table_reg[entry] <= rotated_entry[(entry%WINDOW)*ENTRY_WIDTH+:ENTRY_WIDTH];
       end
     end
   end
@@ -273,23 +286,31 @@ module abd_clu_seeds #(
       {COUNT_WIDTH{1'b0}};
 
   // WINDOW READ
-  reg [SEEDS*POS_WIDTH-1:0] window_table;
+  reg [SEEDS*ENTRY_WIDTH-1:0] window_table;
   reg [WINDOW-1:0] window_seed_valid;
+  reg [WINDOW*POS_WIDTH-1:0] window_seed_pos;
+  reg [WINDOW*WEIGHT_WIDTH-1:0] window_seed_weight;
+  reg [ENTRY_WIDTH-1:0] window_entry;
 
   always @* begin : window_rotate
     integer entry;
     integer level;
 
     for (entry = 0; entry < SEEDS; entry = entry + 1) begin
-      window_table[entry*POS_WIDTH+:POS_WIDTH] = seed_table_reg[{
+      window_table[entry*ENTRY_WIDTH+:ENTRY_WIDTH] = seed_table_reg[{
         base_slot_reg, entry[ID_WIDTH-1:0]
       }];
     end
     for (level = 0; level < ID_WIDTH; level = level + 1) begin
       if (base_reg[level]) begin
-        window_table = (window_table >> ((1 << level) * POS_WIDTH)) |
-            (window_table << ((SEEDS - (1 << level)) * POS_WIDTH));
+        window_table = (window_table >> ((1 << level) * ENTRY_WIDTH)) |
+            (window_table << ((SEEDS - (1 << level)) * ENTRY_WIDTH));
       end
+    end
+    for (entry = 0; entry < WINDOW; entry = entry + 1) begin
+      window_entry = window_table[entry*ENTRY_WIDTH+:ENTRY_WIDTH];
+      window_seed_pos[entry*POS_WIDTH+:POS_WIDTH] = window_entry[POS_WIDTH-1:0];
+      window_seed_weight[entry*WEIGHT_WIDTH+:WEIGHT_WIDTH] = window_entry[ENTRY_WIDTH-1:POS_WIDTH];
     end
   end
 
@@ -304,7 +325,8 @@ module abd_clu_seeds #(
   always @(posedge clk) begin
     window_base_reg <= base_reg[`ABD_SEED_ID_WIDTH-1:0];
     window_seed_valid_reg <= window_seed_valid;
-    window_seed_pos_reg <= window_table[WINDOW*POS_WIDTH-1:0];
+    window_seed_pos_reg <= window_seed_pos;
+    window_seed_weight_reg <= window_seed_weight;
   end
 
 endmodule
