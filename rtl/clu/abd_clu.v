@@ -83,7 +83,6 @@ module abd_clu #(
   localparam ENERGY_WIDTH = `ABD_ENERGY_WIDTH;
   localparam REST_WIDTH = PAYLOAD_WIDTH - ENERGY_WIDTH;  // payload above the energy field
   localparam [ATTEN_WIDTH-1:0] ATTEN_STEP = 8;
-  localparam [`ABD_R2_WIDTH-1:0] DISTANCE_LAST = ATTEN_ENTRIES - 1;
 
   localparam END_STAGES = 8;  // event end from stage 1 to the output register
 
@@ -356,13 +355,20 @@ module abd_clu #(
     s3_epoch_reg <= s2_epoch_reg;
   end
 
-  // STAGES 3 TO 6: TWO NEAREST SEEDS
-  wire [              CELLS-1:0] first_found;
-  wire [  CELLS*INDEX_WIDTH-1:0] first_index;
-  wire [CELLS*`ABD_R2_WIDTH-1:0] first_distance;
-  wire [              CELLS-1:0] second_found;
-  wire [  CELLS*INDEX_WIDTH-1:0] second_index;
-  wire [CELLS*`ABD_R2_WIDTH-1:0] second_distance;
+  // STAGES 3 TO 5: TWO NEAREST SEEDS
+  reg [SEED_WINDOW*WEIGHT_WIDTH-1:0] s4_weight_reg;
+  reg [SEED_WINDOW*WEIGHT_WIDTH-1:0] s5_weight_reg;
+  reg [ATTEN_WIDTH-1:0] atten_bank0_reg[0:ATTEN_ENTRIES-1];
+  reg [ATTEN_WIDTH-1:0] atten_bank1_reg[0:ATTEN_ENTRIES-1];
+  reg [ATTEN_ENTRIES*ATTEN_WIDTH-1:0] s5_atten_reg;
+  wire [CELLS-1:0] first_found;
+  wire [CELLS*INDEX_WIDTH-1:0] first_index;
+  wire [CELLS*WEIGHT_WIDTH-1:0] first_weight;
+  wire [CELLS*ATTEN_WIDTH-1:0] first_atten;
+  wire [CELLS-1:0] second_found;
+  wire [CELLS*INDEX_WIDTH-1:0] second_index;
+  wire [CELLS*WEIGHT_WIDTH-1:0] second_weight;
+  wire [CELLS*ATTEN_WIDTH-1:0] second_atten;
 
   abd_clu_assign #(
       .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE),
@@ -375,46 +381,45 @@ module abd_clu #(
       .cell_r2(s3_r2_reg),
       .seed_valid(window_seed_valid),
       .seed_pos(window_seed_pos),
+      .seed_weight(s5_weight_reg),
+      .atten_table(s5_atten_reg),
       .first_found_reg(first_found),
       .first_index_reg(first_index),
-      .first_distance_reg(first_distance),
+      .first_weight_reg(first_weight),
+      .first_atten_reg(first_atten),
       .second_found_reg(second_found),
       .second_index_reg(second_index),
-      .second_distance_reg(second_distance)
+      .second_weight_reg(second_weight),
+      .second_atten_reg(second_atten)
   );
 
-  reg                                s4_valid_reg;
-  reg                                s5_valid_reg;
-  reg                                s6_valid_reg;
-  reg [          `ABD_SEQ_WIDTH-1:0] s4_seq_reg;
-  reg [          `ABD_SEQ_WIDTH-1:0] s5_seq_reg;
-  reg [          `ABD_SEQ_WIDTH-1:0] s6_seq_reg;
-  reg [                   CELLS-1:0] s4_cell_valid_reg;
-  reg [                   CELLS-1:0] s5_cell_valid_reg;
-  reg [                   CELLS-1:0] s6_cell_valid_reg;
-  reg [    CELLS*POSITION_WIDTH-1:0] s4_position_reg;
-  reg [    CELLS*POSITION_WIDTH-1:0] s5_position_reg;
-  reg [    CELLS*POSITION_WIDTH-1:0] s6_position_reg;
-  reg [             FLOOR_WIDTH-1:0] s4_floor_reg;
-  reg [             FLOOR_WIDTH-1:0] s5_floor_reg;
-  reg [             FLOOR_WIDTH-1:0] s6_floor_reg;
-  reg [                ID_WIDTH-1:0] s4_base_reg;
-  reg [                ID_WIDTH-1:0] s5_base_reg;
-  reg [                ID_WIDTH-1:0] s6_base_reg;
-  reg [              ADDR_WIDTH-1:0] s4_address_reg;
-  reg [              ADDR_WIDTH-1:0] s5_address_reg;
-  reg                                s4_time_reg;
-  reg                                s5_time_reg;
-  reg                                s6_time_reg;
-  reg                                s4_split_reg;
-  reg                                s5_split_reg;
-  reg                                s6_split_reg;
-  reg                                s4_epoch_reg;
-  reg                                s5_epoch_reg;
-  reg                                s6_epoch_reg;
-  reg [SEED_WINDOW*WEIGHT_WIDTH-1:0] s4_weight_reg;
-  reg [SEED_WINDOW*WEIGHT_WIDTH-1:0] s5_weight_reg;
-  reg [SEED_WINDOW*WEIGHT_WIDTH-1:0] s6_weight_reg;
+  reg                            s4_valid_reg;
+  reg                            s5_valid_reg;
+  reg                            s6_valid_reg;
+  reg [      `ABD_SEQ_WIDTH-1:0] s4_seq_reg;
+  reg [      `ABD_SEQ_WIDTH-1:0] s5_seq_reg;
+  reg [      `ABD_SEQ_WIDTH-1:0] s6_seq_reg;
+  reg [               CELLS-1:0] s4_cell_valid_reg;
+  reg [               CELLS-1:0] s5_cell_valid_reg;
+  reg [               CELLS-1:0] s6_cell_valid_reg;
+  reg [CELLS*POSITION_WIDTH-1:0] s4_position_reg;
+  reg [CELLS*POSITION_WIDTH-1:0] s5_position_reg;
+  reg [CELLS*POSITION_WIDTH-1:0] s6_position_reg;
+  reg [         FLOOR_WIDTH-1:0] s4_floor_reg;
+  reg [         FLOOR_WIDTH-1:0] s5_floor_reg;
+  reg [         FLOOR_WIDTH-1:0] s6_floor_reg;
+  reg [            ID_WIDTH-1:0] s4_base_reg;
+  reg [            ID_WIDTH-1:0] s5_base_reg;
+  reg [            ID_WIDTH-1:0] s6_base_reg;
+  reg [          ADDR_WIDTH-1:0] s4_address_reg;
+  reg [          ADDR_WIDTH-1:0] s5_address_reg;
+  reg                            s4_time_reg;
+  reg                            s5_time_reg;
+  reg                            s6_time_reg;
+  reg                            s4_split_reg;
+  reg                            s5_split_reg;
+  reg                            s6_split_reg;
+  reg                            s4_epoch_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -447,7 +452,6 @@ module abd_clu #(
     s5_address_reg <= s4_address_reg;
     s5_time_reg <= s4_time_reg;
     s5_split_reg <= s4_split_reg;
-    s5_epoch_reg <= s4_epoch_reg;
     s5_weight_reg <= s4_weight_reg;
     s6_seq_reg <= s5_seq_reg;
     s6_cell_valid_reg <= s5_cell_valid_reg;
@@ -456,8 +460,16 @@ module abd_clu #(
     s6_base_reg <= s5_base_reg;
     s6_time_reg <= s5_time_reg;
     s6_split_reg <= s5_split_reg;
-    s6_epoch_reg <= s5_epoch_reg;
-    s6_weight_reg <= s5_weight_reg;
+  end
+
+  // The attenuation table of the word's bank meets the last level of the search
+  always @(posedge clk) begin : atten_select_register
+    integer entry;
+
+    for (entry = 0; entry < ATTEN_ENTRIES; entry = entry + 1) begin
+      s5_atten_reg[entry*ATTEN_WIDTH+:ATTEN_WIDTH] <= s4_epoch_reg ? atten_bank1_reg[entry] :
+          atten_bank0_reg[entry];
+    end
   end
 
   abd_ram_1r1w #(
@@ -474,49 +486,19 @@ module abd_clu #(
       .read_data(payload_read)
   );
 
-  // STAGE 6: WEIGHT AND ATTENUATION LOOKUPS
-  // The lookups run in parallel ahead of the split's four-term difference, which is registered
-  // in the split module. The spare payload of a time-mode word is not shown as cell data.
-  reg [ATTEN_WIDTH-1:0] atten_bank0_reg[0:ATTEN_ENTRIES-1];
-  reg [ATTEN_WIDTH-1:0] atten_bank1_reg[0:ATTEN_ENTRIES-1];
-  reg [CELLS*WEIGHT_WIDTH-1:0] weight_first;
-  reg [CELLS*WEIGHT_WIDTH-1:0] weight_second;
-  reg [CELLS*ATTEN_WIDTH-1:0] atten_first;
-  reg [CELLS*ATTEN_WIDTH-1:0] atten_second;
+  // STAGE 6: SPLIT INPUTS
+  // The spare payload of a time-mode word is not shown as cell data
   reg [CELLS*ENERGY_WIDTH-1:0] s6_energy;
   reg [CELLS-1:0] s6_share;
   reg [CELLS*REST_WIDTH-1:0] s6_rest;
   reg [CELLS*TOA_WIDTH-1:0] s6_toa;
   reg [PAYLOAD_WIDTH-1:0] s6_payload;
-  reg [INDEX_WIDTH-1:0] s6_first_index;
-  reg [INDEX_WIDTH-1:0] s6_second_index;
-  reg [`ABD_R2_WIDTH-1:0] s6_first_distance;
-  reg [`ABD_R2_WIDTH-1:0] s6_second_distance;
 
-  always @* begin : split_lookup
+  always @* begin : split_input
     integer c;
 
     for (c = 0; c < CELLS; c = c + 1) begin
-      s6_first_index = first_index[c*INDEX_WIDTH+:INDEX_WIDTH];
-      s6_second_index = second_index[c*INDEX_WIDTH+:INDEX_WIDTH];
-      s6_first_distance = first_distance[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH];
-      s6_second_distance = second_distance[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH];
-      weight_first[c*WEIGHT_WIDTH+:WEIGHT_WIDTH] =
-          s6_weight_reg[s6_first_index*WEIGHT_WIDTH+:WEIGHT_WIDTH];
-      weight_second[c*WEIGHT_WIDTH+:WEIGHT_WIDTH] =
-          s6_weight_reg[s6_second_index*WEIGHT_WIDTH+:WEIGHT_WIDTH];
-      atten_first[c*ATTEN_WIDTH+:ATTEN_WIDTH] = {ATTEN_WIDTH{1'b0}};
-      atten_second[c*ATTEN_WIDTH+:ATTEN_WIDTH] = {ATTEN_WIDTH{1'b0}};
-      if (s6_first_distance <= DISTANCE_LAST) begin
-        atten_first[c*ATTEN_WIDTH+:ATTEN_WIDTH] = s6_epoch_reg ?
-            atten_bank1_reg[s6_first_distance] : atten_bank0_reg[s6_first_distance];
-      end
-      if (s6_second_distance <= DISTANCE_LAST) begin
-        atten_second[c*ATTEN_WIDTH+:ATTEN_WIDTH] = s6_epoch_reg ?
-            atten_bank1_reg[s6_second_distance] : atten_bank0_reg[s6_second_distance];
-      end
       s6_share[c] = s6_valid_reg && s6_split_reg && s6_cell_valid_reg[c] && second_found[c];
-
       s6_payload  = payload_read[c*PAYLOAD_WIDTH+:PAYLOAD_WIDTH];
       if (c >= TIMED_CELLS && s6_time_reg) s6_payload = {PAYLOAD_WIDTH{1'b0}};
       s6_energy[c*ENERGY_WIDTH+:ENERGY_WIDTH] = s6_payload[ENERGY_WIDTH-1:0];
@@ -540,10 +522,10 @@ module abd_clu #(
       .CELLS(CELLS)
   ) u_split (
       .clk(clk),
-      .weight_first(weight_first),
-      .weight_second(weight_second),
-      .atten_first(atten_first),
-      .atten_second(atten_second),
+      .weight_first(first_weight),
+      .weight_second(second_weight),
+      .atten_first(first_atten),
+      .atten_second(second_atten),
       .energy(s6_energy),
       .share(s6_share),
       .part_first(part_first),

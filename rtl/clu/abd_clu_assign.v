@@ -1,4 +1,4 @@
-// Two nearest qualifying seeds of each of 32 cells among a window of 32 seeds.
+// Two nearest qualifying seeds of each of 32 cells among a window of 32 seeds, with their weights.
 `include "abd_ctp_defs.vh"
 
 module abd_clu_assign #(
@@ -7,17 +7,21 @@ module abd_clu_assign #(
     parameter POSITION_WIDTH = 20,
     parameter INDEX_WIDTH = 5
 ) (
-    input  wire                                        clk,
-    input  wire [RECORDS_PER_CYCLE*POSITION_WIDTH-1:0] cell_position,
-    input  wire [ RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] cell_r2,
-    input  wire [                     SEED_WINDOW-1:0] seed_valid,
-    input  wire [ SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] seed_pos,
-    output reg  [               RECORDS_PER_CYCLE-1:0] first_found_reg,
-    output reg  [   RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] first_index_reg,
-    output reg  [ RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] first_distance_reg,
-    output reg  [               RECORDS_PER_CYCLE-1:0] second_found_reg,
-    output reg  [   RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] second_index_reg,
-    output reg  [ RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] second_distance_reg
+    input wire clk,
+    input wire [RECORDS_PER_CYCLE*POSITION_WIDTH-1:0] cell_position,
+    input wire [RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] cell_r2,
+    input wire [SEED_WINDOW-1:0] seed_valid,
+    input wire [SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] seed_pos,
+    input wire [SEED_WINDOW*`ABD_SEED_WEIGHT_WIDTH-1:0] seed_weight,  // two cycles after seed_pos
+    input wire [`ABD_SPLIT_ATTEN_ENTRIES*`ABD_SPLIT_ATTEN_WIDTH-1:0] atten_table,  // the same cycle
+    output reg [RECORDS_PER_CYCLE-1:0] first_found_reg,
+    output reg [RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] first_index_reg,
+    output reg [RECORDS_PER_CYCLE*`ABD_SEED_WEIGHT_WIDTH-1:0] first_weight_reg,
+    output reg [RECORDS_PER_CYCLE*`ABD_SPLIT_ATTEN_WIDTH-1:0] first_atten_reg,
+    output reg [RECORDS_PER_CYCLE-1:0] second_found_reg,
+    output reg [RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] second_index_reg,
+    output reg [RECORDS_PER_CYCLE*`ABD_SEED_WEIGHT_WIDTH-1:0] second_weight_reg,
+    output reg [RECORDS_PER_CYCLE*`ABD_SPLIT_ATTEN_WIDTH-1:0] second_atten_reg
 );
 
   localparam CELLS = RECORDS_PER_CYCLE;
@@ -26,14 +30,22 @@ module abd_clu_assign #(
   localparam [KEY_WIDTH-1:0] KEY_MISS = {KEY_WIDTH{1'b1}};
   localparam DIFFERENCE_WIDTH = `ABD_PHI_WIDTH + 1;  // row and phi differences alike
 
-  // A survivor is the nearest and the second nearest seed of its group, each as a key and an
-  // index within the group, nearest in the upper half
-  localparam HALF_WIDTH = KEY_WIDTH + INDEX_WIDTH;
-  localparam PAIR_WIDTH = 2 * HALF_WIDTH;
+  localparam WEIGHT_WIDTH = `ABD_SEED_WEIGHT_WIDTH;
+  localparam ATTEN_WIDTH = `ABD_SPLIT_ATTEN_WIDTH;
+  localparam ATTEN_ENTRIES = `ABD_SPLIT_ATTEN_ENTRIES;
+  localparam [KEY_WIDTH-2:0] DISTANCE_LAST = ATTEN_ENTRIES - 1;
 
-  // Stage outputs: pairs of seeds after the first level, 4 survivors after the middle levels
+  // A survivor is the nearest and the second nearest seed of its group, nearest in the upper half.
+  // Each half holds the key, the weight and attenuation of the seed, and its index within the
+  // group. Weight and attenuation are filled in for the last level only.
+  localparam PAYLOAD_WIDTH = WEIGHT_WIDTH + ATTEN_WIDTH;
+  localparam HALF_WIDTH = KEY_WIDTH + PAYLOAD_WIDTH + INDEX_WIDTH;
+  localparam PAIR_WIDTH = 2 * HALF_WIDTH;
+  localparam [PAYLOAD_WIDTH-1:0] NO_PAYLOAD = {PAYLOAD_WIDTH{1'b0}};
+
+  // Stage outputs: pairs of seeds after the first level, 2 survivors after the middle levels
   localparam WIDE = SEEDS / 2;
-  localparam NARROW = 4;
+  localparam NARROW = 2;
   localparam GROUP = WIDE / NARROW;  // first-level survivors per middle-level survivor
   localparam GROUP_WIDTH = $clog2(GROUP);
   localparam NARROW_INDEX_WIDTH = GROUP_WIDTH + 1;
@@ -91,20 +103,6 @@ module abd_clu_assign #(
               upper_first : lower_second
         };
       end
-    end
-  endfunction
-
-  // Survivor of a group whose first part holds position part of the indices
-  function [PAIR_WIDTH-1:0] place;
-    input [PAIR_WIDTH-1:0] survivor;
-    input [INDEX_WIDTH-1:0] offset;
-    reg [HALF_WIDTH-1:0] first;
-    reg [HALF_WIDTH-1:0] second;
-    begin
-      {first, second} = survivor;
-      first[INDEX_WIDTH-1:0] = first[INDEX_WIDTH-1:0] | offset;
-      second[INDEX_WIDTH-1:0] = second[INDEX_WIDTH-1:0] | offset;
-      place = {first, second};
     end
   endfunction
 
@@ -180,8 +178,10 @@ module abd_clu_assign #(
           group_base = 2 * g[INDEX_WIDTH-1:0];
           group_survivor[g] = {
             wide_first_key_reg[c*WIDE+n*GROUP+g],
+            NO_PAYLOAD,
             group_base | {{(INDEX_WIDTH - 1) {1'b0}}, wide_odd_reg[c*WIDE+n*GROUP+g]},
             wide_second_key_reg[c*WIDE+n*GROUP+g],
+            NO_PAYLOAD,
             group_base | {{(INDEX_WIDTH - 1) {1'b0}}, !wide_odd_reg[c*WIDE+n*GROUP+g]}
           };
         end
@@ -211,32 +211,38 @@ module abd_clu_assign #(
     end
   end
 
-  // LAST TWO LEVELS
-  reg [PAIR_WIDTH-1:0] last_survivor[0:NARROW-1];
-  reg [INDEX_WIDTH-1:0] narrow_base;
+  // LAST LEVEL
+  // The weights and attenuations of the four finalists are looked up beside the comparison, so
+  // the merge hands them on with the two winners and no lookup follows the search.
+  reg [KEY_WIDTH-1:0] finalist_key;
+  reg [INDEX_WIDTH-1:0] finalist_index;
+  reg [WEIGHT_WIDTH-1:0] finalist_weight;
+  reg [ATTEN_WIDTH-1:0] finalist_atten;
+  reg [HALF_WIDTH-1:0] finalist[0:2*NARROW-1];
   reg [PAIR_WIDTH-1:0] best[0:CELLS-1];
 
-  always @* begin : last_levels
+  always @* begin : last_level
     integer c;
     integer n;
+    integer h;
 
     for (c = 0; c < CELLS; c = c + 1) begin
       for (n = 0; n < NARROW; n = n + 1) begin
-        narrow_base = n[INDEX_WIDTH-1:0] << NARROW_INDEX_WIDTH;
-        last_survivor[n] = place(
-          {
-            narrow_first_key_reg[c*NARROW+n],
-            {(INDEX_WIDTH - NARROW_INDEX_WIDTH) {1'b0}},
-            narrow_first_index_reg[c*NARROW+n],
-            narrow_second_key_reg[c*NARROW+n],
-            {(INDEX_WIDTH - NARROW_INDEX_WIDTH) {1'b0}},
-            narrow_second_index_reg[c*NARROW+n]
-          },
-          narrow_base
-        );
+        for (h = 0; h < 2; h = h + 1) begin
+          finalist_key = h == 0 ? narrow_first_key_reg[c*NARROW+n] :
+              narrow_second_key_reg[c*NARROW+n];
+          finalist_index = n[INDEX_WIDTH-1:0] << NARROW_INDEX_WIDTH |
+              {{(INDEX_WIDTH - NARROW_INDEX_WIDTH) {1'b0}}, h == 0 ?
+              narrow_first_index_reg[c*NARROW+n] : narrow_second_index_reg[c*NARROW+n]};
+          finalist_weight = seed_weight[finalist_index*WEIGHT_WIDTH+:WEIGHT_WIDTH];
+          finalist_atten = {ATTEN_WIDTH{1'b0}};
+          if (finalist_key[KEY_WIDTH-2:0] <= DISTANCE_LAST) begin
+            finalist_atten = atten_table[finalist_key[KEY_WIDTH-2:0]*ATTEN_WIDTH+:ATTEN_WIDTH];
+          end
+          finalist[2*n+h] = {finalist_key, finalist_weight, finalist_atten, finalist_index};
+        end
       end
-      best[c] = merge(merge(last_survivor[0], last_survivor[1]),
-                      merge(last_survivor[2], last_survivor[3]));
+      best[c] = merge({finalist[0], finalist[1]}, {finalist[2], finalist[3]});
     end
   end
 
@@ -244,12 +250,16 @@ module abd_clu_assign #(
     integer c;
 
     for (c = 0; c < CELLS; c = c + 1) begin
-      first_found_reg[c] <= !best[c][PAIR_WIDTH-1];
-      first_distance_reg[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH] <= best[c][PAIR_WIDTH-2-:`ABD_R2_WIDTH];
-      first_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH] <= best[c][HALF_WIDTH+:INDEX_WIDTH];
-      second_found_reg[c] <= !best[c][HALF_WIDTH-1];
-      second_distance_reg[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH] <= best[c][HALF_WIDTH-2-:`ABD_R2_WIDTH];
-      second_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH] <= best[c][INDEX_WIDTH-1:0];
+      {first_found_reg[c], first_weight_reg[c*WEIGHT_WIDTH+:WEIGHT_WIDTH],
+       first_atten_reg[c*ATTEN_WIDTH+:ATTEN_WIDTH], first_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH]} <=
+          {
+        !best[c][PAIR_WIDTH-1], best[c][HALF_WIDTH+:HALF_WIDTH-KEY_WIDTH]
+      };
+      {second_found_reg[c], second_weight_reg[c*WEIGHT_WIDTH+:WEIGHT_WIDTH],
+       second_atten_reg[c*ATTEN_WIDTH+:ATTEN_WIDTH], second_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH]} <=
+          {
+        !best[c][HALF_WIDTH-1], best[c][0+:HALF_WIDTH-KEY_WIDTH]
+      };
     end
   end
 
