@@ -22,6 +22,7 @@ module abd_clu_checker (
     input logic                                               cfg_valid,
     input logic                                               cfg_hit,
     input logic [1:0]                                         bank_time_mode,
+    input logic [1:0]                                         bank_split_mode,
     input logic                                               store_valid,
     input logic [6:0]                                         store_address,
     input logic                                               write_valid_reg,
@@ -33,13 +34,29 @@ module abd_clu_checker (
     input logic [15:0]                                        end_seq,
     input logic                                               s3_valid_reg,
     input logic [15:0]                                        s3_seq_reg,
-    input logic                                               s4_valid_reg,
-    input logic [6:0]                                         s4_address_reg,
+    input logic                                               s5_valid_reg,
+    input logic [6:0]                                         s5_address_reg,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]                  first_found,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]                  second_found,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_WEIGHT_WIDTH-1:0] first_weight,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_WEIGHT_WIDTH-1:0] second_weight,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_SPLIT_ATTEN_WIDTH-1:0] first_atten,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_SPLIT_ATTEN_WIDTH-1:0] second_atten,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]                  s6_share,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] s6_energy,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] part_first,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] part_second,
     input logic [`ABD_SEED_ID_WIDTH-1:0]                      window_base,
     input logic [`ABD_SEED_WINDOW-1:0]                        window_seed_valid,
     input logic                                               m_clu_valid,
     input logic [15:0]                                        m_clu_seq,
     input logic [`ABD_RECORDS_PER_CYCLE-1:0]                  m_clu_cell_valid,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0]  m_clu_cell,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]                  m_clu_cell_clustered,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_id,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]                  m_clu_cell_shared,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_second_id,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] m_clu_cell_second_energy,
     input logic [`ABD_RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0]   m_clu_cell_toa,
     input logic                                               m_clu_event_end,
     input logic [15:0]                                        m_clu_event_seq,
@@ -73,7 +90,7 @@ module abd_clu_checker (
 
   no_payload_read_of_word_in_write_register :
   assert property (@(posedge clk) disable iff (rst)
-    s4_valid_reg && write_valid_reg |-> s4_address_reg != write_address_reg);
+    s5_valid_reg && write_valid_reg |-> s5_address_reg != write_address_reg);
 
   write_register_follows_store :
   assert property (@(posedge clk) disable iff (rst)
@@ -83,10 +100,10 @@ module abd_clu_checker (
   assert property (@(posedge clk) disable iff (rst) send_valid |-> ##3 s3_valid_reg);
 
   output_follows_send :
-  assert property (@(posedge clk) disable iff (rst) send_valid |-> ##6 m_clu_valid);
+  assert property (@(posedge clk) disable iff (rst) send_valid |-> ##10 m_clu_valid);
 
   event_end_follows_end :
-  assert property (@(posedge clk) disable iff (rst) end_valid |-> ##6 m_clu_event_end);
+  assert property (@(posedge clk) disable iff (rst) end_valid |-> ##10 m_clu_event_end);
 
   tc_end_needs_valid :
   assert property (@(posedge clk) disable iff (rst) s_unp_tc_end |-> s_unp_valid);
@@ -136,6 +153,107 @@ module abd_clu_checker (
   invalid_cell_carries_no_toa :
   assert property (@(posedge clk) disable iff (rst)
     (m_clu_cell_toa & ~toa_mask(m_clu_cell_valid)) == '0);
+
+  // SPLIT MODE
+  // An event's split mode is that of its epoch's bank while its words arrive, like the time mode.
+  // The split module takes three cycles, and the output register follows one cycle later.
+  localparam int E_W = `ABD_ENERGY_WIDTH;
+  localparam int ID_W = `ABD_SEED_ID_WIDTH;
+  localparam int G_W = `ABD_SEED_WEIGHT_WIDTH;
+  localparam int A_W = `ABD_SPLIT_ATTEN_WIDTH;
+  localparam int E_LSB = 20;  // energy field of a cell record
+
+  logic event_split[65536];
+
+  always_ff @(posedge clk) begin
+    if (s_unp_valid) event_split[s_unp_seq] <= bank_split_mode[s_unp_epoch];
+  end
+
+  // Stage 6 values at the split outputs (three cycles) and at m_clu (four cycles)
+  logic [CELLS*E_W-1:0] energy_delay[4];
+  logic [CELLS-1:0] share_delay[4];
+  logic [CELLS-1:0] two_delay[4];
+
+  always_ff @(posedge clk) begin
+    energy_delay[0] <= s6_energy;
+    share_delay[0] <= s6_share;
+    two_delay[0] <= s6_share & second_found;
+    for (int stage = 1; stage < 4; stage++) begin
+      energy_delay[stage] <= energy_delay[stage-1];
+      share_delay[stage] <= share_delay[stage-1];
+      two_delay[stage] <= two_delay[stage-1];
+    end
+  end
+
+  logic [CELLS-1:0] split_sum_wrong;
+  logic [CELLS-1:0] output_sum_wrong;
+  logic [CELLS-1:0] primary_nonzero;
+  logic [CELLS-1:0] second_nonzero;
+  logic [CELLS-1:0] second_id_nonzero;
+  logic [CELLS-1:0] ids_same;
+  logic [CELLS-1:0] share_whole_second;
+  logic [CELLS-1:0] share_difference_zero;
+  logic [CELLS-1:0] share_zero_energy;
+  logic [CELLS-1:0] split_whole_first;
+  int difference;
+
+  always_comb begin
+    for (int c = 0; c < CELLS; c++) begin
+      split_sum_wrong[c] = 17'(part_first[c*E_W+:E_W]) + 17'(part_second[c*E_W+:E_W]) !=
+          17'(energy_delay[2][c*E_W+:E_W]);
+      output_sum_wrong[c] = m_clu_cell_valid[c] &&
+          17'(m_clu_cell[c*`ABD_CELL_WIDTH+E_LSB+:E_W]) + 17'(m_clu_cell_second_energy[c*E_W+:E_W])
+          != 17'(energy_delay[3][c*E_W+:E_W]);
+      primary_nonzero[c] = m_clu_cell[c*`ABD_CELL_WIDTH+E_LSB+:E_W] != '0;
+      second_nonzero[c] = m_clu_cell_second_energy[c*E_W+:E_W] != '0;
+      second_id_nonzero[c] = m_clu_cell_second_id[c*ID_W+:ID_W] != '0;
+      ids_same[c] = m_clu_cell_id[c*ID_W+:ID_W] == m_clu_cell_second_id[c*ID_W+:ID_W];
+      difference = int'(first_weight[c*G_W+:G_W]) - int'(first_atten[c*A_W+:A_W]) -
+          int'(second_weight[c*G_W+:G_W]) + int'(second_atten[c*A_W+:A_W]);
+      share_whole_second[c] = s6_share[c] && difference <= -`ABD_SPLIT_D_LIMIT &&
+          s6_energy[c*E_W+:E_W] != '0;
+      share_difference_zero[c] = s6_share[c] && difference == 0 && s6_energy[c*E_W+:E_W] != '0;
+      share_zero_energy[c] = s6_share[c] && s6_energy[c*E_W+:E_W] == '0;
+      split_whole_first[c] = share_delay[2][c] && part_first[c*E_W+:E_W] != '0 &&
+          part_second[c*E_W+:E_W] == '0;
+    end
+  end
+
+  // The split module's parts add up to the energy it was given
+  split_parts_add_to_energy :
+  assert property (@(posedge clk) disable iff (rst) ##3 split_sum_wrong == '0);
+
+  split_share_only_with_two_candidates :
+  assert property (@(posedge clk) disable iff (rst) (s6_share & ~second_found) == '0);
+
+  second_candidate_only_with_first :
+  assert property (@(posedge clk) disable iff (rst) (second_found & ~first_found) == '0);
+
+  // Every released cell's parts add up to its energy as read from the word FIFO
+  output_parts_add_to_energy :
+  assert property (@(posedge clk) disable iff (rst) ##4 m_clu_valid |-> output_sum_wrong == '0);
+
+  no_shared_cell_with_split_mode_clear :
+  assert property (@(posedge clk) disable iff (rst)
+    m_clu_valid && !event_split[m_clu_seq] |-> m_clu_cell_shared == '0);
+
+  shared_cell_has_two_candidates :
+  assert property (@(posedge clk) disable iff (rst) ##4 (m_clu_cell_shared & ~two_delay[3]) == '0);
+
+  shared_cell_is_clustered :
+  assert property (@(posedge clk) disable iff (rst)
+    (m_clu_cell_shared & ~(m_clu_cell_valid & m_clu_cell_clustered)) == '0);
+
+  shared_cell_ids_differ :
+  assert property (@(posedge clk) disable iff (rst) (m_clu_cell_shared & ids_same) == '0);
+
+  shared_cell_parts_nonzero :
+  assert property (@(posedge clk) disable iff (rst)
+    (m_clu_cell_shared & ~(primary_nonzero & second_nonzero)) == '0);
+
+  second_part_zero_unless_shared :
+  assert property (@(posedge clk) disable iff (rst)
+    (~m_clu_cell_shared & (second_nonzero | second_id_nonzero)) == '0);
 
   // FIFO WORDS BY TIME MODE
   logic [7:0] fifo_time_words_reg;
@@ -386,6 +504,22 @@ module abd_clu_checker (
   cover property (@(posedge clk) disable iff (rst)
       store_valid && !arrival_time && fifo_time_words_reg != '0);
 
+  cover_shared_cell :
+  cover property (@(posedge clk) disable iff (rst) m_clu_valid && m_clu_cell_shared != '0);
+
+  // f = 0 with energy to give, so the whole cell goes to s2
+  cover_whole_to_second :
+  cover property (@(posedge clk) disable iff (rst) share_whole_second != '0);
+
+  cover_whole_to_first_with_two_candidates :
+  cover property (@(posedge clk) disable iff (rst) split_whole_first != '0);
+
+  cover_difference_zero :
+  cover property (@(posedge clk) disable iff (rst) share_difference_zero != '0);
+
+  cover_zero_energy_with_two_candidates :
+  cover property (@(posedge clk) disable iff (rst) share_zero_energy != '0);
+
   cover_two_events_stored :
   cover property (@(posedge clk) disable iff (rst)
       send_valid && store_valid && send_seq != s_unp_seq);
@@ -416,6 +550,7 @@ bind abd_clu abd_clu_checker u_checker (
     .cfg_valid(cfg_valid),
     .cfg_hit(cfg_hit),
     .bank_time_mode({cfg_scalars1[`ABD_CS_TIME_MODE], cfg_scalars0[`ABD_CS_TIME_MODE]}),
+    .bank_split_mode({cfg_scalars1[`ABD_CS_SPLIT_MODE], cfg_scalars0[`ABD_CS_SPLIT_MODE]}),
     .store_valid(store_valid),
     .store_address(store_address),
     .write_valid_reg(write_valid_reg),
@@ -427,13 +562,29 @@ bind abd_clu abd_clu_checker u_checker (
     .end_seq(end_seq),
     .s3_valid_reg(s3_valid_reg),
     .s3_seq_reg(s3_seq_reg),
-    .s4_valid_reg(s4_valid_reg),
-    .s4_address_reg(s4_address_reg),
+    .s5_valid_reg(s5_valid_reg),
+    .s5_address_reg(s5_address_reg),
+    .first_found(first_found),
+    .second_found(second_found),
+    .first_weight(first_weight),
+    .second_weight(second_weight),
+    .first_atten(first_atten),
+    .second_atten(second_atten),
+    .s6_share(s6_share),
+    .s6_energy(s6_energy),
+    .part_first(part_first),
+    .part_second(part_second),
     .window_base(window_base),
     .window_seed_valid(window_seed_valid),
     .m_clu_valid(m_clu_valid),
     .m_clu_seq(m_clu_seq),
     .m_clu_cell_valid(m_clu_cell_valid),
+    .m_clu_cell(m_clu_cell),
+    .m_clu_cell_clustered(m_clu_cell_clustered),
+    .m_clu_cell_id(m_clu_cell_id),
+    .m_clu_cell_shared(m_clu_cell_shared),
+    .m_clu_cell_second_id(m_clu_cell_second_id),
+    .m_clu_cell_second_energy(m_clu_cell_second_energy),
     .m_clu_cell_toa(m_clu_cell_toa),
     .m_clu_event_end(m_clu_event_end),
     .m_clu_event_seq(m_clu_event_seq),

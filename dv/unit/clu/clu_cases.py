@@ -4,12 +4,15 @@ import argparse
 import os
 import random
 
-from abd_model.cluster import (Cell, TcCycle, assign, assign_eight, close_cycles, release,
-                               release_stream, SEED_DELAY, SEEDS_MAX, SEED_WINDOW)
+from abd_model import split
+from abd_model.cluster import (Cell, TcCycle, assign, assign_eight, assign_parts, close_cycles,
+                               nearest_two, release, release_stream, SEED_DELAY, SEEDS_MAX,
+                               SEED_WINDOW)
 from abd_model.config import LAYERS, ROWS, PHI_BINS
 
+
 S = SEED_DELAY
-OUT_DELAY = 6          # release cycle to m_clu, the documented pipeline delay
+OUT_DELAY = 10         # release cycle to m_clu, the documented pipeline delay
 CELLS = 32
 DRAIN = 300
 RESET_CYCLES = 4
@@ -18,16 +21,20 @@ R2_RESET = 8
 TOA_WIDTH = 10
 TIMED_SLOTS = 24       # cells of lanes 0 to 11, the record lanes of a time-mode event
 TIME_GAP = 40          # cycles between the last event before time mode and the first bank change
+SPLIT_GAP = 40         # cycles between the last event of a split setting and the next bank change
+WEIGHT_MAX = 352       # G of the largest smoothed value
+SPLIT_LAYER = 18       # R2 of 18 in both banks
 
 # BUS LAYOUTS (most significant field first)
 UNP_FIELDS = [("valid", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
               ("open_row", 7), ("open_next", 7), ("pair", 6), ("cell_valid", 32),
-              ("cells", 32 * 54), ("time_mode", 2), ("toa", 32 * TOA_WIDTH)]
+              ("cells", 32 * 54), ("time_mode", 2), ("split_mode", 2), ("toa", 32 * TOA_WIDTH)]
 SED_FIELDS = [("valid", 1), ("seq", 16), ("seed_valid", 32), ("seed_pos", 32 * 14),
-              ("first_id", 8), ("rows_done", 7), ("event_end", 1), ("seed_count", 8),
+              ("seed_weight", 32 * 9), ("first_id", 8), ("rows_done", 7), ("event_end", 1), ("seed_count", 8),
               ("seed_cap", 1), ("window_cap", 1)]
 WORD_FIELDS = [("cycle", 32), ("seq", 16), ("floor", 7), ("cell_valid", 32), ("cells", 32 * 54),
-               ("clustered", 32), ("ids", 32 * 7), ("toa", 32 * TOA_WIDTH)]
+               ("clustered", 32), ("ids", 32 * 7), ("toa", 32 * TOA_WIDTH), ("shared", 32),
+               ("second_ids", 32 * 7), ("second_energy", 32 * 16)]
 END_FIELDS = [("cycle", 32), ("seq", 16), ("dropped", 32), ("q_cap", 1), ("epoch", 1),
               ("cells", 16), ("seed_count", 8)]
 SEED_FIELDS = [("seq", 16), ("id", 7), ("pos", 14)]
@@ -70,6 +77,8 @@ class Event:
         self.sed_mode = sed_mode
         self.gap = gap
         self.timed = timed
+        self.split = False
+        self.weights = None
         self.seq = 0
         self.start = 0
 
@@ -380,6 +389,219 @@ def commit_events(rng):
     return events, changes
 
 
+# SPLIT MODE
+# A directed group is one cell position with its two seeds, given as offsets (drow, dphi) from the
+# cell. Groups lie in bands of rows 8 apart, at most 8 groups to a band, so no 8 consecutive rows
+# hold more than 32 seeds and no seed of one group reaches the cell of another.
+SQUARE_OFFSETS = {0: [(0, 0)], 1: [(0, 1), (0, -1)], 2: [(1, 1), (1, -1)], 4: [(0, 2), (0, -2)],
+                  5: [(1, 2), (1, -2)], 8: [(2, 2), (2, -2)], 9: [(0, 3), (0, -3)],
+                  10: [(1, 3), (1, -3)], 13: [(2, 3), (2, -3)], 18: [(3, 3), (3, -3)]}
+BAND_ROWS = [4, 12, 20, 28, 36, 44, 52]
+BAND_GROUPS = 8
+
+
+def random_weight(rng):
+    return rng.choice([0, WEIGHT_MAX, rng.randrange(WEIGHT_MAX + 1), rng.randrange(150, 220),
+                       rng.randrange(150, 220)])
+
+
+def split_cell(rng, slot, row, phi, energy):
+    cell = make_cell(rng, slot, row, phi, SPLIT_LAYER)
+    cell.E = energy
+    return cell
+
+
+def group_event(rng, groups, epoch):
+    """An event of directed groups: (offset 1, weight 1, offset 2, weight 2, energies) each."""
+    assert len(groups) <= len(BAND_ROWS) * BAND_GROUPS
+    seeds = {}
+    cells = {}
+    for number, (offset1, weight1, offset2, weight2, energies) in enumerate(groups):
+        row = BAND_ROWS[number // BAND_GROUPS]
+        phi = 8 + 22 * (number % BAND_GROUPS)
+        for (drow, dphi), weight in ((offset1, weight1), (offset2, weight2)):
+            position = (row - drow, phi - dphi)
+            assert position not in seeds
+            seeds[position] = weight
+        cells.setdefault(row, []).extend((row, phi, energy) for energy in energies)
+    # A band's cells fill the word of pair row and then the word of pair row - 1
+    for row in list(cells):
+        placed = cells.pop(row)
+        cells.setdefault(row, []).extend(placed[:CELLS])
+        cells.setdefault(row - 1, []).extend(placed[CELLS:])
+        assert len(cells[row - 1]) <= CELLS
+    ordered = sorted(seeds)
+    assert cap_seeds(ordered) == ordered
+    schedule = one_row_per_word(60)
+    event = build_event(rng, 8, schedule, ordered, 0, epoch=epoch)
+    for cycle in event.tc_cycles:
+        placed = cells.get(cycle.pair, [])
+        slots = rng.sample(range(CELLS), len(placed))
+        cycle.cells = [split_cell(rng, slot, row, phi, energy)
+                       for slot, (row, phi, energy) in zip(slots, placed)]
+    event.split = True
+    event.weights = [seeds[position] for position in ordered]
+    return event
+
+
+def distance_pair_events(rng):
+    """Every pair of squared distances (d1, d2), d1 <= d2, that two distinct seeds can take."""
+    values = sorted(SQUARE_OFFSETS)
+    groups = []
+    for d1 in values:
+        for d2 in values:
+            if d2 < d1 or (d1 == d2 and len(SQUARE_OFFSETS[d1]) < 2):
+                continue
+            offset1 = SQUARE_OFFSETS[d1][0]
+            offset2 = SQUARE_OFFSETS[d2][1 if d1 == d2 else 0]
+            energies = [rng.randrange(1, 1 << 16), rng.randrange(1, 64)]
+            groups.append((offset1, random_weight(rng), offset2, random_weight(rng), energies))
+    half = len(groups) // 2
+    return [group_event(rng, groups[:half], 0), group_event(rng, groups[half:], 1)]
+
+
+def difference_events(rng, atten_banks):
+    """Cells at chosen D, at the extreme weights, and at the small energies that give a part 0."""
+    atten = atten_banks[0]
+    near, far = (0, 1), (1, 1)             # d1 = 1, d2 = 2
+    extra = atten[2] - atten[1]            # D = G1 - G2 + extra
+    energies = [65535, 1, 0, 2, 255, 40000]
+    groups = []
+    for target in (-128, -127, -1, 0, 1, 127, 128, -300, 300):
+        weight2 = 176 - target // 2
+        weight1 = weight2 + target - extra
+        assert 0 <= weight1 <= WEIGHT_MAX
+        assert split.difference(weight1, 1, weight2, 2, atten) == target
+        groups.append((near, weight1, far, weight2, energies))
+    # Equidistant seeds of equal weight split in halves, the odd unit to the lower ID
+    groups.append(((0, 1), 200, (0, -1), 200, [65535, 1, 3, 0, 1001]))
+    # Equal attenuated weights at unequal distances
+    groups.append(((0, 0), 100 + atten[0], (2, 2), 100 + atten[8], [7, 65535]))
+    # G of 0 and the top G, either way round
+    groups.append((near, 0, far, WEIGHT_MAX, energies))
+    groups.append((near, WEIGHT_MAX, far, 0, energies))
+    groups.append((near, 0, far, 0, energies))
+    groups.append((near, WEIGHT_MAX, far, WEIGHT_MAX, energies))
+    # One unit that rounds to s2 alone, and one that rounds to s1 alone
+    for target in (-20, 20, -60, 60):
+        groups.append((near, 150 + target - extra, far, 150, [1, 2, 3]))
+    return [group_event(rng, groups, 0)]
+
+
+def window_end_event(rng):
+    """32 seeds in rows 17 to 24, the window of pair 20, with cells at both of its ends.
+
+    More than eight seeds also reach one cell of the next word.
+    """
+    seeds = [(17, 10), (17, 11), (24, 150), (24, 151)]
+    for row in range(17, 25):
+        for phi in (40, 70, 100, 125):
+            if len(seeds) < 32 and (row, phi) not in seeds:
+                seeds.append((row, phi))
+    ordered = sorted(seeds)
+    assert len(ordered) == 32 and cap_seeds(ordered) == ordered
+    weights = [random_weight(rng) for _ in ordered]
+    schedule = one_row_per_word(40)
+    event = build_event(rng, 6, schedule, ordered, 0, epoch=1)
+    for cycle in event.tc_cycles:
+        if cycle.pair == 20:
+            cycle.cells = [split_cell(rng, 0, 20, 10, 5000), split_cell(rng, 1, 20, 11, 77),
+                           split_cell(rng, 30, 21, 151, 60000), split_cell(rng, 31, 21, 150, 9)]
+    event.split = True
+    event.weights = weights
+
+    # Eleven seeds within reach of one cell
+    centre = (20, 100)
+    around = [(17, 99), (17, 101), (18, 98), (18, 100), (18, 102), (19, 97), (19, 103),
+              (20, 97), (20, 103), (21, 99), (21, 101)]
+    crowd = build_event(rng, 6, one_row_per_word(52), cap_seeds(around), 0, epoch=0)
+    for cycle in crowd.tc_cycles:
+        if cycle.pair == centre[0]:
+            cycle.cells = [split_cell(rng, 4, 20, 100, 30000), split_cell(rng, 5, 20, 100, 3),
+                           split_cell(rng, 6, 20, 101, 12345)]
+    crowd.split = True
+    crowd.weights = [170 + 3 * index for index in range(len(crowd.seeds))]
+    return [event, crowd]
+
+
+def random_split_events(rng, count, epochs, split_of_epoch):
+    events = []
+    for number in range(count):
+        p = rng.choice([6, 6, 8, 12])
+        t_max = rng.choice([rng.randrange(8, 9 * p - 1), 9 * p - 2])
+        schedule = row_schedule(rng, t_max, rng.choice([0.3, 0.6, 1.0]))
+        seeds = make_seeds(rng, min(rng.choice([60, 200, 400]), 8 * t_max))
+        fill = rng.choice([8, 20, 32])
+        epoch = epochs[number % len(epochs)]
+        event = build_event(rng, p, schedule, seeds, lambda k, pair, fill=fill: rng.randint(0, fill),
+                            epoch=epoch, focus=rng.choice([0.8, 1.0]))
+        event.split = split_of_epoch[epoch]
+        event.weights = [random_weight(rng) for _ in seeds]
+        events.append(event)
+    return events
+
+
+def split_groups(rng, atten_banks):
+    """Groups of events whose bank split modes hold while the group is in clu.
+
+    In the first group bank 0 is in split mode and bank 1 not, and the epochs alternate; in the
+    second both banks are, with different attenuation tables.
+    """
+    first = distance_pair_events(rng) + difference_events(rng, atten_banks)
+    first[1].split = False
+    first += random_split_events(rng, 6, [0, 1], {0: True, 1: False})
+    second = window_end_event(rng) + distance_pair_events(rng)
+    second += random_split_events(rng, 8, [1, 0], {0: True, 1: True})
+    return [(first, (1, 0)), (second, (1, 1))]
+
+
+def check_split(events, atten_banks):
+    """The split events reach what they claim, according to the model."""
+    pairs = set()
+    differences = set()
+    kinds = set()
+    window_ends = set()
+    for event in events:
+        if not event.split:
+            continue
+
+        class Bank:
+            r2 = [SPLIT_LAYER if layer == SPLIT_LAYER else 0 for layer in range(LAYERS)]
+            split_atten = atten_banks[event.epoch]
+        words, _ = release(event.tc_cycles)
+        for word in words:
+            window = [index for index, (row, _) in enumerate(event.seeds)
+                      if word.pair - 3 <= row <= word.pair + 4]
+            for cell in word.cells:
+                if cell.layer != SPLIT_LAYER:
+                    continue
+                nearest = nearest_two(cell, window, event.seeds, Bank)
+                if len(nearest) < 2:
+                    continue
+                (d1, s1), (d2, s2) = nearest
+                pairs.add((d1, d2))
+                d = split.difference(event.weights[s1], d1, event.weights[s2], d2,
+                                     Bank.split_atten)
+                differences.add(d)
+                e1, e2 = split.parts(cell.E, split.fraction(d))
+                kinds.add("zero energy" if cell.E == 0 else
+                          "to s2" if e1 == 0 else "to s1" if e2 == 0 else "shared")
+                if d <= -128 and cell.E:
+                    kinds.add("f = 0")
+                if s1 == 0 and s2 == 1 and window[0] == 0:
+                    window_ends.add("low")
+                if s1 - window[0] == 31:
+                    window_ends.add("high")
+    possible = [d for d in SQUARE_OFFSETS]
+    for d1 in possible:
+        for d2 in possible:
+            if d1 <= d2 and (d1, d2) != (0, 0):
+                assert (d1, d2) in pairs, (d1, d2)
+    assert {-128, -127, 0, 127, 128} <= differences
+    assert {"zero energy", "to s2", "to s1", "shared", "f = 0"} <= kinds, kinds
+    assert window_ends == {"low", "high"}, window_ends
+
+
 # SEED STREAM
 def sed_cycles(rng, event, not_before):
     """Per-cycle sed bus values of one event; the latest times the contract allows or earlier."""
@@ -434,12 +656,15 @@ def sed_cycles(rng, event, not_before):
                   "first_id": ids[0] if ids else 0}
         mask = 0
         pos = 0
+        weight = 0
         for lane, index in enumerate(ids):
             mask |= 1 << lane
             row, phi = event.seeds[index]
             pos |= ((row << 8) | phi) << (14 * lane)
+            weight |= event.weights[index] << (9 * lane)
         values["seed_valid"] = mask
         values["seed_pos"] = pos
+        values["seed_weight"] = weight
         if cycle == end_cycle:
             values["event_end"] = 1
             values["rows_done"] = ROWS
@@ -449,7 +674,7 @@ def sed_cycles(rng, event, not_before):
 
 
 # EXPECTED RESULTS
-def expect(events, r2_banks):
+def expect(events, r2_banks, atten_banks=None):
     stream = []
     per_event = []
     for event in events:
@@ -474,6 +699,8 @@ def expect(events, r2_banks):
 
         class Bank:
             r2 = r2_banks[event.epoch]
+            split_mode = int(event.split)
+            split_atten = (atten_banks or [split.default_atten()] * 2)[event.epoch]
         dropped = 0
         stored_cells = 0
         for word, at in zip(words, released):
@@ -482,19 +709,30 @@ def expect(events, r2_banks):
                 continue
             ids = assign(word.cells, word.pair, event.seeds, Bank)
             assert ids == assign_eight(word.cells, word.pair, event.seeds, Bank)
+            parts = assign_parts(word.cells, word.pair, event.seeds, event.weights, Bank)
             stored_cells += len(word.cells)
             mask = cells = clustered = id_bits = 0
-            for cell, index in zip(word.cells, ids):
+            shared = second_ids = second_energy = 0
+            for cell, index, cell_parts in zip(word.cells, ids, parts):
                 mask |= 1 << cell.slot
-                cells |= cell_bits(cell) << (54 * cell.slot)
+                # The primary part's energy takes the cell's energy field
+                energy = cell_parts[0][1] if cell_parts else cell.E
+                primary = Cell(**{**cell.__dict__, "E": energy})
+                cells |= cell_bits(primary) << (54 * cell.slot)
                 if index >= 0:
+                    assert event.split or cell_parts == [(index, cell.E)]
                     clustered |= 1 << cell.slot
-                    id_bits |= index << (7 * cell.slot)
+                    id_bits |= cell_parts[0][0] << (7 * cell.slot)
+                if len(cell_parts) == 2:
+                    shared |= 1 << cell.slot
+                    second_ids |= cell_parts[1][0] << (7 * cell.slot)
+                    second_energy |= cell_parts[1][1] << (16 * cell.slot)
             # A released cell keeps its ToA only in a time-mode event
             toa = toa_bits(word.cells) if event.timed else 0
             out_words.append({"cycle": at + OUT_DELAY, "seq": event.seq, "floor": word.floor,
                               "cell_valid": mask, "cells": cells, "clustered": clustered,
-                              "ids": id_bits, "toa": toa})
+                              "ids": id_bits, "toa": toa, "shared": shared,
+                              "second_ids": second_ids, "second_energy": second_energy})
         out_ends.append({"cycle": end + OUT_DELAY, "seq": event.seq, "dropped": dropped,
                          "q_cap": int(q_cap), "epoch": event.epoch, "cells": stored_cells,
                          "seed_count": len(event.seeds)})
@@ -590,14 +828,44 @@ def main():
     commits, changes = commit_events(time_rng)
     commit_first = len(time_events)
     time_events += commits
-    events = main_events + cut_events + after_events + time_events
 
-    cycle = 4
-    for seq, event in enumerate(main_events + cut_events, start=1):
-        cycle += event.gap
-        event.seq = seq
-        event.start = cycle
-        cycle += 9 * event.p
+    # Split mode between the main run and the reset, also from a generator of its own, with the
+    # attenuation tables that were programmed. The other events get random weights.
+    split_rng = random.Random(args.seed * 104729 + 3)
+    atten_banks = [[min(255, 6 * d + split_rng.randrange(4)) for d in range(19)],
+                   [min(255, 14 * d + 3) for d in range(19)]]
+    groups = split_groups(split_rng, atten_banks)
+    split_events = [event for group, _ in groups for event in group]
+    weight_rng = random.Random(args.seed * 6151 + 11)
+    for event in main_events + cut_events + after_events + time_events:
+        event.weights = [random_weight(weight_rng) for _ in event.seeds]
+    events = main_events + split_events + cut_events + after_events + time_events
+
+    placed_count = [0]
+
+    def place(placed, cycle):
+        for event in placed:
+            cycle += event.gap
+            placed_count[0] += 1
+            event.seq = placed_count[0]
+            event.start = cycle
+            cycle += 9 * event.p
+        return cycle
+
+    # A bank change waits until every event before it has left clu
+    def settled(placed):
+        _, placed_ends = expect(placed, r2_banks, atten_banks)
+        return placed_ends[-1]["cycle"] + 1
+
+    cycle = place(main_events, 4)
+    split_changes = []
+    before = list(main_events)
+    for group, modes in groups + [([], (0, 0))]:
+        at = max(cycle, settled(before))
+        split_changes += [(at, 0, modes[0]), (at, 1, modes[1])]
+        cycle = place(group, at + SPLIT_GAP)
+        before += group
+    cycle = place(cut_events, cycle)
     reset_cycle = cut_events[2].start + 20
     cycle = reset_cycle + RESET_CYCLES + 3
     for seq, event in enumerate(after_events, start=AFTER_RESET_SEQ):
@@ -644,11 +912,26 @@ def main():
     for c in range(total):
         unp[c]["time_mode"] = time_mode[c][0] | (time_mode[c][1] << 1)
 
+    # Split mode by cycle, checked against every event before the reset while it is in clu
+    split_mode = [[0, 0] for _ in range(total)]
+    for at, bank, value in sorted(split_changes):
+        for c in range(at, total):
+            split_mode[c][bank] = value
+    _, split_ends = expect(main_events + split_events, r2_banks, atten_banks)
+    for event, end in zip(main_events + split_events, split_ends):
+        for c in range(event.start, end["cycle"] + 1):
+            assert split_mode[c][event.epoch] == int(event.split), \
+                "bank %d split mode changes while event %d is in clu" % (event.epoch, event.seq)
+    assert split_changes[-1][0] < cut_events[0].start
+    for c in range(total):
+        unp[c]["split_mode"] = split_mode[c][0] | (split_mode[c][1] << 1)
+
     sed = [{} for _ in range(total)]
-    for segment in (main_events + cut_events, after_events + time_events):
+    for segment in (main_events + split_events + cut_events, after_events + time_events):
         not_before = 0
         for event in segment:
-            source = time_rng if event in time_events else rng
+            source = (time_rng if event in time_events else
+                      split_rng if event in split_events else rng)
             lines, last = sed_cycles(source, event, max(not_before, event.start + 1))
             for at, values in lines.items():
                 if event.seq < AFTER_RESET_SEQ and at >= reset_cycle:
@@ -658,7 +941,9 @@ def main():
             not_before = last + 1
 
     check_directed(events, r2_banks)
-    words, ends = expect(main_events + cut_events, r2_banks)
+    assert all(event.t_max <= 9 * event.p - 2 for event in events)
+    check_split(split_events, atten_banks)
+    words, ends = expect(main_events + split_events + cut_events, r2_banks, atten_banks)
     words = [word for word in words if word["cycle"] <= reset_cycle]
     ends = [end for end in ends if end["cycle"] <= reset_cycle]
     words += after_words
@@ -684,6 +969,8 @@ def main():
                      for event in events)
     with open(os.path.join(args.out, "r2.hex"), "w") as f:
         f.writelines("%02x\n" % value for bank in r2_banks for value in bank)
+    with open(os.path.join(args.out, "atten.hex"), "w") as f:
+        f.writelines("%02x\n" % value for bank in atten_banks for value in bank)
 
     # The reset clears the statistic
     q_cap_events = sum(end["q_cap"] for end in after_ends)
@@ -691,8 +978,10 @@ def main():
         f.write("%d %d %d %d %d %d\n" % (total, len(words), len(ends), q_cap_events, reset_cycle,
                                        RESET_CYCLES))
     timed_words = [word for word in words if word["toa"]]
-    print("clu cases: %d events, %d cycles, %d words, %d Q cap events, %d words with ToA"
-          % (len(events), total, len(words), q_cap_events, len(timed_words)))
+    shared_cells = sum(bin(word["shared"]).count("1") for word in words)
+    print("clu cases: %d events, %d cycles, %d words, %d Q cap events, %d words with ToA, "
+          "%d shared cells" % (len(events), total, len(words), q_cap_events, len(timed_words),
+                               shared_cells))
 
 
 if __name__ == "__main__":

@@ -8,9 +8,14 @@ module tb_clu;
   localparam int LAYERS = `ABD_LAYERS;
   localparam int TOA_W = `ABD_TOA_WIDTH;
   localparam int CS_W = `ABD_CS_WIDTH;
-  localparam int UNP_W = 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + 32 + CELLS * CELL_W + 2 + CELLS * TOA_W;
-  localparam int SED_W = 1 + 16 + 32 + 32 * SEED_W + 8 + 7 + 1 + 8 + 1 + 1;
-  localparam int WORD_W = 32 + 16 + 7 + 32 + CELLS * CELL_W + 32 + CELLS * 7 + CELLS * TOA_W;
+  localparam int WEIGHT_W = `ABD_SEED_WEIGHT_WIDTH;
+  localparam int ENERGY_W = `ABD_ENERGY_WIDTH;
+  localparam int ATTEN_ENTRIES = `ABD_SPLIT_ATTEN_ENTRIES;
+  localparam int UNP_W = 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + 32 + CELLS * CELL_W + 2 + 2 +
+      CELLS * TOA_W;
+  localparam int SED_W = 1 + 16 + 32 + 32 * SEED_W + 32 * WEIGHT_W + 8 + 7 + 1 + 8 + 1 + 1;
+  localparam int WORD_W = 32 + 16 + 7 + 32 + CELLS * CELL_W + 32 + CELLS * 7 + CELLS * TOA_W +
+      32 + CELLS * 7 + CELLS * ENERGY_W;
   localparam int END_W = 32 + 16 + 32 + 1 + 1 + 16 + 8;
   localparam int SEED_LINE_W = 16 + 7 + SEED_W;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -42,6 +47,7 @@ module tb_clu;
   logic [15:0]                   s_sed_seq;
   logic [31:0]                   s_sed_seed_valid;
   logic [32*SEED_W-1:0]          s_sed_seed_pos;
+  logic [32*WEIGHT_W-1:0]        s_sed_seed_weight;
   logic [7:0]                    s_sed_first_id;
   logic [6:0]                    s_sed_rows_done;
   logic                          s_sed_event_end;
@@ -66,6 +72,9 @@ module tb_clu;
   logic [CELLS*TOA_W-1:0]        m_clu_cell_toa;
   logic [CELLS-1:0]              m_clu_cell_clustered;
   logic [CELLS*7-1:0]            m_clu_cell_id;
+  logic [CELLS-1:0]              m_clu_cell_shared;
+  logic [CELLS*7-1:0]            m_clu_cell_second_id;
+  logic [CELLS*ENERGY_W-1:0]     m_clu_cell_second_energy;
   logic [6:0]                    m_clu_floor;
   logic                          m_clu_event_end;
   logic [15:0]                   m_clu_event_seq;
@@ -90,6 +99,7 @@ module tb_clu;
       .s_sed_seq(s_sed_seq),
       .s_sed_seed_valid(s_sed_seed_valid),
       .s_sed_seed_pos(s_sed_seed_pos),
+      .s_sed_seed_weight(s_sed_seed_weight),
       .s_sed_first_id(s_sed_first_id),
       .s_sed_rows_done(s_sed_rows_done),
       .s_sed_event_end(s_sed_event_end),
@@ -114,6 +124,9 @@ module tb_clu;
       .m_clu_cell_toa(m_clu_cell_toa),
       .m_clu_cell_clustered(m_clu_cell_clustered),
       .m_clu_cell_id(m_clu_cell_id),
+      .m_clu_cell_shared(m_clu_cell_shared),
+      .m_clu_cell_second_id(m_clu_cell_second_id),
+      .m_clu_cell_second_energy(m_clu_cell_second_energy),
       .m_clu_floor(m_clu_floor),
       .m_clu_event_end(m_clu_event_end),
       .m_clu_event_seq(m_clu_event_seq),
@@ -134,6 +147,7 @@ module tb_clu;
   logic [WORD_W-1:0] word_lines[$];
   logic [END_W-1:0] end_lines[$];
   logic [4:0] r2_table[2][LAYERS];
+  logic [7:0] atten_table[2][ATTEN_ENTRIES];
   logic [SEED_W-1:0] seed_table[int];  // keyed by seq * 128 + ID
   int event_epoch[int];
   int event_seeds[int];
@@ -191,6 +205,15 @@ module tb_clu;
       end
     end
     $fclose(file);
+    file = $fopen({cases, "/atten.hex"}, "r");
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int d = 0; d < ATTEN_ENTRIES; d++) begin
+        status = $fscanf(file, "%h", value);
+        if (status != 1) $fatal(1, "bad attenuation table in %s", cases);
+        atten_table[bank][d] = value;
+      end
+    end
+    $fclose(file);
 
     if (unp_lines.size() != total_cycles || sed_lines.size() != total_cycles ||
         word_lines.size() != word_count || end_lines.size() != end_count) begin
@@ -217,6 +240,8 @@ module tb_clu;
     s_sed_seq = '0;
     s_sed_seed_valid = '0;
     s_sed_seed_pos = '0;
+    s_sed_seed_weight = '0;
+
     s_sed_first_id = '0;
     s_sed_rows_done = '0;
     s_sed_event_end = 1'b0;
@@ -225,18 +250,22 @@ module tb_clu;
     s_sed_window_cap = 1'b0;
   endtask
 
-  // The other scalar fields change on every cycle, and clu must read only the time mode
+  // The other scalar fields change on every cycle, and clu must read only the time and split modes
   task automatic drive_cycle(int index);
     logic [1:0] time_mode;
+    logic [1:0] split_mode;
     {s_unp_valid, s_unp_seq, s_unp_epoch, s_unp_tc, s_unp_tc_end, s_unp_open_row,
-     s_unp_open_next, s_unp_pair, s_unp_cell_valid, s_unp_cell, time_mode,
+     s_unp_open_next, s_unp_pair, s_unp_cell_valid, s_unp_cell, time_mode, split_mode,
      s_unp_cell_toa} = unp_lines[index];
     cfg_scalars0 = CS_W'({5{32'(index) * 32'h9e3779b9}});
     cfg_scalars1 = ~cfg_scalars0;
     cfg_scalars0[`ABD_CS_TIME_MODE] = time_mode[0];
     cfg_scalars1[`ABD_CS_TIME_MODE] = time_mode[1];
-    {s_sed_valid, s_sed_seq, s_sed_seed_valid, s_sed_seed_pos, s_sed_first_id, s_sed_rows_done,
-     s_sed_event_end, s_sed_seed_count, s_sed_seed_cap, s_sed_window_cap} = sed_lines[index];
+    cfg_scalars0[`ABD_CS_SPLIT_MODE] = split_mode[0];
+    cfg_scalars1[`ABD_CS_SPLIT_MODE] = split_mode[1];
+    {s_sed_valid, s_sed_seq, s_sed_seed_valid, s_sed_seed_pos, s_sed_seed_weight, s_sed_first_id,
+     s_sed_rows_done, s_sed_event_end, s_sed_seed_count, s_sed_seed_cap,
+     s_sed_window_cap} = sed_lines[index];
   endtask
 
   int errors = 0;
@@ -293,12 +322,42 @@ module tb_clu;
     cfg_access(1'b0, Q_CAP_STAT_ADDR, 1'b0, 32'h0, 32'h0, 1'b1);
   endtask
 
+  // Bits above the field ride along and must be ignored
+  function automatic logic [31:0] atten_word(logic [7:0] atten, int d);
+    return {11'(d * 91), 5'(d), 8'(d * 13), atten};
+  endfunction
+
+  // Bank 0 is written before the R2 tables, whose copy into bank 1 takes it along
+  task automatic program_atten_first();
+    logic [13:0] address;
+    for (int d = 0; d < ATTEN_ENTRIES; d++) begin
+      address = 14'(`ABD_ADDR_SPLIT_ATTEN_BASE + d);
+      cfg_access(1'b0, address, 1'b0, 32'h0, 32'(8 * d), 1'b1);
+      cfg_access(1'b0, address, 1'b1, 32'h0, 32'(8 * d), 1'b1);
+      cfg_access(1'b1, address, 1'b0, atten_word(atten_table[0][d], d), 32'h0, 1'b1);
+    end
+  endtask
+
+  task automatic program_atten();
+    logic [13:0] address;
+    for (int d = 0; d < ATTEN_ENTRIES; d++) begin
+      address = 14'(`ABD_ADDR_SPLIT_ATTEN_BASE + d);
+      cfg_access(1'b0, address, 1'b1, 32'h0, 32'(atten_table[0][d]), 1'b1);
+      cfg_access(1'b1, address, 1'b1, atten_word(atten_table[1][d], d), 32'h0, 1'b1);
+      cfg_access(1'b0, address, 1'b1, 32'h0, 32'(atten_table[1][d]), 1'b1);
+      cfg_access(1'b0, address, 1'b0, 32'h0, 32'(atten_table[0][d]), 1'b1);
+    end
+    cfg_access(1'b0, 14'(`ABD_ADDR_SPLIT_ATTEN_BASE + ATTEN_ENTRIES), 1'b0, 32'h0, 32'h0, 1'b0);
+    cfg_access(1'b0, 14'(`ABD_ADDR_SPLIT_ATTEN_BASE - 1), 1'b1, 32'h0, 32'h0, 1'b0);
+  endtask
+
   // MONITOR
   int cycle;
   int words_checked = 0;
   int ends_checked = 0;
   int cells_clustered = 0;
   int cells_timed = 0;
+  int cells_shared = 0;
   bit running = 1'b0;
 
   // Events after the reset see both R2 banks at their reset value
@@ -317,6 +376,9 @@ module tb_clu;
     logic [31:0] clustered;
     logic [CELLS*7-1:0] ids;
     logic [CELLS*TOA_W-1:0] toa;
+    logic [31:0] shared;
+    logic [CELLS*7-1:0] second_ids;
+    logic [CELLS*ENERGY_W-1:0] second_energy;
     logic [CELL_W-1:0] record;
     logic [SEED_W-1:0] seed;
     int id;
@@ -329,7 +391,8 @@ module tb_clu;
       return;
     end
     line = word_lines.pop_front();
-    {expected_cycle, seq, floor, mask, cells, clustered, ids, toa} = line;
+    {expected_cycle, seq, floor, mask, cells, clustered, ids, toa, shared, second_ids,
+     second_energy} = line;
     if (cycle != expected_cycle || m_clu_seq !== seq || m_clu_floor !== floor ||
         m_clu_cell_valid !== mask || m_clu_cell_clustered !== clustered) begin
       $display("FAIL cycle %0d: word seq %0d floor %0d valid %08x clustered %08x, expected cycle %0d seq %0d floor %0d valid %08x clustered %08x",
@@ -337,7 +400,23 @@ module tb_clu;
                expected_cycle, seq, floor, mask, clustered);
       errors++;
     end
-    // Every slot's ToA, so an empty slot must show 0
+    if (m_clu_cell_shared !== shared) begin
+      $display("FAIL cycle %0d: seq %0d shared %08x, expected %08x", cycle, seq, m_clu_cell_shared,
+               shared);
+      errors++;
+    end
+    // Every slot's ToA and second part, so an empty slot must show 0
+    for (int c = 0; c < CELLS; c++) begin
+      if (m_clu_cell_second_id[c*7+:7] !== second_ids[c*7+:7] ||
+          m_clu_cell_second_energy[c*ENERGY_W+:ENERGY_W] !== second_energy[c*ENERGY_W+:ENERGY_W]) begin
+        $display("FAIL cycle %0d: seq %0d slot %0d second part %0d to %0d, expected %0d to %0d",
+                 cycle, seq, c, m_clu_cell_second_energy[c*ENERGY_W+:ENERGY_W],
+                 m_clu_cell_second_id[c*7+:7], second_energy[c*ENERGY_W+:ENERGY_W],
+                 second_ids[c*7+:7]);
+        errors++;
+      end
+      if (shared[c]) cells_shared++;
+    end
     for (int c = 0; c < CELLS; c++) begin
       if (m_clu_cell_toa[c*TOA_W+:TOA_W] !== toa[c*TOA_W+:TOA_W]) begin
         $display("FAIL cycle %0d: seq %0d slot %0d ToA %0d, expected %0d", cycle, seq, c,
@@ -388,6 +467,14 @@ module tb_clu;
     words_checked++;
   endfunction
 
+  function automatic void check_idle();
+    if (m_clu_cell_shared !== '0 || m_clu_cell_second_id !== '0 ||
+        m_clu_cell_second_energy !== '0) begin
+      $display("FAIL cycle %0d: second parts on a cycle without a word", cycle);
+      errors++;
+    end
+  endfunction
+
   function automatic void check_end();
     logic [END_W-1:0] line;
     int expected_cycle;
@@ -429,6 +516,7 @@ module tb_clu;
     if (running) begin
       cycle <= cycle + 1;
       if (m_clu_valid) check_word();
+      else check_idle();
       if (m_clu_event_end) check_end();
     end
   end
@@ -449,7 +537,10 @@ module tb_clu;
     rst = 1'b1;
     repeat (4) @(negedge clk);
     rst = 1'b0;
+    program_atten_first();
     program_r2();
+    program_atten();
+
 
     @(negedge clk);
     running = 1'b1;
@@ -492,8 +583,18 @@ module tb_clu;
     cfg_access(1'b0, 14'(`ABD_ADDR_LAYER_BASE + 10), 1'b0, 32'h0, 32'd3 << 16, 1'b1);
     cfg_access(1'b0, 14'(`ABD_ADDR_LAYER_BASE + 11), 1'b0, 32'h0, 32'(R2_RESET) << 16, 1'b1);
 
-    $display("clu: %0d words, %0d event ends, %0d clustered cells, %0d timed cells, %0d Q cap events checked",
-             words_checked, ends_checked, cells_clustered, cells_timed, q_cap_events);
+    // Attenuation copy of bank 0 into bank 1, after the reset left both at 8d
+    cfg_access(1'b1, 14'(`ABD_ADDR_SPLIT_ATTEN_BASE + 18), 1'b0, atten_word(8'd255, 18), 32'h0,
+               1'b1);
+    cfg_access(1'b1, 14'(`ABD_ADDR_SPLIT_ATTEN_BASE), 1'b0, atten_word(8'd7, 0), 32'h0, 1'b1);
+    cfg_pulse_copy(1'b1);
+    cfg_access(1'b0, 14'(`ABD_ADDR_SPLIT_ATTEN_BASE + 18), 1'b1, 32'h0, 32'd255, 1'b1);
+    cfg_access(1'b0, 14'(`ABD_ADDR_SPLIT_ATTEN_BASE), 1'b1, 32'h0, 32'd7, 1'b1);
+    cfg_access(1'b0, 14'(`ABD_ADDR_SPLIT_ATTEN_BASE + 9), 1'b1, 32'h0, 32'd72, 1'b1);
+
+
+    $display("clu: %0d words, %0d event ends, %0d clustered cells, %0d timed cells, %0d shared cells, %0d Q cap events checked",
+             words_checked, ends_checked, cells_clustered, cells_timed, cells_shared, q_cap_events);
     if (errors != 0) $display("FAIL tb_clu: %0d errors", errors);
     else $display("PASS tb_clu");
     $finish;
