@@ -185,6 +185,9 @@ module abd_ctp (
   wire [`ABD_RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0] clu_cell_toa;
   wire [`ABD_RECORDS_PER_CYCLE-1:0]  clu_cell_clustered;
   wire [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] clu_cell_id;
+  wire [`ABD_RECORDS_PER_CYCLE-1:0] clu_cell_shared;
+  wire [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] clu_cell_second_id;
+  wire [`ABD_RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] clu_cell_second_energy;
   wire [6:0]                         clu_floor;
   wire                               clu_event_end;
   wire [`ABD_SEQ_WIDTH-1:0]          clu_event_seq;
@@ -490,6 +493,7 @@ module abd_ctp (
       .s_sed_seq(sed_seq),
       .s_sed_seed_valid(sed_seed_valid),
       .s_sed_seed_pos(sed_seed_pos),
+      .s_sed_seed_weight({(`ABD_SEED_WINDOW * `ABD_SEED_WEIGHT_WIDTH) {1'b0}}),
       .s_sed_first_id(sed_first_id),
       .s_sed_rows_done(sed_rows_done),
       .s_sed_event_end(sed_event_end),
@@ -514,6 +518,9 @@ module abd_ctp (
       .m_clu_cell_toa(clu_cell_toa),
       .m_clu_cell_clustered(clu_cell_clustered),
       .m_clu_cell_id(clu_cell_id),
+      .m_clu_cell_shared(clu_cell_shared),
+      .m_clu_cell_second_id(clu_cell_second_id),
+      .m_clu_cell_second_energy(clu_cell_second_energy),
       .m_clu_floor(clu_floor),
       .m_clu_event_end(clu_event_end),
       .m_clu_event_seq(clu_event_seq),

@@ -79,6 +79,9 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'gr
 // The register file testbench reads only the fields it checks of the words it receives
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/rdo/tb_rdo.sv"
 
+// The secondary parts of clu have no reader at the top level until acc takes them
+lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*clu_cell_s*"
+
 // The word index of the unp bus has no reader at the top level
 lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_word*"
 // The accumulator keeps only the row of each seed
