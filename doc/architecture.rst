@@ -204,7 +204,7 @@ Clustering
 
 We keep each input word whole in a 96-word FIFO made of two ``abd_ram_1r1w``
 instances. Positions, valid mask, pair and floor (685 bits) are read on the
-release decision, and the rest of the cells (1088 bits) four cycles later, so the
+release decision, and the rest of the cells (1088 bits) five cycles later, so the
 search pipeline carries 20 bits per cell instead of 54. Both RAMs are written
 from a register one cycle after the admission decision, which comes late from
 the unp inputs and cannot also drive the write enables of the 28 macros. This is
@@ -214,13 +214,46 @@ counters, so a word is read two cycles after its store at the earliest.
 Release never searches the FIFO. Each of two event slots holds 64 counters of
 stored words by release row and the open row delayed by S. The releasable count
 is one registered counter read at that level, and the storage cap is stored
-minus releasable. Seeds go into a 128 x 14 flop table and a 64-entry table of
-first IDs per row, written at 32 seeds per cycle through a five-level lane
-rotator. A released word reads its window at first(c-3) through a seven-level
-rotator. The 32 x 32 distance checks feed a five-level argmin tree split over
-three stages, and the word reaches ``m_clu`` six cycles after its release
-decision. The worst FIFO occupancy that ``make test-clu`` measures is 51 of 96
-words.
+minus releasable. Seeds go into a 128 x 23 flop table (position and weight
+``G``) and a 64-entry table of first IDs per row, written at 32 seeds per cycle
+through a five-level lane rotator. A released word reads its window at
+first(c-3) through a seven-level rotator. The 32 x 32 distance checks feed a
+five-level tournament that keeps the nearest and the second nearest seed of each
+cell, ties to the lower ID, split over three stages. Beside the compare of its
+last level, the weights and the attenuations of the four finalists are looked
+up, so the split module (``abd_clu_split``, three stages) takes registered
+inputs. The split stages run in every mode, and the word reaches ``m_clu`` ten
+cycles after its release decision, four more than without them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - logic
+     - widest operation
+   * - 3
+     - distances, first level (order of each seed pair)
+     - 9-bit subtract, 5-bit add and compare
+   * - 4
+     - three merge levels, 16 pairs to 2
+     - three 6-bit compares in series, with muxes
+   * - 5
+     - last merge level, weight (16:1) and attenuation (19:1) lookups
+     - 6-bit compare beside the lookups
+   * - 6
+     - ``D`` and ``-D``, its magnitude
+     - 11-bit four-term add
+   * - 7
+     - fraction table and its mirror
+     - 128-entry table
+   * - 8
+     - the two rounded parts
+     - 16 x 9 multiply
+   * - 9
+     - primary and secondary part, IDs
+     - 16-bit zero test, 7-bit add
+
+The worst FIFO occupancy that ``make test-clu`` measures is 51 of 96 words.
 
 Cluster accumulator
 -------------------
