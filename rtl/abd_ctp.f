@@ -32,6 +32,7 @@ rtl/sed/abd_sed.v
 rtl/clu/abd_clu_control.v
 rtl/clu/abd_clu_seeds.v
 rtl/clu/abd_clu_assign.v
+rtl/clu/abd_clu_tables.v
 rtl/clu/abd_clu_split_table.v
 rtl/clu/abd_clu_split_cell.v
 rtl/clu/abd_clu_split.v

@@ -38,8 +38,8 @@ module abd_clu #(
     input  wire                                            cfg_bank,
     input  wire                                            cfg_copy,
     input  wire                                            stat_clear,
-    output reg  [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
-    output reg                                             cfg_hit,
+    output wire [                 `ABD_CFG_DATA_WIDTH-1:0] cfg_rdata,
+    output wire                                            cfg_hit,
     input  wire [                       `ABD_CS_WIDTH-1:0] cfg_scalars0,
     input  wire [                       `ABD_CS_WIDTH-1:0] cfg_scalars1,
     output reg                                             m_clu_valid,
@@ -74,15 +74,11 @@ module abd_clu #(
   localparam TOA_WORD_WIDTH = TIMED_CELLS * TOA_WIDTH;
   localparam LAYERS = `ABD_LAYERS;
   localparam [`ABD_LAYER_WIDTH-1:0] LAYER_MAX = `ABD_LAYER_MAX;
-  localparam [`ABD_R2_WIDTH-1:0] R2_RESET = 5'd8;
-  localparam [`ABD_CFG_ADDR_WIDTH-1:0] Q_CAP_STAT_ADDR = `ABD_ADDR_CHIP_STAT_BASE + `ABD_CSTAT_Q_CAP;
-  localparam [`ABD_CFG_DATA_WIDTH-1:0] STAT_MAX = {`ABD_CFG_DATA_WIDTH{1'b1}};
   localparam WEIGHT_WIDTH = `ABD_SEED_WEIGHT_WIDTH;
   localparam ATTEN_WIDTH = `ABD_SPLIT_ATTEN_WIDTH;
   localparam ATTEN_ENTRIES = `ABD_SPLIT_ATTEN_ENTRIES;
   localparam ENERGY_WIDTH = `ABD_ENERGY_WIDTH;
   localparam REST_WIDTH = PAYLOAD_WIDTH - ENERGY_WIDTH;  // payload above the energy field
-  localparam [ATTEN_WIDTH-1:0] ATTEN_STEP = 8;
 
   localparam END_STAGES = 8;  // event end from stage 1 to the output register
 
@@ -254,8 +250,8 @@ module abd_clu #(
       cfg_scalars0[`ABD_CS_SPLIT_MODE];
 
   // R2 TABLE
-  reg [`ABD_R2_WIDTH-1:0] r2_bank0_reg[0:LAYERS-1];
-  reg [`ABD_R2_WIDTH-1:0] r2_bank1_reg[0:LAYERS-1];
+  wire [LAYERS*`ABD_R2_WIDTH-1:0] r2_bank0;
+  wire [LAYERS*`ABD_R2_WIDTH-1:0] r2_bank1;
   reg [`ABD_R2_WIDTH-1:0] s1_r2[0:CELLS-1];
   reg [POSITION_WIDTH-1:0] s1_cell;
 
@@ -266,8 +262,8 @@ module abd_clu #(
       s1_cell  = s1_position[c*POSITION_WIDTH+:POSITION_WIDTH];
       s1_r2[c] = {`ABD_R2_WIDTH{1'b0}};
       if (s1_cell[`ABD_CELL_LAYER] <= LAYER_MAX) begin
-        s1_r2[c] = s1_epoch_reg ? r2_bank1_reg[s1_cell[`ABD_CELL_LAYER]] :
-            r2_bank0_reg[s1_cell[`ABD_CELL_LAYER]];
+        s1_r2[c] = s1_epoch_reg ? r2_bank1[s1_cell[`ABD_CELL_LAYER]*`ABD_R2_WIDTH+:`ABD_R2_WIDTH] :
+            r2_bank0[s1_cell[`ABD_CELL_LAYER]*`ABD_R2_WIDTH+:`ABD_R2_WIDTH];
       end
     end
   end
@@ -358,8 +354,8 @@ module abd_clu #(
   // STAGES 3 TO 5: TWO NEAREST SEEDS
   reg [SEED_WINDOW*WEIGHT_WIDTH-1:0] s4_weight_reg;
   reg [SEED_WINDOW*WEIGHT_WIDTH-1:0] s5_weight_reg;
-  reg [ATTEN_WIDTH-1:0] atten_bank0_reg[0:ATTEN_ENTRIES-1];
-  reg [ATTEN_WIDTH-1:0] atten_bank1_reg[0:ATTEN_ENTRIES-1];
+  wire [ATTEN_ENTRIES*ATTEN_WIDTH-1:0] atten_bank0;
+  wire [ATTEN_ENTRIES*ATTEN_WIDTH-1:0] atten_bank1;
   reg [ATTEN_ENTRIES*ATTEN_WIDTH-1:0] s5_atten_reg;
   wire [CELLS-1:0] first_found;
   wire [CELLS*INDEX_WIDTH-1:0] first_index;
@@ -467,8 +463,8 @@ module abd_clu #(
     integer entry;
 
     for (entry = 0; entry < ATTEN_ENTRIES; entry = entry + 1) begin
-      s5_atten_reg[entry*ATTEN_WIDTH+:ATTEN_WIDTH] <= s4_epoch_reg ? atten_bank1_reg[entry] :
-          atten_bank0_reg[entry];
+      s5_atten_reg[entry*ATTEN_WIDTH+:ATTEN_WIDTH] <= s4_epoch_reg ?
+          atten_bank1[entry*ATTEN_WIDTH+:ATTEN_WIDTH] : atten_bank0[entry*ATTEN_WIDTH+:ATTEN_WIDTH];
     end
   end
 
@@ -719,121 +715,28 @@ module abd_clu #(
   end
 
   // CONFIGURATION
-  wire layer_hit = cfg_addr >= `ABD_ADDR_LAYER_BASE && cfg_addr < `ABD_ADDR_LAYER_BASE + LAYERS;
-  wire [`ABD_CFG_ADDR_WIDTH-1:0] layer_offset = cfg_addr - `ABD_ADDR_LAYER_BASE;
-  wire stat_hit = cfg_addr == Q_CAP_STAT_ADDR;
-  wire layer_write = cfg_valid && cfg_write && layer_hit;
-  wire atten_hit = cfg_addr >= `ABD_ADDR_SPLIT_ATTEN_BASE &&
-      cfg_addr < `ABD_ADDR_SPLIT_ATTEN_BASE + ATTEN_ENTRIES;
-  wire [`ABD_CFG_ADDR_WIDTH-1:0] atten_offset = cfg_addr - `ABD_ADDR_SPLIT_ATTEN_BASE;
-  wire atten_write = cfg_valid && cfg_write && atten_hit;
-
-  // A copy and a write on one cycle leave the written entry with the new value
-  always @(posedge clk) begin : radius_register
-    integer layer;
-
-    if (rst) begin
-      for (layer = 0; layer < LAYERS; layer = layer + 1) begin
-        r2_bank0_reg[layer] <= R2_RESET;
-        r2_bank1_reg[layer] <= R2_RESET;
-      end
-    end else begin
-      for (layer = 0; layer < LAYERS; layer = layer + 1) begin
-        if (layer_write && !cfg_bank && layer_offset == layer[`ABD_CFG_ADDR_WIDTH-1:0]) begin
-          r2_bank0_reg[layer] <= cfg_wdata[`ABD_LAYER_R2];
-        end else if (cfg_copy && !cfg_bank) begin
-          r2_bank0_reg[layer] <= r2_bank1_reg[layer];
-        end
-        if (layer_write && cfg_bank && layer_offset == layer[`ABD_CFG_ADDR_WIDTH-1:0]) begin
-          r2_bank1_reg[layer] <= cfg_wdata[`ABD_LAYER_R2];
-        end else if (cfg_copy && cfg_bank) begin
-          r2_bank1_reg[layer] <= r2_bank0_reg[layer];
-        end
-      end
-    end
-  end
-
-  // Both banks reset to 8d, a Gaussian profile
-  always @(posedge clk) begin : atten_register
-    integer entry;
-
-    if (rst) begin
-      for (entry = 0; entry < ATTEN_ENTRIES; entry = entry + 1) begin
-        atten_bank0_reg[entry] <= ATTEN_STEP * entry[ATTEN_WIDTH-1:0];
-        atten_bank1_reg[entry] <= ATTEN_STEP * entry[ATTEN_WIDTH-1:0];
-      end
-    end else begin
-      for (entry = 0; entry < ATTEN_ENTRIES; entry = entry + 1) begin
-        if (atten_write && !cfg_bank && atten_offset == entry[`ABD_CFG_ADDR_WIDTH-1:0]) begin
-          atten_bank0_reg[entry] <= cfg_wdata[`ABD_SPLIT_ATTEN_FIELD];
-        end else if (cfg_copy && !cfg_bank) begin
-          atten_bank0_reg[entry] <= atten_bank1_reg[entry];
-        end
-        if (atten_write && cfg_bank && atten_offset == entry[`ABD_CFG_ADDR_WIDTH-1:0]) begin
-          atten_bank1_reg[entry] <= cfg_wdata[`ABD_SPLIT_ATTEN_FIELD];
-        end else if (cfg_copy && cfg_bank) begin
-          atten_bank1_reg[entry] <= atten_bank0_reg[entry];
-        end
-      end
-    end
-  end
-
-  // Q CAP STATISTIC
-  reg [`ABD_CFG_DATA_WIDTH-1:0] q_cap_events_reg;
   wire q_cap_event = end_pipe_reg[END_STAGES-1] && end_q_cap_pipe_reg[END_STAGES-1];
 
-  always @(posedge clk) begin
-    if (rst || stat_clear) begin
-      q_cap_events_reg <= {`ABD_CFG_DATA_WIDTH{1'b0}};
-    end else if (q_cap_event && q_cap_events_reg != STAT_MAX) begin
-      q_cap_events_reg <= q_cap_events_reg + 1'b1;
-    end
-  end
+  abd_clu_tables u_tables (
+      .clk(clk),
+      .rst(rst),
+      .cfg_valid(cfg_valid),
+      .cfg_write(cfg_write),
+      .cfg_addr(cfg_addr),
+      .cfg_wdata(cfg_wdata),
+      .cfg_bank(cfg_bank),
+      .cfg_copy(cfg_copy),
+      .stat_clear(stat_clear),
+      .q_cap_event(q_cap_event),
+      .cfg_rdata(cfg_rdata),
+      .cfg_hit(cfg_hit),
+      .r2_bank0(r2_bank0),
+      .r2_bank1(r2_bank1),
+      .atten_bank0(atten_bank0),
+      .atten_bank1(atten_bank1)
+  );
 
-  // READ PORT
-  reg [`ABD_CFG_DATA_WIDTH-1:0] read_value;
-  reg [`ABD_R2_WIDTH-1:0] read_r2;
-  reg [ATTEN_WIDTH-1:0] read_atten;
-
-  always @* begin : read_select
-    integer layer;
-    integer entry;
-
-    read_r2 = {`ABD_R2_WIDTH{1'b0}};
-    for (layer = 0; layer < LAYERS; layer = layer + 1) begin
-      if (layer_offset == layer[`ABD_CFG_ADDR_WIDTH-1:0]) begin
-        read_r2 = cfg_bank ? r2_bank1_reg[layer] : r2_bank0_reg[layer];
-      end
-    end
-    read_atten = {ATTEN_WIDTH{1'b0}};
-    for (entry = 0; entry < ATTEN_ENTRIES; entry = entry + 1) begin
-      if (atten_offset == entry[`ABD_CFG_ADDR_WIDTH-1:0]) begin
-        read_atten = cfg_bank ? atten_bank1_reg[entry] : atten_bank0_reg[entry];
-      end
-    end
-    read_value = {`ABD_CFG_DATA_WIDTH{1'b0}};
-    if (layer_hit) read_value[`ABD_LAYER_R2] = read_r2;
-    if (atten_hit) read_value[`ABD_SPLIT_ATTEN_FIELD] = read_atten;
-    if (stat_hit) read_value = q_cap_events_reg;
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cfg_rdata <= {`ABD_CFG_DATA_WIDTH{1'b0}};
-      cfg_hit   <= 1'b0;
-    end else begin
-      cfg_rdata <= cfg_valid && !cfg_write ? read_value : {`ABD_CFG_DATA_WIDTH{1'b0}};
-      cfg_hit   <= cfg_valid && (layer_hit || atten_hit || stat_hit);
-    end
-  end
-
-  // clu reads only the time and split modes of the scalars, time lane cells carry no ToA, and bits
-  // 15:8 of the written word belong to no register that clu holds
-  wire unused_inputs = ^{
-    cfg_scalars0,
-    cfg_scalars1,
-    s_unp_cell_toa[CELLS*TOA_WIDTH-1:TOA_WORD_WIDTH],
-    cfg_wdata[15:8]
-  };
+  // clu reads only the time and split modes of the scalars, and time lane cells carry no ToA
+  wire unused_inputs = ^{cfg_scalars0, cfg_scalars1, s_unp_cell_toa[CELLS*TOA_WIDTH-1:TOA_WORD_WIDTH]};
 
 endmodule

@@ -80,27 +80,21 @@ module abd_clu_assign #(
 
   // Merge of two survivors, every index of lower below every index of upper. The upper side wins
   // a comparison only when strictly nearer, so a tie keeps the lower ID in both places.
-  function [PAIR_WIDTH-1:0] merge;
+  function automatic [PAIR_WIDTH-1:0] merge;
     input [PAIR_WIDTH-1:0] lower;
     input [PAIR_WIDTH-1:0] upper;
-    reg [HALF_WIDTH-1:0] lower_first;
-    reg [HALF_WIDTH-1:0] lower_second;
-    reg [HALF_WIDTH-1:0] upper_first;
-    reg [HALF_WIDTH-1:0] upper_second;
     begin
-      {lower_first, lower_second} = lower;
-      {upper_first, upper_second} = upper;
-      if (upper_first[HALF_WIDTH-1-:KEY_WIDTH] < lower_first[HALF_WIDTH-1-:KEY_WIDTH]) begin
+      if (upper[PAIR_WIDTH-1-:KEY_WIDTH] < lower[PAIR_WIDTH-1-:KEY_WIDTH]) begin
         merge = {
-          upper_first,
-          upper_second[HALF_WIDTH-1-:KEY_WIDTH] < lower_first[HALF_WIDTH-1-:KEY_WIDTH] ?
-              upper_second : lower_first
+          upper[PAIR_WIDTH-1-:HALF_WIDTH],
+          upper[HALF_WIDTH-1-:KEY_WIDTH] < lower[PAIR_WIDTH-1-:KEY_WIDTH] ?
+              upper[HALF_WIDTH-1:0] : lower[PAIR_WIDTH-1-:HALF_WIDTH]
         };
       end else begin
         merge = {
-          lower_first,
-          upper_first[HALF_WIDTH-1-:KEY_WIDTH] < lower_second[HALF_WIDTH-1-:KEY_WIDTH] ?
-              upper_first : lower_second
+          lower[PAIR_WIDTH-1-:HALF_WIDTH],
+          upper[PAIR_WIDTH-1-:KEY_WIDTH] < lower[HALF_WIDTH-1-:KEY_WIDTH] ?
+              upper[PAIR_WIDTH-1-:HALF_WIDTH] : lower[HALF_WIDTH-1:0]
         };
       end
     end
