@@ -1,4 +1,4 @@
-// Nearest qualifying seed of each of 32 cells among a window of 32 seeds.
+// Two nearest qualifying seeds of each of 32 cells among a window of 32 seeds, with their weights.
 `include "abd_ctp_defs.vh"
 
 module abd_clu_assign #(
@@ -7,13 +7,21 @@ module abd_clu_assign #(
     parameter POSITION_WIDTH = 20,
     parameter INDEX_WIDTH = 5
 ) (
-    input  wire                                        clk,
-    input  wire [RECORDS_PER_CYCLE*POSITION_WIDTH-1:0] cell_position,
-    input  wire [ RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] cell_r2,
-    input  wire [                     SEED_WINDOW-1:0] seed_valid,
-    input  wire [ SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] seed_pos,
-    output reg  [               RECORDS_PER_CYCLE-1:0] match_found,
-    output reg  [   RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] match_index
+    input wire clk,
+    input wire [RECORDS_PER_CYCLE*POSITION_WIDTH-1:0] cell_position,
+    input wire [RECORDS_PER_CYCLE*`ABD_R2_WIDTH-1:0] cell_r2,
+    input wire [SEED_WINDOW-1:0] seed_valid,
+    input wire [SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] seed_pos,
+    input wire [SEED_WINDOW*`ABD_SEED_WEIGHT_WIDTH-1:0] seed_weight,  // two cycles after seed_pos
+    input wire [`ABD_SPLIT_ATTEN_ENTRIES*`ABD_SPLIT_ATTEN_WIDTH-1:0] atten_table,  // the same cycle
+    output reg [RECORDS_PER_CYCLE-1:0] first_found_reg,
+    output reg [RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] first_index_reg,
+    output reg [RECORDS_PER_CYCLE*`ABD_SEED_WEIGHT_WIDTH-1:0] first_weight_reg,
+    output reg [RECORDS_PER_CYCLE*`ABD_SPLIT_ATTEN_WIDTH-1:0] first_atten_reg,
+    output reg [RECORDS_PER_CYCLE-1:0] second_found_reg,
+    output reg [RECORDS_PER_CYCLE*INDEX_WIDTH-1:0] second_index_reg,
+    output reg [RECORDS_PER_CYCLE*`ABD_SEED_WEIGHT_WIDTH-1:0] second_weight_reg,
+    output reg [RECORDS_PER_CYCLE*`ABD_SPLIT_ATTEN_WIDTH-1:0] second_atten_reg
 );
 
   localparam CELLS = RECORDS_PER_CYCLE;
@@ -22,9 +30,22 @@ module abd_clu_assign #(
   localparam [KEY_WIDTH-1:0] KEY_MISS = {KEY_WIDTH{1'b1}};
   localparam DIFFERENCE_WIDTH = `ABD_PHI_WIDTH + 1;  // row and phi differences alike
 
-  // Stage outputs: half the seeds per cell after the first level, 4 after the middle levels
+  localparam WEIGHT_WIDTH = `ABD_SEED_WEIGHT_WIDTH;
+  localparam ATTEN_WIDTH = `ABD_SPLIT_ATTEN_WIDTH;
+  localparam ATTEN_ENTRIES = `ABD_SPLIT_ATTEN_ENTRIES;
+  localparam [KEY_WIDTH-2:0] DISTANCE_LAST = ATTEN_ENTRIES - 1;
+
+  // A survivor is the nearest and the second nearest seed of its group, nearest in the upper half.
+  // Each half holds the key, the weight and attenuation of the seed, and its index within the
+  // group. Weight and attenuation are filled in for the last level only.
+  localparam PAYLOAD_WIDTH = WEIGHT_WIDTH + ATTEN_WIDTH;
+  localparam HALF_WIDTH = KEY_WIDTH + PAYLOAD_WIDTH + INDEX_WIDTH;
+  localparam PAIR_WIDTH = 2 * HALF_WIDTH;
+  localparam [PAYLOAD_WIDTH-1:0] NO_PAYLOAD = {PAYLOAD_WIDTH{1'b0}};
+
+  // Stage outputs: pairs of seeds after the first level, 2 survivors after the middle levels
   localparam WIDE = SEEDS / 2;
-  localparam NARROW = 4;
+  localparam NARROW = 2;
   localparam GROUP = WIDE / NARROW;  // first-level survivors per middle-level survivor
   localparam GROUP_WIDTH = $clog2(GROUP);
   localparam NARROW_INDEX_WIDTH = GROUP_WIDTH + 1;
@@ -57,6 +78,28 @@ module abd_clu_assign #(
     end
   endfunction
 
+  // Merge of two survivors, every index of lower below every index of upper. The upper side wins
+  // a comparison only when strictly nearer, so a tie keeps the lower ID in both places.
+  function automatic [PAIR_WIDTH-1:0] merge;
+    input [PAIR_WIDTH-1:0] lower;
+    input [PAIR_WIDTH-1:0] upper;
+    begin
+      if (upper[PAIR_WIDTH-1-:KEY_WIDTH] < lower[PAIR_WIDTH-1-:KEY_WIDTH]) begin
+        merge = {
+          upper[PAIR_WIDTH-1-:HALF_WIDTH],
+          upper[HALF_WIDTH-1-:KEY_WIDTH] < lower[PAIR_WIDTH-1-:KEY_WIDTH] ?
+              upper[HALF_WIDTH-1:0] : lower[PAIR_WIDTH-1-:HALF_WIDTH]
+        };
+      end else begin
+        merge = {
+          lower[PAIR_WIDTH-1-:HALF_WIDTH],
+          upper[PAIR_WIDTH-1-:KEY_WIDTH] < lower[HALF_WIDTH-1-:KEY_WIDTH] ?
+              upper[PAIR_WIDTH-1-:HALF_WIDTH] : lower[HALF_WIDTH-1:0]
+        };
+      end
+    end
+  endfunction
+
   // DISTANCE AND FIRST LEVEL
   reg [POSITION_WIDTH-1:0] cell_word;
   reg [`ABD_SEED_POS_WIDTH-1:0] seed_word;
@@ -65,8 +108,9 @@ module abd_clu_assign #(
   reg [KEY_WIDTH-2:0] distance;
   reg [`ABD_R2_WIDTH-1:0] radius;
   reg [KEY_WIDTH-1:0] key[0:SEEDS-1];
-  reg [KEY_WIDTH-1:0] wide_key[0:CELLS*WIDE-1];
-  reg wide_index[0:CELLS*WIDE-1];
+  reg [KEY_WIDTH-1:0] wide_first_key[0:CELLS*WIDE-1];
+  reg [KEY_WIDTH-1:0] wide_second_key[0:CELLS*WIDE-1];
+  reg wide_odd[0:CELLS*WIDE-1];  // the nearer of the two is the odd seed
 
   always @* begin : distance_level
     integer c;
@@ -88,32 +132,33 @@ module abd_clu_assign #(
           key[s] = KEY_MISS;
         end
       end
-      // The higher index wins only when strictly nearer, so a tie keeps the lower ID at every level
       for (n = 0; n < WIDE; n = n + 1) begin
-        wide_key[c*WIDE+n]   = key[2*n+1] < key[2*n] ? key[2*n+1] : key[2*n];
-        wide_index[c*WIDE+n] = key[2*n+1] < key[2*n];
+        wide_odd[c*WIDE+n] = key[2*n+1] < key[2*n];
+        wide_first_key[c*WIDE+n] = wide_odd[c*WIDE+n] ? key[2*n+1] : key[2*n];
+        wide_second_key[c*WIDE+n] = wide_odd[c*WIDE+n] ? key[2*n] : key[2*n+1];
       end
     end
   end
 
-  reg [KEY_WIDTH-1:0] wide_key_reg[0:CELLS*WIDE-1];
-  reg wide_index_reg[0:CELLS*WIDE-1];
+  reg [KEY_WIDTH-1:0] wide_first_key_reg[0:CELLS*WIDE-1];
+  reg [KEY_WIDTH-1:0] wide_second_key_reg[0:CELLS*WIDE-1];
+  reg wide_odd_reg[0:CELLS*WIDE-1];
 
   always @(posedge clk) begin : wide_register
     integer n;
 
     for (n = 0; n < CELLS * WIDE; n = n + 1) begin
-      wide_key_reg[n]   <= wide_key[n];
-      wide_index_reg[n] <= wide_index[n];
+      wide_first_key_reg[n] <= wide_first_key[n];
+      wide_second_key_reg[n] <= wide_second_key[n];
+      wide_odd_reg[n] <= wide_odd[n];
     end
   end
 
   // MIDDLE LEVELS
-  // Each group is reduced in place, pair by pair, so the lower position wins a tie as before.
-  reg [KEY_WIDTH-1:0] group_key[0:GROUP-1];
-  reg [NARROW_INDEX_WIDTH-1:0] group_index[0:GROUP-1];
-  reg [KEY_WIDTH-1:0] narrow_key[0:CELLS*NARROW-1];
-  reg [NARROW_INDEX_WIDTH-1:0] narrow_index[0:CELLS*NARROW-1];
+  // Each group is reduced in place, pair by pair, with indices counted from the group's first seed.
+  reg [PAIR_WIDTH-1:0] group_survivor[0:GROUP-1];
+  reg [INDEX_WIDTH-1:0] group_base;
+  reg [PAIR_WIDTH-1:0] narrow[0:CELLS*NARROW-1];
 
   always @* begin : middle_levels
     integer c;
@@ -124,65 +169,91 @@ module abd_clu_assign #(
     for (c = 0; c < CELLS; c = c + 1) begin
       for (n = 0; n < NARROW; n = n + 1) begin
         for (g = 0; g < GROUP; g = g + 1) begin
-          group_key[g]   = wide_key_reg[c*WIDE+n*GROUP+g];
-          group_index[g] = {g[GROUP_WIDTH-1:0], wide_index_reg[c*WIDE+n*GROUP+g]};
+          group_base = 2 * g[INDEX_WIDTH-1:0];
+          group_survivor[g] = {
+            wide_first_key_reg[c*WIDE+n*GROUP+g],
+            NO_PAYLOAD,
+            group_base | {{(INDEX_WIDTH - 1) {1'b0}}, wide_odd_reg[c*WIDE+n*GROUP+g]},
+            wide_second_key_reg[c*WIDE+n*GROUP+g],
+            NO_PAYLOAD,
+            group_base | {{(INDEX_WIDTH - 1) {1'b0}}, !wide_odd_reg[c*WIDE+n*GROUP+g]}
+          };
         end
         for (span = GROUP / 2; span >= 1; span = span / 2) begin
           for (g = 0; g < span; g = g + 1) begin
-            if (group_key[2*g+1] < group_key[2*g]) begin
-              group_key[g]   = group_key[2*g+1];
-              group_index[g] = group_index[2*g+1];
-            end else begin
-              group_key[g]   = group_key[2*g];
-              group_index[g] = group_index[2*g];
-            end
+            group_survivor[g] = merge(group_survivor[2*g], group_survivor[2*g+1]);
           end
         end
-        narrow_key[c*NARROW+n]   = group_key[0];
-        narrow_index[c*NARROW+n] = group_index[0];
+        narrow[c*NARROW+n] = group_survivor[0];
       end
     end
   end
 
-  reg [KEY_WIDTH-1:0] narrow_key_reg[0:CELLS*NARROW-1];
-  reg [NARROW_INDEX_WIDTH-1:0] narrow_index_reg[0:CELLS*NARROW-1];
+  reg [KEY_WIDTH-1:0] narrow_first_key_reg[0:CELLS*NARROW-1];
+  reg [KEY_WIDTH-1:0] narrow_second_key_reg[0:CELLS*NARROW-1];
+  reg [NARROW_INDEX_WIDTH-1:0] narrow_first_index_reg[0:CELLS*NARROW-1];
+  reg [NARROW_INDEX_WIDTH-1:0] narrow_second_index_reg[0:CELLS*NARROW-1];
 
   always @(posedge clk) begin : narrow_register
     integer n;
 
     for (n = 0; n < CELLS * NARROW; n = n + 1) begin
-      narrow_key_reg[n]   <= narrow_key[n];
-      narrow_index_reg[n] <= narrow_index[n];
+      narrow_first_key_reg[n] <= narrow[n][PAIR_WIDTH-1-:KEY_WIDTH];
+      narrow_first_index_reg[n] <= narrow[n][HALF_WIDTH+:NARROW_INDEX_WIDTH];
+      narrow_second_key_reg[n] <= narrow[n][HALF_WIDTH-1-:KEY_WIDTH];
+      narrow_second_index_reg[n] <= narrow[n][NARROW_INDEX_WIDTH-1:0];
     end
   end
 
-  // LAST TWO LEVELS
-  reg [KEY_WIDTH-1:0] half_key[0:1];
-  reg [NARROW_INDEX_WIDTH:0] half_index[0:1];
-  reg [KEY_WIDTH-1:0] best_key;
+  // LAST LEVEL
+  // The weights and attenuations of the four finalists are looked up beside the comparison, so
+  // the merge hands them on with the two winners and no lookup follows the search.
+  reg [KEY_WIDTH-1:0] finalist_key;
+  reg [INDEX_WIDTH-1:0] finalist_index;
+  reg [WEIGHT_WIDTH-1:0] finalist_weight;
+  reg [ATTEN_WIDTH-1:0] finalist_atten;
+  reg [HALF_WIDTH-1:0] finalist[0:2*NARROW-1];
+  reg [PAIR_WIDTH-1:0] best[0:CELLS-1];
 
-  always @* begin : last_levels
+  always @* begin : last_level
     integer c;
-    integer s;
+    integer n;
+    integer h;
 
     for (c = 0; c < CELLS; c = c + 1) begin
-      for (s = 0; s < 2; s = s + 1) begin
-        if (narrow_key_reg[c*NARROW+2*s+1] < narrow_key_reg[c*NARROW+2*s]) begin
-          half_key[s]   = narrow_key_reg[c*NARROW+2*s+1];
-          half_index[s] = {1'b1, narrow_index_reg[c*NARROW+2*s+1]};
-        end else begin
-          half_key[s]   = narrow_key_reg[c*NARROW+2*s];
-          half_index[s] = {1'b0, narrow_index_reg[c*NARROW+2*s]};
+      for (n = 0; n < NARROW; n = n + 1) begin
+        for (h = 0; h < 2; h = h + 1) begin
+          finalist_key = h == 0 ? narrow_first_key_reg[c*NARROW+n] :
+              narrow_second_key_reg[c*NARROW+n];
+          finalist_index = n[INDEX_WIDTH-1:0] << NARROW_INDEX_WIDTH |
+              {{(INDEX_WIDTH - NARROW_INDEX_WIDTH) {1'b0}}, h == 0 ?
+              narrow_first_index_reg[c*NARROW+n] : narrow_second_index_reg[c*NARROW+n]};
+          finalist_weight = seed_weight[finalist_index*WEIGHT_WIDTH+:WEIGHT_WIDTH];
+          finalist_atten = {ATTEN_WIDTH{1'b0}};
+          if (finalist_key[KEY_WIDTH-2:0] <= DISTANCE_LAST) begin
+            finalist_atten = atten_table[finalist_key[KEY_WIDTH-2:0]*ATTEN_WIDTH+:ATTEN_WIDTH];
+          end
+          finalist[2*n+h] = {finalist_key, finalist_weight, finalist_atten, finalist_index};
         end
       end
-      if (half_key[1] < half_key[0]) begin
-        best_key = half_key[1];
-        match_index[c*INDEX_WIDTH+:INDEX_WIDTH] = {1'b1, half_index[1]};
-      end else begin
-        best_key = half_key[0];
-        match_index[c*INDEX_WIDTH+:INDEX_WIDTH] = {1'b0, half_index[0]};
-      end
-      match_found[c] = !best_key[KEY_WIDTH-1];
+      best[c] = merge({finalist[0], finalist[1]}, {finalist[2], finalist[3]});
+    end
+  end
+
+  always @(posedge clk) begin : best_register
+    integer c;
+
+    for (c = 0; c < CELLS; c = c + 1) begin
+      {first_found_reg[c], first_weight_reg[c*WEIGHT_WIDTH+:WEIGHT_WIDTH],
+       first_atten_reg[c*ATTEN_WIDTH+:ATTEN_WIDTH], first_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH]} <=
+          {
+        !best[c][PAIR_WIDTH-1], best[c][HALF_WIDTH+:HALF_WIDTH-KEY_WIDTH]
+      };
+      {second_found_reg[c], second_weight_reg[c*WEIGHT_WIDTH+:WEIGHT_WIDTH],
+       second_atten_reg[c*ATTEN_WIDTH+:ATTEN_WIDTH], second_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH]} <=
+          {
+        !best[c][HALF_WIDTH-1], best[c][0+:HALF_WIDTH-KEY_WIDTH]
+      };
     end
   end
 
