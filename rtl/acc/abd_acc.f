@@ -7,6 +7,7 @@ rtl/acc/abd_acc_merge.v
 rtl/acc/abd_acc_route_mux.v
 rtl/acc/abd_acc_route.v
 rtl/acc/abd_acc_field.v
+rtl/acc/abd_acc_pair.v
 rtl/acc/abd_acc_resolve.v
 rtl/acc/abd_acc_bank.v
 rtl/acc/abd_acc_seeds.v

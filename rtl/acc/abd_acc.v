@@ -18,6 +18,9 @@ module abd_acc #(
     input  wire [          CELLS*`ABD_TOA_WIDTH-1:0] s_clu_cell_toa,
     input  wire [                         CELLS-1:0] s_clu_cell_clustered,
     input  wire [      CELLS*`ABD_SEED_ID_WIDTH-1:0] s_clu_cell_id,
+    input  wire [                         CELLS-1:0] s_clu_cell_shared,
+    input  wire [      CELLS*`ABD_SEED_ID_WIDTH-1:0] s_clu_cell_second_id,
+    input  wire [       CELLS*`ABD_ENERGY_WIDTH-1:0] s_clu_cell_second_energy,
     input  wire [                               6:0] s_clu_floor,
     input  wire                                      s_clu_event_end,
     input  wire [                `ABD_SEQ_WIDTH-1:0] s_clu_event_seq,
@@ -67,7 +70,8 @@ module abd_acc #(
   localparam SORT_LATENCY = (SORT_LEVELS + SORT_LEVELS_PER_STAGE - 1) / SORT_LEVELS_PER_STAGE;
   localparam MERGE_LATENCY = 4;
   localparam ROUTE_LATENCY = 1;
-  localparam UPDATE_DELAY = SORT_LATENCY + MERGE_LATENCY + ROUTE_LATENCY;
+  localparam PAIR_LATENCY = 1;
+  localparam UPDATE_DELAY = SORT_LATENCY + MERGE_LATENCY + ROUTE_LATENCY + PAIR_LATENCY;
 
   genvar position;
   genvar bank;
@@ -92,20 +96,32 @@ module abd_acc #(
   endgenerate
 
   // SORT BY BANK
-  // The clu window holds at most BANKS consecutive IDs, so the bank key alone tells clusters apart
+  // The clu window holds at most BANKS consecutive IDs, so the bank key alone tells clusters apart.
+  // The primary and the secondary parts are sorted and merged in two networks side by side. Both
+  // parts of a cell carry its row, phi, layer, region and ToA.
   wire [CELLS-1:0] sort_valid = {CELLS{s_clu_valid}} & s_clu_cell_valid & s_clu_cell_clustered;
+  wire [CELLS-1:0] second_sort_valid = sort_valid & s_clu_cell_shared;
   wire [CELLS*KEY_WIDTH-1:0] sort_key;
   wire [CELLS*CELL_WIDTH-1:0] sort_cell;
+  wire [CELLS*KEY_WIDTH-1:0] second_sort_key;
+  wire [CELLS*CELL_WIDTH-1:0] second_sort_cell;
   wire [CELLS-1:0] sorted_valid;
   wire [CELLS*KEY_WIDTH-1:0] sorted_key;
   wire [CELLS*CELL_WIDTH-1:0] sorted_cell;
+  wire [CELLS-1:0] second_sorted_valid;
+  wire [CELLS*KEY_WIDTH-1:0] second_sorted_key;
+  wire [CELLS*CELL_WIDTH-1:0] second_sorted_cell;
 
   generate
     for (position = 0; position < CELLS; position = position + 1) begin : g_sort_input
       wire [`ABD_CELL_WIDTH-1:0] record = s_clu_cell[position*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
       wire [ID_WIDTH-1:0] id = s_clu_cell_id[position*ID_WIDTH+:ID_WIDTH];
+      wire [ID_WIDTH-1:0] second_id = s_clu_cell_second_id[position*ID_WIDTH+:ID_WIDTH];
+      wire [ENERGY_WIDTH-1:0] second_energy =
+          s_clu_cell_second_energy[position*ENERGY_WIDTH+:ENERGY_WIDTH];
       wire [`ABD_TOA_WIDTH-1:0] toa = s_clu_cell_toa[position*`ABD_TOA_WIDTH+:`ABD_TOA_WIDTH];
       wire [CELL_WIDTH-1:0] packed_cell;
+      wire [CELL_WIDTH-1:0] second_packed_cell;
 
       assign packed_cell[`ABD_ACC_CELL_ROW] = record[`ABD_CELL_ROW];
       assign packed_cell[`ABD_ACC_CELL_PHI] = record[`ABD_CELL_PHI];
@@ -113,9 +129,21 @@ module abd_acc #(
       assign packed_cell[`ABD_ACC_CELL_LAYER] = record[`ABD_CELL_LAYER];
       assign packed_cell[`ABD_ACC_CELL_REGION] = record[`ABD_CELL_REGION];
       assign packed_cell[`ABD_ACC_CELL_TOA] = toa;
+      assign packed_cell[`ABD_ACC_CELL_SHARED] = s_clu_cell_shared[position];
       assign packed_cell[CELL_WIDTH-1:`ABD_ACC_CELL_SLOT_LOW] = id[ID_WIDTH-1:KEY_WIDTH];
       assign sort_key[position*KEY_WIDTH+:KEY_WIDTH] = id[KEY_WIDTH-1:0];
       assign sort_cell[position*CELL_WIDTH+:CELL_WIDTH] = packed_cell;
+
+      assign second_packed_cell[`ABD_ACC_CELL_ROW] = record[`ABD_CELL_ROW];
+      assign second_packed_cell[`ABD_ACC_CELL_PHI] = record[`ABD_CELL_PHI];
+      assign second_packed_cell[`ABD_ACC_CELL_ENERGY] = second_energy;
+      assign second_packed_cell[`ABD_ACC_CELL_LAYER] = record[`ABD_CELL_LAYER];
+      assign second_packed_cell[`ABD_ACC_CELL_REGION] = record[`ABD_CELL_REGION];
+      assign second_packed_cell[`ABD_ACC_CELL_TOA] = toa;
+      assign second_packed_cell[`ABD_ACC_CELL_SHARED] = 1'b1;
+      assign second_packed_cell[CELL_WIDTH-1:`ABD_ACC_CELL_SLOT_LOW] = second_id[ID_WIDTH-1:KEY_WIDTH];
+      assign second_sort_key[position*KEY_WIDTH+:KEY_WIDTH] = second_id[KEY_WIDTH-1:0];
+      assign second_sort_cell[position*CELL_WIDTH+:CELL_WIDTH] = second_packed_cell;
     end
   endgenerate
 
@@ -133,6 +161,22 @@ module abd_acc #(
       .m_valid(sorted_valid),
       .m_key(sorted_key),
       .m_data(sorted_cell)
+  );
+
+  abd_sort_network #(
+      .ENTRIES(CELLS),
+      .KEY_WIDTH(KEY_WIDTH),
+      .DATA_WIDTH(CELL_WIDTH),
+      .LEVELS_PER_STAGE(SORT_LEVELS_PER_STAGE)
+  ) u_second_sort (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(second_sort_valid),
+      .s_key(second_sort_key),
+      .s_data(second_sort_cell),
+      .m_valid(second_sorted_valid),
+      .m_key(second_sorted_key),
+      .m_data(second_sorted_cell)
   );
 
   // MOMENTS AND MERGE
@@ -159,15 +203,45 @@ module abd_acc #(
       .m_increment(merged_increment)
   );
 
+  wire [BANKS-1:0] second_merged_valid;
+  wire [BANKS*SLOT_WIDTH-1:0] second_merged_slot;
+  wire [BANKS*KEY_WIDTH-1:0] second_merged_compact_shift;
+  wire [BANKS*KEY_WIDTH-1:0] second_merged_expand_shift;
+  wire [BANKS*INC_WIDTH-1:0] second_merged_increment;
+
+  abd_acc_merge #(
+      .ENTRIES(CELLS),
+      .KEY_WIDTH(KEY_WIDTH),
+      .SLOT_WIDTH(SLOT_WIDTH)
+  ) u_second_merge (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(second_sorted_valid),
+      .s_key(second_sorted_key),
+      .s_cell(second_sorted_cell),
+      .m_valid(second_merged_valid),
+      .m_slot(second_merged_slot),
+      .m_compact_shift(second_merged_compact_shift),
+      .m_expand_shift(second_merged_expand_shift),
+      .m_increment(second_merged_increment)
+  );
+
   // ROUTE TO BANKS
   wire [BANKS*ROUTE_WIDTH-1:0] route_data;
   wire [BANKS-1:0] update_valid;
   wire [BANKS*ROUTE_WIDTH-1:0] update_data;
+  wire [BANKS*ROUTE_WIDTH-1:0] second_route_data;
+  wire [BANKS-1:0] second_update_valid;
+  wire [BANKS*ROUTE_WIDTH-1:0] second_update_data;
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_route_input
       assign route_data[bank*ROUTE_WIDTH+:ROUTE_WIDTH] = {
         merged_slot[bank*SLOT_WIDTH+:SLOT_WIDTH], merged_increment[bank*INC_WIDTH+:INC_WIDTH]
+      };
+      assign second_route_data[bank*ROUTE_WIDTH+:ROUTE_WIDTH] = {
+        second_merged_slot[bank*SLOT_WIDTH+:SLOT_WIDTH],
+        second_merged_increment[bank*INC_WIDTH+:INC_WIDTH]
       };
     end
   endgenerate
@@ -185,6 +259,47 @@ module abd_acc #(
       .m_valid(update_valid),
       .m_data(update_data)
   );
+
+  abd_acc_route #(
+      .ENTRIES(BANKS),
+      .DATA_WIDTH(ROUTE_WIDTH)
+  ) u_second_route (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(second_merged_valid),
+      .s_compact_shift(second_merged_compact_shift),
+      .s_expand_shift(second_merged_expand_shift),
+      .s_data(second_route_data),
+      .m_valid(second_update_valid),
+      .m_data(second_update_data)
+  );
+
+  // PAIR SUM PER BANK
+  // Both merged sets lie in the word's window of BANKS consecutive IDs, so the two entries of a
+  // bank belong to one cluster and are added before the bank update.
+  wire [BANKS-1:0] bank_valid;
+  wire [BANKS*SLOT_WIDTH-1:0] bank_slot;
+  wire [BANKS*INC_WIDTH-1:0] bank_increment;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_pair
+      abd_acc_pair #(
+          .SLOT_WIDTH(SLOT_WIDTH)
+      ) u_pair (
+          .clk(clk),
+          .rst(rst),
+          .s_primary_valid(update_valid[bank]),
+          .s_primary_slot(update_data[bank*ROUTE_WIDTH+INC_WIDTH+:SLOT_WIDTH]),
+          .s_primary_increment(update_data[bank*ROUTE_WIDTH+:INC_WIDTH]),
+          .s_second_valid(second_update_valid[bank]),
+          .s_second_slot(second_update_data[bank*ROUTE_WIDTH+INC_WIDTH+:SLOT_WIDTH]),
+          .s_second_increment(second_update_data[bank*ROUTE_WIDTH+:INC_WIDTH]),
+          .m_valid(bank_valid[bank]),
+          .m_slot(bank_slot[bank*SLOT_WIDTH+:SLOT_WIDTH]),
+          .m_increment(bank_increment[bank*INC_WIDTH+:INC_WIDTH])
+      );
+    end
+  endgenerate
 
   // UNCLUSTERED ENERGY
   // One adder level per stage, then a delay to meet the word at the bank update. Level l starts
@@ -338,10 +453,10 @@ module abd_acc #(
       ) u_bank (
           .clk(clk),
           .rst(rst),
-          .s_valid(update_valid[bank]),
+          .s_valid(bank_valid[bank]),
           .s_tag(bank_tag_copy_reg[(bank/BANKS_PER_TAG)*TAG_WIDTH+:TAG_WIDTH]),
-          .s_slot(update_data[bank*ROUTE_WIDTH+INC_WIDTH+:SLOT_WIDTH]),
-          .s_increment(update_data[bank*ROUTE_WIDTH+:INC_WIDTH]),
+          .s_slot(bank_slot[bank*SLOT_WIDTH+:SLOT_WIDTH]),
+          .s_increment(bank_increment[bank*INC_WIDTH+:INC_WIDTH]),
           .send_valid(bank_send_valid[bank]),
           .send_tag(bank_send_tag[bank*`ABD_ACC_TAG_WIDTH+:`ABD_ACC_TAG_WIDTH]),
           .send_slot(bank_send_slot[bank*SLOT_WIDTH+:SLOT_WIDTH]),

@@ -177,6 +177,19 @@ module abd_acc_bank #(
       .updated(updated[`ABD_ACC_RAW_ETT])
   );
 
+  // SHARED CELLS
+  // The count saturates, so it has no held carry. An increment holds at most one part per cell of
+  // a word, 32 at most, so the 8-bit sum never wraps.
+  localparam SHARED_WIDTH = `ABD_SHARED_WIDTH;
+  localparam [SHARED_WIDTH:0] SHARED_MAX = `ABD_SHARED_MAX;
+
+  wire [SHARED_WIDTH-1:0] increment_shared = {1'b0, s_increment[`ABD_ACC_INC_SHARED]};
+  wire [SHARED_WIDTH:0] shared_total = install ? {1'b0, increment_shared} :
+      {1'b0, held_raw_reg[`ABD_ACC_RAW_SHARED]} + {1'b0, increment_shared};
+
+  assign updated[`ABD_ACC_RAW_SHARED] =
+      shared_total > SHARED_MAX ? SHARED_MAX[SHARED_WIDTH-1:0] : shared_total[SHARED_WIDTH-1:0];
+
   // FIRST AND LAST LAYER
   wire [LAYER_WIDTH-1:0] held_first = held_raw_reg[`ABD_ACC_RAW_FIRST];
   wire [LAYER_WIDTH-1:0] held_last = held_raw_reg[`ABD_ACC_RAW_LAST];

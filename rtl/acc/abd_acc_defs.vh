@@ -19,7 +19,8 @@
 `define ABD_ACC_INC_LAST 290:285
 `define ABD_ACC_INC_ET 311:291
 `define ABD_ACC_INC_ETT 342:312
-`define ABD_ACC_INC_WIDTH 343
+`define ABD_ACC_INC_SHARED 348:343
+`define ABD_ACC_INC_WIDTH 349
 
 // CARRY-SAVE SUMS, one merged run's moment sums in the segmented prefix
 // Each field is five bits wider than its cell moment, because a run holds at most 32 cells
@@ -36,7 +37,8 @@
 `define ABD_ACC_CSA_COUNT 275:270
 `define ABD_ACC_CSA_ET 296:276
 `define ABD_ACC_CSA_ETT 327:297
-`define ABD_ACC_CSA_WIDTH 328
+`define ABD_ACC_CSA_SHARED 333:328
+`define ABD_ACC_CSA_WIDTH 334
 
 // HELD SUMS, fields above 32 bits keep their carry out of bit 31 in the top bit
 `define ABD_ACC_RAW_E 28:0
@@ -54,7 +56,8 @@
 `define ABD_ACC_RAW_LAST 380:375
 `define ABD_ACC_RAW_ET 409:381
 `define ABD_ACC_RAW_ETT 449:410
-`define ABD_ACC_RAW_WIDTH 450
+`define ABD_ACC_RAW_SHARED 456:450           // saturates at ABD_SHARED_MAX
+`define ABD_ACC_RAW_WIDTH 457
 
 // SORTED CELL, the data that travels with the bank key through the sort
 // The slot (cluster ID above the bank key) sits on top, and its width follows the bank count
@@ -64,13 +67,14 @@
 `define ABD_ACC_CELL_LAYER 35:30
 `define ABD_ACC_CELL_REGION 37:36
 `define ABD_ACC_CELL_TOA 47:38
-`define ABD_ACC_CELL_SLOT_LOW 48
+`define ABD_ACC_CELL_SHARED 48
+`define ABD_ACC_CELL_SLOT_LOW 49
 
 // DEFAULT SIZE
 `define ABD_ACC_BANKS 32
 `define ABD_ACC_BANK_WIDTH 5
 `define ABD_ACC_SLOT_WIDTH 2
-`define ABD_ACC_CELL_WIDTH 50
+`define ABD_ACC_CELL_WIDTH 51
 `define ABD_ACC_SEND_LANES 4
 `define ABD_ACC_TAG_WIDTH 2                 // seq bits that tell apart the events sharing a half
 

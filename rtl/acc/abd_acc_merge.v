@@ -90,6 +90,7 @@ module abd_acc_merge #(
           .layer(record[`ABD_ACC_CELL_LAYER]),
           .region(record[`ABD_ACC_CELL_REGION]),
           .toa(record[`ABD_ACC_CELL_TOA]),
+          .shared(record[`ABD_ACC_CELL_SHARED]),
           .moment(moment[entry*CSA_WIDTH+:CSA_WIDTH]),
           .moment_layer(moment_layer[entry*LAYER_WIDTH+:LAYER_WIDTH])
       );

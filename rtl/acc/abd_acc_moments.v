@@ -10,6 +10,7 @@ module abd_acc_moments (
     input  wire [  `ABD_LAYER_WIDTH-1:0] layer,
     input  wire [                   1:0] region,
     input  wire [    `ABD_TOA_WIDTH-1:0] toa,          // zero for an untimed cell
+    input  wire                          shared,       // a part of a cell shared by two clusters
     output wire [`ABD_ACC_CSA_WIDTH-1:0] moment,       // two cycles after the cell
     output wire [  `ABD_LAYER_WIDTH-1:0] moment_layer
 );
@@ -34,6 +35,7 @@ module abd_acc_moments (
   reg [LAYER_WIDTH-1:0] layer_a_reg;
   reg [1:0] region_a_reg;
   reg [TOA_WIDTH-1:0] toa_a_reg;
+  reg shared_a_reg;
   reg [2*ROW_WIDTH-1:0] row_square_a_reg;
   reg [2*PHI_WIDTH-1:0] phi_square_a_reg;
   reg [2*LAYER_WIDTH-1:0] layer_square_a_reg;
@@ -45,6 +47,7 @@ module abd_acc_moments (
     layer_a_reg <= layer;
     region_a_reg <= region;
     toa_a_reg <= toa;
+    shared_a_reg <= shared;
     row_square_a_reg <= row * row;
     phi_square_a_reg <= phi * phi;
     layer_square_a_reg <= layer * layer;
@@ -62,6 +65,7 @@ module abd_acc_moments (
   reg [ENERGY_WIDTH-1:0] et_b_reg;
   reg [ETT_WIDTH-1:0] ett_b_reg;
   reg [LAYER_WIDTH-1:0] layer_b_reg;
+  reg shared_b_reg;
 
   always @(posedge clk) begin
     energy_b_reg <= energy_a_reg;
@@ -80,6 +84,7 @@ module abd_acc_moments (
     et_b_reg <= toa_a_reg != {TOA_WIDTH{1'b0}} ? energy_a_reg : {ENERGY_WIDTH{1'b0}};
     ett_b_reg <= energy_a_reg * toa_a_reg;
     layer_b_reg <= layer_a_reg;
+    shared_b_reg <= shared_a_reg;
   end
 
   // CARRY-SAVE OPERAND
@@ -96,6 +101,7 @@ module abd_acc_moments (
   assign moment[`ABD_ACC_CSA_COUNT] = 6'd1;
   assign moment[`ABD_ACC_CSA_ET] = {5'd0, et_b_reg};
   assign moment[`ABD_ACC_CSA_ETT] = {5'd0, ett_b_reg};
+  assign moment[`ABD_ACC_CSA_SHARED] = {5'd0, shared_b_reg};
   assign moment_layer = layer_b_reg;
 
 endmodule

@@ -54,5 +54,6 @@ module abd_acc_resolve (
   assign csum[`ABD_CSUM_FIRST] = raw[`ABD_ACC_RAW_FIRST];
   assign csum[`ABD_CSUM_LAST] = raw[`ABD_ACC_RAW_LAST];
   assign csum[`ABD_CSUM_ET] = raw[`ABD_ACC_RAW_ET];
+  assign csum[`ABD_CSUM_SHARED] = raw[`ABD_ACC_RAW_SHARED];
 
 endmodule

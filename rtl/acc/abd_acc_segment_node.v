@@ -32,6 +32,7 @@ module abd_acc_segment_node (
       field_shift[`ABD_ACC_CSA_COUNT] = value[`ABD_ACC_CSA_COUNT] << 1;
       field_shift[`ABD_ACC_CSA_ET] = value[`ABD_ACC_CSA_ET] << 1;
       field_shift[`ABD_ACC_CSA_ETT] = value[`ABD_ACC_CSA_ETT] << 1;
+      field_shift[`ABD_ACC_CSA_SHARED] = value[`ABD_ACC_CSA_SHARED] << 1;
     end
   endfunction
 

@@ -42,6 +42,8 @@ module abd_acc_segment_total (
       sum_reg[`ABD_ACC_CSA_COUNT] + carry_reg[`ABD_ACC_CSA_COUNT];
   assign increment[`ABD_ACC_INC_ET] = sum_reg[`ABD_ACC_CSA_ET] + carry_reg[`ABD_ACC_CSA_ET];
   assign increment[`ABD_ACC_INC_ETT] = sum_reg[`ABD_ACC_CSA_ETT] + carry_reg[`ABD_ACC_CSA_ETT];
+  assign increment[`ABD_ACC_INC_SHARED] =
+      sum_reg[`ABD_ACC_CSA_SHARED] + carry_reg[`ABD_ACC_CSA_SHARED];
 
   // FIELDS ABOVE 32 BITS
   // These keep the carry out of bit 31 on top, so no add is wider than 32 bits
