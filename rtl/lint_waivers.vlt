@@ -72,6 +72,9 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'cs
 lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'s_tag'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'send_seq'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'group_reg'*"
+// The pair check reads only the slot of each bank's primary and secondary entry
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'update_data'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'second_update_data'*"
 
 // The register file testbench reads only the fields it checks of the words it receives
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/rdo/tb_rdo.sv"

@@ -2,9 +2,12 @@ module abd_acc_checker (
     input logic                                         clk,
     input logic                                         rst,
     input logic                                         s_clu_valid,
+    input logic [`ABD_SEQ_WIDTH-1:0]                    s_clu_seq,
     input logic [`ABD_RECORDS_PER_CYCLE-1:0]            s_clu_cell_valid,
     input logic [`ABD_RECORDS_PER_CYCLE-1:0]            s_clu_cell_clustered,
     input logic [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] s_clu_cell_id,
+    input logic [`ABD_RECORDS_PER_CYCLE-1:0]            s_clu_cell_shared,
+    input logic [`ABD_RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] s_clu_cell_second_id,
     input logic                                         s_clu_event_end,
     input logic                                         s_sed_valid,
     input logic [`ABD_SEED_WINDOW-1:0]                  s_sed_seed_valid,
@@ -14,6 +17,12 @@ module abd_acc_checker (
     input logic [31:0]                                  merged_valid,
     input logic [31:0]                                  update_valid,
     input logic [32*(2+`ABD_ACC_INC_WIDTH)-1:0]         update_data,
+    input logic [31:0]                                  second_merged_valid,
+    input logic [31:0]                                  second_update_valid,
+    input logic [32*(2+`ABD_ACC_INC_WIDTH)-1:0]         second_update_data,
+    input logic [31:0]                                  bank_valid,
+    input logic [32*2-1:0]                              bank_slot,
+    input logic [32*`ABD_ACC_INC_WIDTH-1:0]             bank_increment,
     input logic [`ABD_SEQ_WIDTH-1:0]                    word_seq,
     input logic [4*`ABD_ACC_TAG_WIDTH-1:0]              bank_tag_copy_reg,
     input logic                                         m_acc_valid,
@@ -44,20 +53,34 @@ module abd_acc_checker (
   assert property (@(posedge clk) disable iff (rst)
       s_sed_valid |-> (s_sed_seed_valid & (s_sed_seed_valid + 32'd1)) == 32'd0);
 
-  // The clustered IDs of a word lie in a window of 32 consecutive IDs
+  // The clustered IDs of a word, second IDs included, lie in a window of 32 consecutive IDs
   logic [7:0] lowest_id;
   logic [7:0] highest_id;
+  logic second_is_primary;
 
   always_comb begin
     lowest_id  = 8'd255;
     highest_id = 8'd0;
+    second_is_primary = 1'b0;
     for (int position = 0; position < `ABD_RECORDS_PER_CYCLE; position++) begin
       if (s_clu_cell_valid[position] && s_clu_cell_clustered[position]) begin
         if (8'(s_clu_cell_id[position*7+:7]) < lowest_id) lowest_id = 8'(s_clu_cell_id[position*7+:7]);
         if (8'(s_clu_cell_id[position*7+:7]) > highest_id) highest_id = 8'(s_clu_cell_id[position*7+:7]);
+        if (s_clu_cell_shared[position]) begin
+          if (8'(s_clu_cell_second_id[position*7+:7]) < lowest_id)
+            lowest_id = 8'(s_clu_cell_second_id[position*7+:7]);
+          if (8'(s_clu_cell_second_id[position*7+:7]) > highest_id)
+            highest_id = 8'(s_clu_cell_second_id[position*7+:7]);
+          if (s_clu_cell_second_id[position*7+:7] == s_clu_cell_id[position*7+:7])
+            second_is_primary = 1'b1;
+        end
       end
     end
   end
+
+  // The two parts of a shared cell go to two clusters
+  shared_parts_in_two_clusters :
+  assert property (@(posedge clk) disable iff (rst) s_clu_valid |-> !second_is_primary);
 
   word_ids_within_window :
   assert property (@(posedge clk) disable iff (rst)
@@ -79,6 +102,71 @@ module abd_acc_checker (
   assert property (@(posedge clk) disable iff (rst) $countones(update_valid) == $past(
       $countones(merged_valid)
   ));
+
+  second_route_keeps_every_cluster :
+  assert property (@(posedge clk) disable iff (rst) $countones(second_update_valid) == $past(
+      $countones(second_merged_valid)
+  ));
+
+  // PRIMARY AND SECONDARY ENTRIES
+  // The two merged sets of a word lie in one window of 32 IDs, so two entries of a bank are one
+  // cluster
+  for (genvar bank = 0; bank < 32; bank++) begin : g_pair
+    localparam int SLOT_LOW = bank * ROUTE_WIDTH + `ABD_ACC_INC_WIDTH;
+
+    pair_entries_of_one_cluster :
+    assert property (@(posedge clk) disable iff (rst)
+        update_valid[bank] && second_update_valid[bank] |->
+        update_data[SLOT_LOW+:2] == second_update_data[SLOT_LOW+:2]);
+  end
+
+  cover_both_sets_on_one_bank :
+  cover property (@(posedge clk) disable iff (rst) (update_valid & second_update_valid) != 32'd0);
+
+  cover_both_sets_on_every_bank :
+  cover property (@(posedge clk) disable iff (rst) (update_valid & second_update_valid) == '1);
+
+  cover_secondary_only_bank_entry :
+  cover property (@(posedge clk) disable iff (rst) (second_update_valid & ~update_valid) != 32'd0);
+
+  // SHARED COUNTS
+  // An event without a shared cell at the clu port hands off no shared count
+  bit shared_event[int];
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst) begin
+        shared_event.delete();
+      end else begin
+        if (m_acc_event_end) shared_event.delete(int'(m_acc_event_seq));
+        if (s_clu_valid && (s_clu_cell_valid & s_clu_cell_clustered & s_clu_cell_shared) != '0)
+          shared_event[int'(s_clu_seq)] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_shared
+    localparam int BASE = lane * `ABD_CSUM_WIDTH;
+    typedef logic [`ABD_CSUM_SHARED] shared_field_t;
+    typedef logic [`ABD_CSUM_COUNT] count_field_t;
+
+    wire [`ABD_SHARED_WIDTH-1:0] shared = m_acc_csum[BASE+$right(shared_field_t)+:`ABD_SHARED_WIDTH];
+    wire [`ABD_CELL_COUNT_WIDTH-1:0] count = m_acc_csum[BASE+$right(count_field_t)+:`ABD_CELL_COUNT_WIDTH];
+
+    shared_within_count :
+    assert property (@(posedge clk) disable iff (rst)
+        m_acc_valid && m_acc_lane_valid[lane] |-> `ABD_CELL_COUNT_WIDTH'(shared) <= count);
+
+    no_shared_count_without_shared_cells :
+    assert property (@(posedge clk) disable iff (rst)
+        m_acc_valid && m_acc_lane_valid[lane] && !shared_event.exists(int'(m_acc_seq)) |->
+        shared == '0);
+
+    cover_saturated_shared_count :
+    cover property (@(posedge clk) disable iff (rst)
+        m_acc_valid && m_acc_lane_valid[lane] && shared == `ABD_SHARED_WIDTH'(`ABD_SHARED_MAX));
+  end
 
   // TIME SUMS
   // A timed cell adds its E to Et and at most 1023 times that to E*t
@@ -113,6 +201,7 @@ module abd_acc_checker (
   // what leaves the unit.
   longint unsigned reference_energy[int];
   int unsigned reference_count[int];
+  int unsigned reference_shared[int];
   bit sent_cluster[int];
 
   function automatic int cluster_key(logic [`ABD_SEQ_WIDTH-1:0] seq, int id);
@@ -130,13 +219,14 @@ module abd_acc_checker (
     if (rst) begin
       reference_energy.delete();
       reference_count.delete();
+      reference_shared.delete();
       sent_cluster.delete();
     end else begin
       for (int bank = 0; bank < 32; bank++) begin
-        if (update_valid[bank]) begin
-          automatic logic [ROUTE_WIDTH-1:0] data = update_data[bank*ROUTE_WIDTH+:ROUTE_WIDTH];
-          automatic logic [`ABD_ACC_INC_WIDTH-1:0] increment = data[`ABD_ACC_INC_WIDTH-1:0];
-          automatic int id = int'(data[ROUTE_WIDTH-1-:2]) * 32 + bank;
+        if (bank_valid[bank]) begin
+          automatic logic [`ABD_ACC_INC_WIDTH-1:0] increment =
+              bank_increment[bank*`ABD_ACC_INC_WIDTH+:`ABD_ACC_INC_WIDTH];
+          automatic int id = int'(bank_slot[bank*2+:2]) * 32 + bank;
           automatic int key = cluster_key(word_seq, id);
 
           no_update_after_send :
@@ -145,9 +235,11 @@ module abd_acc_checker (
           if (!reference_energy.exists(key)) begin
             reference_energy[key] = 0;
             reference_count[key]  = 0;
+            reference_shared[key] = 0;
           end
           reference_energy[key] += longint'(increment[`ABD_ACC_INC_E]);
           reference_count[key] += int'(increment[`ABD_ACC_INC_COUNT]);
+          reference_shared[key] += int'(increment[`ABD_ACC_INC_SHARED]);
         end
       end
 
@@ -159,15 +251,19 @@ module abd_acc_checker (
             automatic logic [`ABD_CSUM_WIDTH-1:0] csum = m_acc_csum[lane*`ABD_CSUM_WIDTH+:`ABD_CSUM_WIDTH];
             automatic longint unsigned energy = reference_energy.exists(key) ? reference_energy[key] : 0;
             automatic int unsigned count = reference_count.exists(key) ? reference_count[key] : 0;
+            automatic int unsigned shared = reference_shared.exists(key) ? reference_shared[key] : 0;
 
             stored_sums_match_updates :
-            assert (longint'(csum[`ABD_CSUM_E]) == energy && int'(csum[`ABD_CSUM_COUNT]) == count)
+            assert (longint'(csum[`ABD_CSUM_E]) == energy && int'(csum[`ABD_CSUM_COUNT]) == count &&
+                    int'(csum[`ABD_CSUM_SHARED]) == (shared > `ABD_SHARED_MAX ? `ABD_SHARED_MAX : shared))
             else
-              $error("cluster %0d of event %0d sent with E %0d count %0d, updates gave %0d and %0d",
-                     id, m_acc_seq, csum[`ABD_CSUM_E], csum[`ABD_CSUM_COUNT], energy, count);
+              $error("cluster %0d of event %0d sent with E %0d count %0d shared %0d, updates gave %0d %0d %0d",
+                     id, m_acc_seq, csum[`ABD_CSUM_E], csum[`ABD_CSUM_COUNT], csum[`ABD_CSUM_SHARED],
+                     energy, count, shared);
             sent_cluster[key] = 1'b1;
             reference_energy.delete(key);
             reference_count.delete(key);
+            reference_shared.delete(key);
           end
         end
       end

@@ -5,7 +5,8 @@ import os
 import random
 import re
 
-from abd_model.cluster import Cell, accumulate
+from abd_model import split
+from abd_model.cluster import Cell, accumulate_parts
 
 DEFS = os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "abd_ctp_defs.vh")
 ROWS = 64
@@ -36,7 +37,9 @@ def put(value, field, layout):
 class Event:
     def __init__(self, seeds, words, dropped=0, q_cap=False, seed_cap=False, window_cap=False):
         self.seeds = sorted(seeds)
-        self.words = words            # (floor, cells), cells as (row, phi, layer, E, region, id[, ToA])
+        # (floor, cells), cells as (row, phi, layer, E, region, id[, ToA[, second id, second E]]).
+        # E is the primary part's energy, and a second id of -1 marks a cell that is not shared.
+        self.words = words
         self.dropped = dropped
         self.q_cap = q_cap
         self.seed_cap = seed_cap
@@ -200,23 +203,10 @@ def with_times(rng, event, timed=None, largest=False):
             toa = 0
             if rng.random() < timed:
                 toa = 1023 if largest else rng.choice([rng.randint(1, 1023), 1, 1023])
-            stamped.append(tuple(cell[:6]) + (toa,))
+            stamped.append(tuple(cell[:6]) + (toa,) + tuple(cell[7:]))
         words.append((floor, stamped))
     event.words = words
     return event
-
-
-def time_sums(cells, ids, count):
-    """Et and E*t of every cluster, from the cell ToAs alone."""
-    timed_energy = [0] * count
-    energy_time = [0] * count
-    for (energy, toa), index in zip(cells, ids):
-        if index < 0:
-            continue
-        if toa != 0:
-            timed_energy[index] += energy
-        energy_time[index] += energy * toa
-    return timed_energy, energy_time
 
 
 def timed_events(rng):
@@ -243,6 +233,131 @@ def timed_tight_events(rng):
         else:
             events.append(one_cluster(rng))
     return [with_times(rng, event) for event in events]
+
+
+# SPLIT PARTS
+# A shared cell carries its primary part in the record's energy and its secondary part beside it,
+# as clu hands them over: s1's part first, or the whole cell to the one seed with a non-zero part
+def split_cell(rng, cell, first, second, difference=None):
+    row, phi, layer, energy, region = cell[:5]
+    if difference is None:
+        difference = rng.choice([rng.randint(-140, 140), rng.randint(-20, 20), 0, 127, 128, -127, -128])
+    high, low = split.parts(energy, split.fraction(difference))
+    if high and low:
+        return (row, phi, layer, high, region, first, 0, second, low)
+    return (row, phi, layer, energy, region, second if low else first, 0, -1, 0)
+
+
+def share(rng, seeds, cells, shared=0.6):
+    """Split the clustered cells that have a second candidate, with probability shared."""
+    result = []
+    for cell in cells:
+        near = [index for index in candidates(seeds, cell[0]) if index != cell[5]]
+        if cell[5] >= 0 and near and rng.random() < shared:
+            result.append(split_cell(rng, cell, cell[5], rng.choice(near)))
+        else:
+            result.append(tuple(cell[:6]) + (0, -1, 0))
+    return result
+
+
+def shared_words(event):
+    """Keep the words that carry a secondary part, so every cycle of the case has one."""
+    event.words = [(floor, cells) for floor, cells in event.words if any(cell[7] >= 0 for cell in cells)]
+    return event
+
+
+def split_random(rng):
+    event = random_event(rng)
+    event.words = [(floor, share(rng, event.seeds, cells, rng.choice([0.3, 0.7, 1.0])))
+                   for floor, cells in event.words]
+    return shared_words(event)
+
+
+def split_banks(rng, base):
+    # Every cell of a word gives one part to each of two clusters of the window base to base + 31,
+    # so every bank takes a primary and a secondary entry of one cluster. Shifts of 1 and 31 pair
+    # the two ends of the window.
+    seeds = [(4 * (index // 16), 6 * (index % 16)) for index in range(base)]
+    row = seeds[-1][0] + 8 if seeds else 16
+    seeds += [(row, 6 * index) for index in range(32)]
+    words = []
+    for word in range(24):
+        cells = make_cells(rng, seeds, row, 32, rows=row, energy=rng.randint(512, 65535))
+        shift = [1, 31, 16, rng.randint(1, 31)][word % 4]
+        parts = [split_cell(rng, cell, base + index, base + (index + shift) % 32, rng.randint(-100, 100))
+                 for index, cell in enumerate(cells)]
+        rng.shuffle(parts)
+        words.append((row, parts))
+    return flags(rng, Event(seeds, words))
+
+
+def split_saturate(rng):
+    # Clusters 0 and 1 share 224 cells, 2 and 3 share 127, and 4 and 5 share 128
+    seeds = [(10, 20), (10, 22), (10, 60), (10, 62), (10, 100), (10, 102)]
+    cells = []
+    for first, count in ((0, 224), (2, 127), (4, 128)):
+        cells += [split_cell(rng, (10, seeds[first][1] + 1, rng.randint(0, 46), rng.randint(2, 65535),
+                                   rng.randint(0, 3)), first, first + 1, 0) for _ in range(count)]
+    cells += [tuple(cell) + (0, -1, 0) for cell in make_cells(rng, seeds, 10, 60, rows=10)]
+    rng.shuffle(cells)
+    words = [(10, cells[start:start + 32]) for start in range(0, len(cells), 32)]
+    return flags(rng, Event(seeds, words))
+
+
+def split_forwarding(rng):
+    # Consecutive words hit clusters 0 and 1 through both sets in turn, and cluster 2 through the
+    # secondary set alone while its bank is idle in the primary set
+    seeds = [(10, 20), (10, 23), (11, 40)]
+    words = []
+    for word in range(30):
+        first, second = (0, 1) if word % 2 == 0 else (1, 0)
+        count = rng.randint(1, 32)
+        cells = [split_cell(rng, (10, 21, rng.randint(0, 46), rng.randint(2, 65535), rng.randint(0, 3)),
+                            first, second, rng.randint(-100, 100)) for _ in range(count)]
+        if word % 3 == 0:
+            cells[0] = split_cell(rng, (11, 38, 5, 1000, 0), 1, 2, 0)
+        words.append((10, cells))
+    return flags(rng, Event(seeds, words))
+
+
+def split_largest(rng):
+    # Halves of the largest cells at the largest coordinates, so both entries of a bank carry out of
+    # bit 31 in E*y^2 and the pair sum holds two carries
+    seeds = [(63, 188), (63, 190)]
+    words = []
+    for word in range(200):
+        cells = [split_cell(rng, (63, 191, 46, 65535, 2), index % 2, 1 - index % 2, 0) for index in range(32)]
+        words.append((62, cells))
+    event = Event(seeds, words)
+    event.dropped = 0
+    return event
+
+
+def plain(event):
+    event.words = [(floor, [tuple(cell[:6]) + ((cell[6],) if len(cell) > 6 else (0,)) + (-1, 0)
+                            for cell in cells]) for floor, cells in event.words]
+    return event
+
+
+def split_events(rng):
+    # Events without a shared cell are interleaved with the split events
+    events = [split_banks(rng, 0), plain(one_cluster(rng)), split_banks(rng, 45), split_saturate(rng),
+              plain(distinct_clusters(rng)), split_forwarding(rng), split_largest(rng),
+              plain(random_event(rng)), split_banks(rng, 96)]
+    for _ in range(12):
+        events.append(split_random(rng))
+        if rng.random() < 0.4:
+            events.append(plain(random_event(rng)))
+    return events
+
+
+def split_timed_events(rng):
+    events = [with_times(rng, split_banks(rng, 13), timed=1.0), with_times(rng, split_saturate(rng)),
+              with_times(rng, split_forwarding(rng), timed=0.5), with_times(rng, split_largest(rng), timed=1.0,
+                                                                          largest=True),
+              with_times(rng, plain(full_store(rng)))]
+    events += [with_times(rng, split_random(rng)) for _ in range(8)]
+    return events
 
 
 # SCHEDULE
@@ -302,8 +417,8 @@ def close_cycle(event, word_cycles, end, group):
 
 
 # FILES
-def write(out, name, events, rng, store_margin=STORE_MARGIN):
-    sed, clu, closes = schedule(rng, events, store_margin)
+def write(out, name, events, rng, store_margin=STORE_MARGIN, idle=0.1):
+    sed, clu, closes = schedule(rng, events, store_margin, idle)
     last = max(list(sed) + list(clu)) + 1
     with open(os.path.join(out, name + "_stimulus.hex"), "w") as stimulus:
         for cycle in range(last):
@@ -312,19 +427,21 @@ def write(out, name, events, rng, store_margin=STORE_MARGIN):
             end = item.get("end")
             cell_valid = 0
             clustered = 0
-            cells = ["0 0 0"] * 32
+            cells = ["0 0 0 0 0 0"] * 32
             if word:
                 slots = rng.sample(range(32), len(word[2]))
                 for slot, cell in zip(slots, word[2]):
                     row, phi, layer, energy, region, index = cell[:6]
                     toa = cell[6] if len(cell) > 6 else 0
+                    second, second_energy = cell[7:9] if len(cell) > 7 else (-1, 0)
                     cell_valid |= 1 << slot
                     if index >= 0:
                         clustered |= 1 << slot
                     record = (put(row, "ROW", CELL) | put(phi, "PHI", CELL) | put(layer, "LAYER", CELL) |
                               put(energy, "ENERGY", CELL) | put(rng.randint(0, 65535), "HIST", CELL) |
                               put(region, "REGION", CELL))
-                    cells[slot] = "%x %x %x" % (record, index if index >= 0 else rng.randint(0, 127), toa)
+                    cells[slot] = "%x %x %x %x %x %x" % (record, index if index >= 0 else rng.randint(0, 127), toa,
+                                                         int(second >= 0), max(second, 0), second_energy)
             seeds = sed.get(cycle)
             positions = ["0"] * 32
             seed_valid = 0
@@ -345,17 +462,21 @@ def write(out, name, events, rng, store_margin=STORE_MARGIN):
     with open(os.path.join(out, name + "_expected.hex"), "w") as expected:
         for number, event in enumerate(events):
             cells = []
-            ids = []
-            times = []
+            parts = []
             for _, word_cells in event.words:
                 for cell in word_cells:
                     row, phi, layer, energy, region, index = cell[:6]
-                    cells.append(Cell(slot=0, row=row, phi=phi, layer=layer, type=0, e=1, E=energy,
-                                      region=region))
-                    ids.append(index)
-                    times.append((energy, cell[6] if len(cell) > 6 else 0))
-            sums = accumulate(cells, ids, len(event.seeds))
-            timed_energy, energy_time = time_sums(times, ids, len(event.seeds))
+                    toa = cell[6] if len(cell) > 6 else 0
+                    second, second_energy = cell[7:9] if len(cell) > 7 else (-1, 0)
+                    cells.append(Cell(slot=0, row=row, phi=phi, layer=layer, type=0, e=1,
+                                      E=energy + second_energy, region=region, toa=toa, timed=toa != 0))
+                    if index < 0:
+                        parts.append([])
+                    elif second < 0:
+                        parts.append([(index, energy)])
+                    else:
+                        parts.append([(index, energy), (second, second_energy)])
+            sums = accumulate_parts(cells, parts, len(event.seeds))
             for group in range((len(sums) + 3) // 4):
                 lanes = []
                 valid = 0
@@ -371,12 +492,13 @@ def write(out, name, events, rng, store_margin=STORE_MARGIN):
                                  put(total.Er[0], "ER0", CSUM) | put(total.Er[1], "ER1", CSUM) |
                                  put(total.Er[2], "ER2", CSUM) | put(total.count, "COUNT", CSUM) |
                                  put(total.first, "FIRST", CSUM) | put(total.last, "LAST", CSUM) |
-                                 put(timed_energy[index], "ET", CSUM) | put(energy_time[index], "ETT", CSUM))
+                                 put(total.Et, "ET", CSUM) | put(total.Ett, "ETT", CSUM) |
+                                 put(total.shared, "SHARED", CSUM))
                     lanes.append(value)
                 close = close_cycle(event, closes[number][0], closes[number][1], group)
                 expected.write("0 %x %x %x %x %s\n" % (number, 4 * group, valid, close,
                                                       " ".join("%x" % lane for lane in lanes)))
-            unclustered = sum(cell.E for cell, index in zip(cells, ids) if index < 0) + event.dropped
+            unclustered = sum(cell.E for cell, cell_parts in zip(cells, parts) if not cell_parts) + event.dropped
             flag_bits = (event.seed_cap << 4) | (event.window_cap << 5) | (event.q_cap << 6)
             expected.write("1 %x %x %x %x %x\n" % (number, len(sums), unclustered % (1 << 32), flag_bits,
                                                   closes[number][1]))
@@ -419,6 +541,12 @@ def main():
     time_rng = random.Random(args.seed * 7919 + 17)
     write(args.out, "timed", timed_events(time_rng), time_rng)
     write(args.out, "timed_tight", timed_tight_events(time_rng), time_rng, store_margin=args.tight_margin)
+
+    # Split cases have their own generator too. Words follow each other without idle cycles, so
+    # consecutive words meet on one cluster.
+    split_rng = random.Random(args.seed * 104729 + 29)
+    write(args.out, "split", split_events(split_rng), split_rng, idle=0.0)
+    write(args.out, "split_timed", split_timed_events(split_rng), split_rng, store_margin=args.tight_margin)
 
 
 if __name__ == "__main__":

@@ -21,6 +21,9 @@ module tb_acc;
   logic [CELLS*`ABD_TOA_WIDTH-1:0]              s_clu_cell_toa;
   logic [CELLS-1:0]                             s_clu_cell_clustered;
   logic [CELLS*`ABD_SEED_ID_WIDTH-1:0]          s_clu_cell_id;
+  logic [CELLS-1:0]                             s_clu_cell_shared;
+  logic [CELLS*`ABD_SEED_ID_WIDTH-1:0]          s_clu_cell_second_id;
+  logic [CELLS*`ABD_ENERGY_WIDTH-1:0]           s_clu_cell_second_energy;
   logic [6:0]                                   s_clu_floor;
   logic                                         s_clu_event_end;
   logic [`ABD_SEQ_WIDTH-1:0]                    s_clu_event_seq;
@@ -121,6 +124,9 @@ module tb_acc;
     logic [`ABD_CELL_WIDTH-1:0] record;
     logic [`ABD_SEED_POS_WIDTH-1:0] value;
     logic [`ABD_TOA_WIDTH-1:0] toa;
+    logic shared;
+    logic [`ABD_SEED_ID_WIDTH-1:0] second_id;
+    logic [`ABD_ENERGY_WIDTH-1:0] second_energy;
     int lines;
     file = $fopen(name, "r");
     if (file == 0) $fatal(1, "cannot open %s", name);
@@ -148,13 +154,19 @@ module tb_acc;
       s_sed_window_cap = field[16][0];
       s_sed_rows_done = 7'($urandom_range(0, 64));
       for (int position = 0; position < CELLS; position++) begin
-        status = $fscanf(file, "%h %h %h", record, value, toa);
+        status = $fscanf(file, "%h %h %h %h %h %h", record, value, toa, shared, second_id, second_energy);
         s_clu_cell[position*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH] = record;
         s_clu_cell_id[position*7+:7] = value[6:0];
         s_clu_cell_toa[position*`ABD_TOA_WIDTH+:`ABD_TOA_WIDTH] = toa;
+        s_clu_cell_shared[position] = shared;
+        s_clu_cell_second_id[position*7+:7] = second_id;
+        s_clu_cell_second_energy[position*`ABD_ENERGY_WIDTH+:`ABD_ENERGY_WIDTH] = second_energy;
         if (s_clu_valid && s_clu_cell_valid[position]) begin
           if (!input_energy.exists(int'(s_clu_seq))) input_energy[int'(s_clu_seq)] = 0;
           input_energy[int'(s_clu_seq)] += longint'(record[`ABD_CELL_ENERGY]);
+          // A shared cell's energy is the sum of its two parts
+          if (s_clu_cell_clustered[position] && shared)
+            input_energy[int'(s_clu_seq)] += longint'(second_energy);
         end
       end
       for (int lane = 0; lane < `ABD_SEED_WINDOW; lane++) begin
@@ -313,6 +325,9 @@ module tb_acc;
     s_clu_cell_toa = '0;
     s_clu_cell_clustered = '0;
     s_clu_cell_id = '0;
+    s_clu_cell_shared = '0;
+    s_clu_cell_second_id = '0;
+    s_clu_cell_second_energy = '0;
     s_sed_seq = '0;
     s_sed_seed_pos = '0;
     s_sed_first_id = '0;
@@ -339,6 +354,10 @@ module tb_acc;
     if (only == "" || only == "timed") run_case("timed");
     reset_unit(2);
     if (only == "" || only == "timed") run_case("timed_tight");
+    reset_unit(2);
+    if (only == "" || only == "split") run_case("split");
+    reset_unit(2);
+    if (only == "" || only == "split") run_case("split_timed");
 
     $display("LATENCY closing word at the clu port to m_acc_valid: %0d to %0d cycles", close_latency_min,
              close_latency_max);
