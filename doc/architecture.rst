@@ -229,11 +229,21 @@ We sort the clustered cells of each released word by the low five bits of their
 cluster ID, which are enough because a word touches at most 32 consecutive IDs.
 After the squares and the products, a segmented sum in carry-save form merges the
 cells of each cluster, and a compaction and expansion network places each total
-on bank ID mod 32. A word reaches the banks nine cycles after it leaves clu.
+on bank ID mod 32. A word reaches the banks ten cycles after it leaves clu.
+
+The secondary parts of shared cells take a second sort, merge and route network
+of the same modules, side by side with the primary one and with the same
+latency. Both sets of a word lie in its window of 32 consecutive IDs, so a bank
+receives at most one entry from each, and two entries of one bank belong to one
+cluster. A pair stage adds them before the bank update, the sums above 32 bits
+in two halves with the carry of the low half held, so the stage holds one add of
+32 bits and the pair costs one cycle. It is present in every mode, and with no
+shared cell the secondary network stays empty.
 
 Each bank holds its open cluster in a register keyed by event and ID and writes
-it back to a 16 x 450 bank RAM (four events of four slots, ten
-``fakeregfile_32x46`` macros) when another cluster arrives. The carry-save pair
+it back to a 16 x 457 bank RAM (four events of four slots, ten
+``fakeregfile_32x46`` macros) when another cluster arrives. The shared count is
+kept saturated at 127 in the held cluster and the bank word. The carry-save pair
 of the segmented sum is registered before its add, and totals above 32 bits are
 added in two halves with the carry kept, so no stage holds an add wider than 32
 bits. The seed window cap means a cluster takes no cells after the cluster 32
@@ -242,13 +252,13 @@ above 32 bits keep their carry out of bit 31 until they are sent.
 
 A cluster closes when a word whose floor passes its seed row plus 3 reaches the
 banks, or at the event end. Groups of four leave in ID order, one per cycle, four
-cycles after the closing update, and the event end leaves 11 cycles after clu's
+cycles after the closing update, and the event end leaves 12 cycles after clu's
 event end plus one cycle per queued group.
 
 The repeated logic of acc is cut into slice modules so that synthesis with the
 hierarchy kept can map each kind once. Every instance of a kind has the same
-parameters, and what differs between instances arrives on ports. The eleven
-moment sums share one carry-save vector of 276 bits, in which a carry never
+parameters, and what differs between instances arrives on ports. The fourteen
+sums of a cell share one carry-save vector of 334 bits, in which a carry never
 crosses into the next field, so one node module serves every field.
 
 .. list-table::
@@ -258,17 +268,20 @@ crosses into the next field, so one node module serves every field.
      - instances
      - contents
    * - ``abd_acc_moments``
-     - 32
+     - 64
      - squares and products of one sorted cell (stages A and B)
    * - ``abd_acc_segment_node``
-     - 129
-     - one 4:2 step of the segmented prefix over all eleven sums
+     - 258
+     - one 4:2 step of the segmented prefix over all fourteen sums
    * - ``abd_acc_segment_total``
-     - 32
+     - 64
      - carry-save registers and final adds of one entry (stages C and D)
    * - ``abd_acc_route_mux``
-     - 10
+     - 20
      - one level of the compaction or expansion network
+   * - ``abd_acc_pair``
+     - 32
+     - sum of the primary and the secondary entry of one bank
    * - ``abd_acc_bank``
      - 32
      - held cluster, its accumulation and the bank RAM
