@@ -82,9 +82,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/abd_acc_checker.sv" -match "*'se
 // The register file testbench reads only the fields it checks of the words it receives
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/rdo/tb_rdo.sv"
 
-// The secondary parts of clu have no reader at the top level until acc takes them
-lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*clu_cell_s*"
-
 // The word index of the unp bus has no reader at the top level
 lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*unp_word*"
 // The accumulator keeps only the row of each seed
@@ -107,6 +104,3 @@ lint_off -rule DECLFILENAME -file "*dv/checkers/abd_rdo_readout_checker.sv"
 
 // The histogram checker binds its row control part to the smoothing stage
 lint_off -rule DECLFILENAME -file "*dv/checkers/abd_hst_checker.sv"
-
-// The seed weights have no reader at the top level until clu takes them for the split mode
-lint_off -rule UNUSEDSIGNAL -file "rtl/abd_ctp.v" -match "*sed_seed_weight*"

@@ -3,15 +3,8 @@ TB_DUT ?= -f rtl/abd_ctp.f
 # (top_case.py --seed), so its cases and logs are kept apart from those of SEED 1
 TB_SEED_SUFFIX := $(if $(filter-out 1,$(SEED)),_seed$(SEED))
 TB_CASES := $(BUILD)/tb/cases$(TB_SEED_SUFFIX)
-# The split-mode checker of the top binds to the clu_* buses of the split mode, so it is built in
-# only with TB_SPLIT_CHECKER=1 until the RTL has them. A build made without it is not remade when
-# the setting changes, so remove $(BUILD)/tb/obj first.
-TB_SPLIT_CHECKER ?= 0
-TB_SPLIT_CHECKER_FILE := dv/checkers/abd_ctp_split_checker.sv
-TB_CHECKERS := $(filter-out $(TB_SPLIT_CHECKER_FILE),$(wildcard dv/checkers/*.sv)) \
-  $(if $(filter 1,$(TB_SPLIT_CHECKER)),$(TB_SPLIT_CHECKER_FILE))
 TB_SOURCES := +incdir+rtl --timescale 1ps/1ps $(TB_DUT) \
-  $(TB_CHECKERS) \
+  $(wildcard dv/checkers/*.sv) \
   dv/unit/common/abd_ram_1rw_checker.sv \
   dv/unit/common/abd_ram_1r1w_checker.sv \
   dv/unit/common/abd_ram_driver_reset.sv \
