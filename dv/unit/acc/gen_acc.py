@@ -321,12 +321,13 @@ def split_forwarding(rng):
 
 
 def split_largest(rng):
-    # Halves of the largest cells at the largest coordinates, so both entries of a bank carry out of
-    # bit 31 in E*y^2 and the pair sum holds two carries
+    # Parts of large cells at the largest coordinates, so both entries of a bank carry out of bit 31
+    # in E*y^2, and the merges' held carries vary, so the pair sum takes two
     seeds = [(63, 188), (63, 190)]
     words = []
     for word in range(200):
-        cells = [split_cell(rng, (63, 191, 46, 65535, 2), index % 2, 1 - index % 2, 0) for index in range(32)]
+        cells = [split_cell(rng, (63, 191, 46, rng.randint(40000, 65535), 2), index % 2, 1 - index % 2,
+                            rng.randint(-30, 30)) for index in range(32)]
         words.append((62, cells))
     event = Event(seeds, words)
     event.dropped = 0
