@@ -49,10 +49,11 @@ The budget after the event's last input word, in cycles, from the plan:
      - 6
    * - seeds of the last rows (S)
      - 14
-   * - clu residual drain (at most Q = 40 words) and candidate pipeline
-     - 45
-   * - acc sort, merge, route, update
-     - 8
+   * - clu residual drain (at most Q = 40 words), candidate pipeline and split
+       stages
+     - 49
+   * - acc sort, merge, route, pair sum, update
+     - 9
    * - prp backlog at the last close (at most 19) and pipeline
      - 33
    * - bdt
@@ -60,7 +61,7 @@ The budget after the event's last input word, in cycles, from the plan:
    * - out sort and frame start
      - 4
    * - total, target for L_MIN
-     - about 113, limit 126
+     - about 118, limit 126
 
 Timing, fast control and lanes
 ------------------------------
@@ -394,6 +395,69 @@ bit is needed.
 Time mode carries 216 records per crossing instead of 288, because four of the
 16 lanes carry time words. The 288-per-crossing target stands with time mode
 clear.
+
+Split mode
+----------
+
+Split mode shares a cell within reach of two seeds between them by a weight of
+each seed, its smoothed value attenuated by the distance. The weights are
+compared in the log domain, so the whole rule is table lookups, small adds and
+one 16 x 9 multiply per part, and no divide. The split stages are in the
+pipeline in every mode, so ``L_MIN`` rose from 115 to 121 for every mode, and
+with ``SPLIT_MODE`` clear every record is unchanged.
+
+- sed computes ``G`` for every candidate bin beside the local-maximum test
+  (leading one and six-bit fraction) and the rank stage (the 64-entry table and
+  the add), and hands it out with the kept seeds, so S and the seed bus timing
+  are unchanged. Doing it per kept seed would need one more stage on the seed
+  bus, because a seed's slot is known only at the end of the last stage.
+- clu keeps ``G`` beside each seed in its table and window, keeps the two nearest
+  seeds in its tournament and computes the parts in ``abd_clu_split``, as in the
+  table under Clustering. It adds four cycles.
+- acc sorts, merges and routes the secondary parts in a second network beside
+  the first, adds the two entries of a bank in one pair stage and keeps the
+  shared count saturated at 127 in the bank word (457 of the 460 bits of its ten
+  macros). It adds one cycle.
+- prp carries the shared count beside the energy and the cell count into the
+  record, and out writes the event's ``SPLIT_MODE`` into the frame header.
+
+Every stage of the split path holds at most one add of 32 bits or one 16 x 16
+multiply:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit, stage
+     - logic
+     - widest operation
+   * - sed, local maximum
+     - leading one of the 22-bit S2 and six-bit fraction select
+     - five-level shift
+   * - sed, rank
+     - 64-entry ``LOG2_FRAC`` table and ``16 x msb`` added
+     - 9-bit add
+   * - clu, cycles 3 to 5
+     - two-nearest tournament, weight and attenuation lookups
+     - 6-bit compares and muxes
+   * - clu, cycle 6
+     - ``D`` and ``-D``
+     - 11-bit four-term add
+   * - clu, cycle 7
+     - ``F`` and ``256 - F``
+     - 128-entry table
+   * - clu, cycle 8
+     - ``E1`` and ``E2``, each rounded
+     - 16 x 9 multiply
+   * - clu, cycle 9
+     - primary and secondary part, IDs
+     - 16-bit zero test, 7-bit add
+   * - acc, pair
+     - primary plus secondary entry of a bank
+     - 32-bit add, the high halves of the wide sums beside it
+
+The parts are ``E1 = (E * f + 128) >> 8`` and ``E2 = (E * (256 - f) + 127) >>
+8``. The two products add to ``256 E + 255``, and their low bytes together can
+only make 255, so ``E1 + E2 = E`` without a subtraction after the multiply.
 
 Trees
 -----
