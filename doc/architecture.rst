@@ -403,7 +403,7 @@ Split mode shares a cell within reach of two seeds between them by a weight of
 each seed, its smoothed value attenuated by the distance. The weights are
 compared in the log domain, so the whole rule is table lookups, small adds and
 one 16 x 9 multiply per part, and no divide. The split stages are in the
-pipeline in every mode, so ``L_MIN`` rose from 115 to 121 for every mode, and
+pipeline in every mode, so ``L_MIN`` rose from 115 to 120 for every mode, and
 with ``SPLIT_MODE`` clear every record is unchanged.
 
 - sed computes ``G`` for every candidate bin beside the local-maximum test

@@ -261,7 +261,7 @@ review of the split mode.
        sixteenths of log2 of its smoothed value, the attenuation table is in the
        same unit, a 128-entry constant table gives the fraction from the
        difference, and each part is one 16 x 9 multiply. clu adds 4 stages with
-       the two-nearest search and acc 2, so L_MIN is 121.
+       the two-nearest search and acc 1, so L_MIN is 120.
      - The stage table of the split path in ``doc/architecture.rst``;
        ``make test-latency`` with split mode and time mode in all four
        combinations; ``make synth UNIT=sed``, ``clu`` and ``acc`` (not yet run
@@ -285,8 +285,9 @@ review of the split mode.
        and the secondary entry of one bank is a 38-bit add, past the one 32-bit
        add a stage may hold.
      - medium
-     - The per-bank add is split over two stages with a held carry, like the
-       bank's own sums, and counted in the latency.
+     - The per-bank add adds the sums above 32 bits in two halves and holds
+       the carry of the low half, like the bank's own sums, so it takes one
+       stage, which is counted in the latency.
      - ``test-acc`` (both merged sets on every bank, sums against the model);
        ``make synth UNIT=acc`` and ``make pnr UNIT=acc`` (not yet run on the
        split RTL)
@@ -295,10 +296,10 @@ review of the split mode.
        grows: ``LATENCY = 118`` is legal on release 1.0 and refused once the
        split stages are in the pipeline, whatever the split mode.
      - medium
-     - The specification and the README state that L_MIN grows from 115 to 121
+     - The specification and the README state that L_MIN grows from 115 to 120
        in every mode; with split mode clear the records are unchanged.
      - ``make test-latency`` (L_MIN in the four mode combinations), ``test-rdo``
-       (a write of 120 refused, 121 taken), the latency changes of
+       (a write of ``L_MIN - 1`` refused, ``L_MIN`` taken), the latency changes of
        ``test-top-mode_change``
    * - 30
      - In split mode a shared cell counts in two clusters, so a check of the

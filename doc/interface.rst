@@ -238,11 +238,11 @@ bunch ``b`` is received. Word ``9P - 1`` is the event's last input word. The
 event's output frame starts (``m_out_sof``) exactly ``L`` cycles after the cycle
 on which its last input word is read, that is on cycle ``T(b) + 9P - 1 + L``,
 whatever the data, errors, occupancy or L1A traffic. ``L`` is a configuration
-register in ``[L_MIN, 126]``; ``L_MIN`` is a design constant (121,
+register in ``[L_MIN, 126]``; ``L_MIN`` is a design constant (120,
 ``ABD_LATENCY_MIN`` in the shared header) reported with the
 measured results in the README. The split stages are in the pipeline in every
 mode, so ``L_MIN`` is the same with ``SPLIT_MODE`` and ``TIME_MODE`` set or
-clear; it was 115 before they were added, and a ``LATENCY`` of 115 to 120 is now
+clear; it was 115 before they were added, and a ``LATENCY`` of 115 to 119 is now
 refused. A frame is sent for every slot used, even when
 no lane is aligned.
 

@@ -7,6 +7,17 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Limits of the sign-off
 ----------------------
 
+- The split mode's closure outside CI is not done. Its RTL passes every CI target, and
+  ``make synth UNIT=<unit>`` of sed, clu, acc, prp, out and rdo on its RTL is the only closure
+  run started (``syn/README.rst`` gives what finished). Not yet run on the split RTL: the joined
+  chip (``make synth SYN_REPAIR=0``), ``make pnr`` of clu and acc (acc's route needs the
+  machine alone), ``make gate-reset`` of the changed netlists and the whole-chip netlist case
+  with split-mode events (``make gate-smoke-split``). The layout, gate-level and joined-chip
+  figures in the README are of the time-mode RTL, before the split mode.
+- ``make soak`` has not run the six split-mode occupancy cases whole (2,000 events each).
+  ``make test`` runs their first 3,100 crossings, and ``make test-latency`` gives L_MIN = 120 in
+  all four combinations of split and time mode.
+
 - The time mode's sign-off outside CI rests on one whole-chip netlist case. ``make synth
   UNIT=<unit>`` met 360 MHz at WC for unp, clu, acc, prp, out and rdo on its RTL
   (``syn/README.rst``, Units), and the joined chip (``make synth SYN_REPAIR=0``) met it too.
@@ -120,6 +131,23 @@ with 0 failures and 48 mutant rows with none surviving unproved, and ``make cove
 Deviations and weaknesses
 -------------------------
 
+- sed computes the seed weight ``G`` for every candidate bin (384 leading-one and fraction
+  units and about 8,300 flops), not once per kept seed as the plan gave. A seed's output slot
+  is known only at the end of sed's last stage, so a per-seed weight would need one more stage
+  on the seed bus, which S and the release rule of clu do not allow, or a weight bus one cycle
+  behind the positions.
+- ``abd_clu.v`` holds about 740 lines, past the house limit of about 600 lines of logic, after
+  its tables moved into ``abd_clu_tables.v``. The split stages carry positions, payload, ToA
+  and indices for four more cycles, about 5,000 to 6,000 flops.
+- acc adds the primary and the secondary entry of a bank without checking that a cell's two
+  parts go to different clusters. clu never sends both parts to one cluster, which the clu
+  checker and the split checker of the top assert, but no proof covers it.
+- ``cfg_copy`` of clu copies every banked table of the unit at once, R2 and ``SPLIT_ATTEN``
+  together. The register file always copies the whole shadow set at a commit, so this is never
+  seen at the ports.
+- The shared count is saturated at 127 in acc, so a record's shared count and cell count can
+  no longer be compared for clusters with more than 127 shared cells, which only the P = 24
+  split occupancy cases reach.
 - In time mode a word lost or repeated on a record lane is found only by the two-bit fold, which
   a slipped word still matches with probability 1/4 on each word, and never where the slipped
   words are equal (idle words past the TC section). The records between the loss and the first

@@ -108,7 +108,7 @@
 /* Ranges checked on write; a value outside completes with PSLVERR */
 #define ABD_P_MIN                   6u
 #define ABD_P_MAX                   24u
-#define ABD_LATENCY_MIN             121u
+#define ABD_LATENCY_MIN             120u
 #define ABD_LATENCY_MAX             126u
 #define ABD_OUT_COUNT_MAX           128u
 #define ABD_ORBIT_LENGTH_MIN        1024u

@@ -14,7 +14,7 @@
 `define ABD_EVENT_COUNT_WIDTH 24            // L1A event counter
 `define ABD_LATENCY_WIDTH 7
 `define ABD_LATENCY_MAX 126
-`define ABD_LATENCY_MIN 121                 // L_MIN, smallest LATENCY accepted
+`define ABD_LATENCY_MIN 120                 // L_MIN, smallest LATENCY accepted
 `define ABD_FRAME_LEAD 4                   // frame start strobe to frame header at the port
 `define ABD_ORBIT_LENGTH_DEFAULT 3564
 `define ABD_ORBIT_LENGTH_MIN 1024

@@ -69,7 +69,9 @@ module abd_clu_seeds #(
   reg [`ABD_SEQ_WIDTH-1:0] table_seq_next[0:SLOTS-1];
   reg [COUNT_WIDTH-1:0] count_reg[0:SLOTS-1];
   reg [COUNT_WIDTH-1:0] count_next[0:SLOTS-1];
-  reg [ENTRY_WIDTH-1:0] seed_table_reg[0:SLOTS*SEEDS-1];
+  // Positions and weights are kept apart so that neither table passes the flow's memory limit
+  reg [POS_WIDTH-1:0] seed_table_reg[0:SLOTS*SEEDS-1];
+  reg [WEIGHT_WIDTH-1:0] weight_table_reg[0:SLOTS*SEEDS-1];
   reg [ROWS-1:0] prefix_set_reg[0:SLOTS-1];
   reg [ROWS-1:0] prefix_set_next[0:SLOTS-1];
   reg [ID_WIDTH-1:0] prefix_id_reg[0:SLOTS*ROWS-1];  // first ID at or above the row
@@ -145,7 +147,8 @@ module abd_clu_seeds #(
 
     for (entry = 0; entry < SLOTS * SEEDS; entry = entry + 1) begin
       if (table_write[entry]) begin
-        seed_table_reg[entry] <= rotated_entry[(entry%WINDOW)*ENTRY_WIDTH+:ENTRY_WIDTH];
+        {weight_table_reg[entry], seed_table_reg[entry]} <=
+            rotated_entry[(entry%WINDOW)*ENTRY_WIDTH+:ENTRY_WIDTH];
       end
     end
   end
@@ -297,9 +300,10 @@ module abd_clu_seeds #(
     integer level;
 
     for (entry = 0; entry < SEEDS; entry = entry + 1) begin
-      window_table[entry*ENTRY_WIDTH+:ENTRY_WIDTH] = seed_table_reg[{
-        base_slot_reg, entry[ID_WIDTH-1:0]
-      }];
+      window_table[entry*ENTRY_WIDTH+:ENTRY_WIDTH] = {
+        weight_table_reg[{base_slot_reg, entry[ID_WIDTH-1:0]}],
+        seed_table_reg[{base_slot_reg, entry[ID_WIDTH-1:0]}]
+      };
     end
     for (level = 0; level < ID_WIDTH; level = level + 1) begin
       if (base_reg[level]) begin

@@ -69,7 +69,7 @@ class Config:
     """One bank of configuration registers and tables."""
 
     # L_MIN, the design constant below which a LATENCY write is refused
-    latency_min = 121
+    latency_min = 120
 
     def __init__(self):
         self.p = 6

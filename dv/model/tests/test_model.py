@@ -432,8 +432,8 @@ def vote_pending_at_failed_word0():
 def chip_mode_change():
     model = chip.run(stimulus.build(run.load_case("mode_change")).stimulus)
     frames_on_schedule(model)
-    # P 12 -> 6 and L 126 -> 121 with no tail gap in the old orbit of 1032:
-    # 9 * (0 + g + 6) + 121 >= 9 * 12 + 126 gives g = 7 (Transition gap)
+    # P 12 -> 6 and L 126 -> 120 with no tail gap in the old orbit of 1032:
+    # 9 * (0 + g + 6) + 120 >= 9 * 12 + 126 gives g = 7 (Transition gap)
     assert [gap for _, _, gap, _ in model.orbits] == [0, 7, 0]
     assert not [r for r in model.apb_results if not r[3]]
     orbit1 = [e for e in model.events if e.orbit == 1]
@@ -738,8 +738,8 @@ def timed_by_word(result, group):
 @check
 def split_registers():
     cfg = Config()
-    assert Config.latency_min == 121
-    assert not cfg.write(config.ADDR_LATENCY, 120) and cfg.write(config.ADDR_LATENCY, 121)
+    assert Config.latency_min == 120
+    assert not cfg.write(config.ADDR_LATENCY, 119) and cfg.write(config.ADDR_LATENCY, 120)
 
     # SPLIT_MODE, a banked scalar with bit 0 only
     assert cfg.split_mode == 0 and cfg.read(config.ADDR_SPLIT_MODE) == 0
