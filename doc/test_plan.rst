@@ -71,9 +71,15 @@ Tests
        ``G / 16`` against ``log2(A)``
    * - ``test-clu``, ``test-clu-macros``
      - clu alone, with and without RAM macros: release timing, Q cap,
-       equidistant cells, the candidate limit and R2 copies into both banks
+       equidistant cells, the candidate limit, R2 copies into both banks and
+       split-mode events
+   * - ``test-clu-split``
+     - the split datapath of clu (``abd_clu_split``) alone, on every seed
+       difference ``D`` from -607 to 607 and on random shared cells, against
+       the model and against the exact share in double precision
    * - ``test-acc``
-     - acc alone: merging, forwarding, cap flags and event order
+     - acc alone: merging, forwarding, cap flags, event order and the two parts
+       of shared cells
    * - ``test-prp``
      - prp accuracy over 20,000 random clusters and the edge clusters, then the
        unit on stimulus from the model, with one cluster for each of the 256
@@ -104,7 +110,9 @@ Tests
        selected by name (``TOP_GAPLESS`` in ``dv/tb/tb.mk``)
    * - ``test-latency``
      - the smallest passing L by bisection on the two latency cases, and on
-       the same cases with time mode set (``top_time_latency_p6``, ``_p12``)
+       the same cases with time mode set (``top_time_latency_p6``, ``_p12``),
+       with split mode set (``top_split_latency_p6``, ``_p12``) and with both
+       set (``top_split_time_latency_p6``, ``_p12``)
    * - ``make formal``
      - the readout proofs at reduced sizes and the APB handshake proofs, as
        listed in the interface specification (readout proofs, APB transfers)
@@ -136,16 +144,22 @@ the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
 ``apb_pclk_div32`` (``clk``/32, the slowest supported), and the time-mode cases
 ``time_occupancy_p6``, ``_p12`` and ``_p24`` (three orbits, as above),
 ``time_mode_change``, ``time_mode_change_full``, ``time_lane_faults``,
-``time_lane_mask``, ``time_short_section`` and ``time_resets``. The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
+``time_lane_mask``, ``time_short_section`` and ``time_resets``, and the
+split-mode cases ``split_occupancy_p6``, ``_p12`` and ``_p24``,
+``split_time_occupancy_p6``, ``_p12`` and ``_p24`` (three orbits, as above),
+``split_showers``, ``split_caps``, ``split_mode_change``,
+``split_lane_faults`` and ``split_resets``. The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
 ``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``. The 17
 ``test-top-gapless-*`` tests are listed under Top level below.
 
-``make soak`` runs the six occupancy cases (time mode clear and set) whole,
-2,000 events each, and the readout soak runs, outside CI. On the data of one run of each, the three-orbit
-cases of ``make test`` hit exactly the same line, branch and cover points of
-the RTL and the checkers as the 2,000-event runs (2,495, 2,501 and 2,505 points
-at P = 6, 12 and 24), and every output word is compared in both.
+``make soak`` runs the twelve occupancy cases (time mode and split mode clear
+and set) whole, 2,000 events each, and the readout soak runs, outside CI. On the
+data of one run of each of the three cases with both modes clear, the
+three-orbit cases of ``make test`` hit exactly the same line, branch and cover
+points of the RTL and the checkers as the 2,000-event runs (2,495, 2,501 and
+2,505 points at P = 6, 12 and 24), and every output word is compared in both.
+The six split-mode soaks have not been run yet.
 
 Lanes (lnk)
 -----------
@@ -938,6 +952,217 @@ The time-mode findings of the design review are covered as follows.
        outside this plan (``syn/README.rst``); the time sums through the banks
        are compared in every time-mode case
 
+Split mode
+----------
+
+The split-mode cases run on ``tb_ctp`` like every other top-level case, and
+every frame word, with the shared count of each record and the split-mode bit
+of each header, is compared with the model on its cycle. The events of kind
+``overlap`` place pairs of showers whose cells lie within reach of both seeds,
+at set separations and energy ratios or at equal distance from the two.
+``abd_ctp_split_checker`` is bound to ``abd_ctp`` and watches the ``unp_*``,
+``clu_*`` and ``acc_*`` buses and the output frames. It takes an event's split
+mode from the bank of its epoch at its first word on the ``unp_*`` bus, like the
+time checker, and keeps an order-free signature of each event's cells (a hash of
+row, phi, layer and energy) from the ``unp_*`` bus and from the sum of the two
+parts on the ``clu_*`` bus, so a wrong part in one cell cannot be made up by
+another. With split mode clear every existing case keeps its records bit for
+bit, and the assertions below that forbid shared cells run in every ``tb_ctp``
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule or case
+     - checked by
+     - cover point
+   * - every output word on its fixed cycle in split mode, over 2,000 events
+       from empty to full at P = 6, 12 and 24, with time mode clear and set
+     - ``make soak`` (``soak-split_occupancy_p6``, ``_p12``, ``_p24`` and
+       ``soak-split_time_occupancy_p6``, ``_p12``, ``_p24``, not yet run), and
+       the first three orbits of each in ``test-top-split_occupancy_p6``,
+       ``_p12``, ``_p24`` and ``test-top-split_time_occupancy_p6``, ``_p12``,
+       ``_p24``
+     - ``cover_shared_cell``, ``cover_split_cell_one_candidate``,
+       ``cover_cluster_shared``, ``cover_split_frame_shared_record``
+   * - a pair of showers of 30 layers whose clusters share enough cells for
+       the shared count to saturate at 127
+     - ``test-top-split_occupancy_p24``, ``test-top-split_time_occupancy_p24``
+     - ``cover_record_shared_saturated``, ``cover_saturated_shared_count``
+   * - shared cells in the records of time-mode frames, with time valid
+     - the ``split_time_occupancy`` cases
+     - ``cover_split_time_shared_timed_record``
+   * - overlapping showers at seed threshold 16: equidistant seeds, six and
+       four set separations at energy ratios of 1 and 3, ratios of 0.1 and
+       0.08 with peaks of 1000 and 1023, an event of equidistant cells, a
+       listed event of cells around seed pairs, two pairs of showers of six
+       layers and a mixed event
+     - ``test-top-split_showers``
+     - ``cover_whole_to_second``, ``cover_whole_to_first_with_two_candidates``,
+       ``cover_difference_zero``
+   * - the seed cap, the window cap and the Q cap in split-mode events, beside
+       a full event and equidistant overlapping showers
+     - ``test-top-split_caps``
+     - ``cover_split_seed_cap``, ``cover_split_window_cap``,
+       ``cover_split_q_cap``
+   * - a commit that sets split mode (crossing 900), one that changes
+       ``SPLIT_ATTEN`` with split mode set on both sides (1900) and one that
+       clears it (2900), each with events in flight
+     - ``test-top-split_mode_change``
+     - ``cover_split_mode_set_in_flight``, ``cover_split_mode_clear_in_flight``,
+       ``cover_split_epoch_change_in_flight``,
+       ``cover_split_mode_set_three_in_flight``,
+       ``cover_split_mode_clear_three_in_flight``
+   * - CRC errors on lanes 5 and 0, a header error on lane 9, lanes 10 and 7
+       down for 30 and 200 cycles, words lost on lanes 3 and 1 and a garbage
+       word on lane 12, in split-mode events with overlapping showers at P = 6
+     - ``test-top-split_lane_faults``
+     - ``cover_split_lane_error``
+   * - an APB reset in split-mode traffic, after which ``SPLIT_MODE`` reads 1
+       and ``SPLIT_ATTEN`` keeps its written values, then a core reset after
+       which ``SPLIT_MODE`` reads 0 and ``SPLIT_ATTEN[d]`` its reset value
+       ``8d``. The read after each reset is placed as in ``time_resets``
+       (``ra`` and ``rf``).
+     - ``test-top-split_resets``
+     - ``cover_apb_reset_in_split_mode``, ``cover_core_reset_in_split_mode``,
+       ``cover_access_after_apb_reset``, ``cover_access_after_core_reset``
+   * - the smallest passing L with split mode set, alone and with time mode
+     - ``make test-latency`` on ``top_split_latency_p6``, ``_p12`` and
+       ``top_split_time_latency_p6``, ``_p12``
+     - none, the latency is asserted on every frame
+   * - a shared cell is clustered, both its parts are nonzero and fit the cell
+       energy, its two IDs differ, and the IDs of a word's two parts lie in
+       one window of 32 (``clu_*`` bus)
+     - ``a_shared_is_clustered``, ``a_shared_parts_nonzero``,
+       ``a_shared_parts_fit_cell_energy``, ``a_shared_second_id_differs``,
+       ``a_part_ids_within_window`` in every ``tb_ctp`` run
+     - ``cover_shared_cell``
+   * - no shared cell, shared count or record shared count in an event with
+       ``SPLIT_MODE`` clear, and the header's split-mode bit that of the
+       event's bank
+     - ``a_no_shared_without_split_mode``,
+       ``a_no_cluster_shared_without_split_mode``,
+       ``a_no_record_shared_without_split_mode``,
+       ``a_header_split_mode_of_event``
+     - ``cover_split_cell_one_candidate``
+   * - the two parts of every cell add up to its energy (the cell signature of
+       an event without Q cap), and the energy invariant holds on the
+       ``clu_*`` bus, on the ``acc_*`` bus and in each frame
+     - ``a_cell_parts_give_cell_energy``, ``a_clu_parts_give_input_total``,
+       ``a_clu_parts_give_input_total_at_total``,
+       ``a_cluster_energy_gives_input_total``,
+       ``a_cluster_energy_gives_input_total_at_total``,
+       ``a_frame_energy_balance``, ``a_frame_energy_balance_no_slots``
+     - ``cover_cluster_shared``
+   * - a cluster's shared count at most its cell count, from acc and in the
+       record
+     - ``a_cluster_shared_within_count``, ``a_record_shared_within_count``
+     - ``cover_split_frame_shared_record``
+
+The units that the split mode changed are also checked on their own. The seed
+weight of sed is listed under Histogram and seeds above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule or case
+     - checked by
+     - cover point
+   * - the parts ``E1`` and ``E2`` bit exact against the model, for two cells
+       at every ``D`` from -607 to 607, cells of energy 0, 1 and 65535 at every
+       ``D`` from -140 to 140, small energies at ``D`` of -128, -127, -1, 0, 1,
+       127 and 128, ``G`` and ``SPLIT_ATTEN`` at both ends of their ranges,
+       cells not shared, and 22,000 random shared cells, and
+       ``|E1 - E / (1 + 2^(-D/16))| <= E / 512 + 1`` against double precision.
+       On ``SEED`` 1 it checks 26,880 cells, 22,887 of them shared, with a
+       worst ratio of the error to ``E / 512 + 1`` of 0.983611.
+     - ``test-clu-split``
+     - none, exhaustive over ``D``
+   * - every pair of squared distances ``(d1, d2)`` that two seeds can take,
+       ``D`` of -300, -128, -127, -1, 0, 1, 127, 128 and 300, equidistant seeds
+       of equal weight split in halves with the odd unit to the lower ID,
+       ``G`` of 0 and 352 either way round, energies that leave one part at 0,
+       a window of 32 seeds with cells at both ends, eleven seeds within reach
+       of one cell, and random events with split mode set in one bank and then
+       in both with two ``SPLIT_ATTEN`` tables. The generator stops unless the
+       model shows every distance pair, ``D`` of -128, -127, 0, 127 and 128,
+       cells of energy 0, wholly to ``s1``, wholly to ``s2`` and shared, and
+       both ends of the window.
+     - ``test-clu``, ``test-clu-macros``; ``split_parts_add_to_energy``,
+       ``output_parts_add_to_energy``, ``shared_cell_has_two_candidates``,
+       ``no_shared_cell_with_split_mode_clear`` and the other split assertions
+       of ``abd_clu_checker``
+     - ``cover_shared_cell``, ``cover_whole_to_second``,
+       ``cover_whole_to_first_with_two_candidates``, ``cover_difference_zero``,
+       ``cover_zero_energy_with_two_candidates``
+   * - both merged sets on a bank, with every cell of a word giving a part to
+       two clusters of one window so that every bank takes a primary and a
+       secondary entry of one cluster, clusters sharing 224, 127 and 128
+       cells, consecutive words through both sets in turn and a cluster
+       reached through the secondary set alone, large parts at the largest
+       coordinates so that the pair sum of ``E*y^2`` takes the held carries,
+       and random events with shared cells, with and without ToA (the
+       ``split`` and ``split_timed`` cases)
+     - ``test-acc``; ``pair_entries_of_one_cluster``,
+       ``shared_parts_in_two_clusters``, ``second_route_keeps_every_cluster``,
+       ``shared_within_count``, ``no_shared_count_without_shared_cells`` and
+       ``stored_sums_match_updates`` with the shared count
+     - ``cover_both_sets_on_one_bank``, ``cover_both_sets_on_every_bank``,
+       ``cover_secondary_only_bank_entry``, ``cover_saturated_shared_count``
+   * - the shared count passed from the sums to the record, on 2,000
+       split-mode clusters with counts from 0 to the saturated 127
+     - ``test-prp``; ``shared_is_sums_shared``
+     - ``cover_shared``, ``cover_shared_saturated``
+   * - the header's split-mode bit from the bank of the event's epoch, with
+       ``SPLIT_MODE`` set in one bank, then in the other beside ``TIME_MODE``,
+       then in both
+     - ``test-out``
+     - none, compared word by word
+   * - ``SPLIT_MODE`` (bit 0 only) and every ``SPLIT_ATTEN`` entry written and
+       read in both banks, the unmapped words after the table, commits that
+       move all of them, and a ``LATENCY`` of ``L_MIN - 1`` refused and
+       ``L_MIN`` taken
+     - ``test-rdo``
+     - none, every read is compared
+   * - the model's own rule: ``G`` for every ``A`` (worst ``|G / 16 -
+       log2(A)|`` of 0.04602), the table ``F``, the parts of 20,593 shared
+       cells of model events against the specification's rule (worst ratio
+       0.9509), ``E1`` for every ``E`` below 2^16 at every ``|D|`` below 128,
+       one cluster per cell with ``SPLIT_MODE`` clear, equidistant
+       halves, the header and record fields, and split mode in frames and
+       readout
+     - ``test-model``
+     - none
+
+The hit counts of the split-mode cover points will be measured in the next
+``make coverage`` run.
+
+The split-mode findings of the design review are covered as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - finding
+     - covering test or run
+   * - 26, a divide in the split rule that took L_MIN past 126
+     - ``make test-latency`` on the latency cases with split mode and time mode
+       in all four combinations
+   * - 27, the error of the first rule's parts past its bound
+     - ``test-clu-split``, ``test-sed-weight`` and ``test-model`` (the rule
+       over every ``A`` and 20,593 shared cells)
+   * - 28, the 38-bit add of a bank's primary and secondary entry
+     - ``test-acc`` (both merged sets on every bank, ``split_largest`` for the
+       held carries of ``E*y^2``)
+   * - 29, release 1.0 settings refused by the higher L_MIN
+     - ``make test-latency``, ``test-rdo`` (``L_MIN - 1`` refused, ``L_MIN``
+       taken) and the latency changes of ``test-top-mode_change``
+   * - 30, a shared cell counts in two clusters
+     - ``abd_ctp_split_checker`` and ``abd_clu_checker`` in every whole-chip
+       and clu test, ``test-top-split_showers`` and the split occupancy cases
+   * - 31, a cell whose two seeds both weighed 0
+     - ``test-clu-split`` and ``test-clu`` (``D`` at -128, -127, 0, 127 and
+       128, whole cells to ``s2``)
+
 Cover point results
 -------------------
 
@@ -1683,7 +1908,9 @@ included. ``make test-latency`` on the same four seeds gave L_MIN = 115 for
 all four latency cases, time mode clear and set. Its runs at L = 114 are
 refused by the model's range check of the latency register and are not
 simulated, so the runs at 115, 116, 118 and 126 are the ones that reached the
-chip. The two latency cases also passed through the recipe above on ``SEED``
+chip. That was before the split stages, which raised the floor to 120 in every
+mode, so a ``LATENCY`` of 115 to 119 is now refused and these runs no longer
+reach the chip below 120. The two latency cases also passed through the recipe above on ``SEED``
 1. The soak runs of the time-mode occupancy cases were not run on these seeds.
 
 lnk realignment windows

@@ -776,7 +776,7 @@ def split_registers():
     assert copy == built
     assert Config.from_dict({"split_atten": {"18": 0}}).split_atten[18] == 0
     for bad in ({"split_mode": 2}, {"split_atten": [0] * 18}, {"split_atten": [256] + [0] * 18},
-                {"split_atten": [-1] + [0] * 18}, {"latency": 120}):
+                {"split_atten": [-1] + [0] * 18}, {"latency": 119}):
         try:
             Config.from_dict(bad)
         except config.RegisterError:

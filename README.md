@@ -56,13 +56,24 @@ last input word. The RTL is Verilog-2005 for ASAP7 at 360 MHz (nine cycles per
   288, because a record with its time needs 42 bits and 16 lanes carry 9,216
   bits per crossing. This is a limit of the mode; with time mode clear the chip
   carries 288 records per crossing exactly as in release 1.0.
+- Split mode (`SPLIT_MODE`, off by default): a cell within reach of two seeds
+  is shared between its two nearest in proportion to each seed's smoothed value
+  attenuated by a programmable profile (`SPLIT_ATTEN`), compared in the log
+  domain with bit-exact tables, so `E1 + E2 = E` for every cell and the energy
+  invariant holds bit for bit. Each cluster record carries its number of shared
+  cells. With the mode set a shared cell counts in two clusters, so the
+  requirements' rule that each cell joins at most one cluster holds only with
+  split mode clear, where it is checked; in split mode the tests check instead
+  that a cell's energy goes to at most two clusters in two parts that add up to
+  it. The split stages run in every mode, so L_MIN rose from 115 to 120 for
+  every mode; with split mode clear every record is as before.
 
 The specification is `doc/interface.rst`; design notes are in
 `doc/architecture.rst` and the review findings in `doc/design_review.rst`.
 Software sees the registers through `include/abd_ctp_regs.h`. Everything that
 is not built, missed or weak is listed in `doc/known_issues.rst`.
 
-## Status: release 1.0 and the time mode
+## Status: release 1.0, the time mode and the split mode
 
 Release 1.0 was declared on commit c98aff0. Every feature of the requirements is built and runs at
 the top level, and `make lint`, `test`, `elab`, `coverage`, `formal` and `mutants` run in CI
@@ -95,6 +106,12 @@ The joined chip of the time-mode RTL (commit 2dde819), like that of the release,
 90-minute limit on the 5.7 million cells of commit cc6d0f6, so the chip has no repaired figure, and it has no figure
 after placement.
 
+The split mode is built in sed, clu, acc, prp, out and rdo's register file and tested at the
+top level against the model, with split mode and time mode in every combination. Its closure
+outside CI is not done: unit synthesis of the changed units is the only run started, and the
+layout, gate-level and joined-chip figures below are of the time-mode RTL, as
+`doc/known_issues.rst` says.
+
 `doc/known_issues.rst` names what remains. It lists no data corruption, no missing feature, no
 deviation from the specification and no hang while the APB reset lasts the eight `clk` cycles that
 the specification requires. A shorter APB reset can leave PREADY low for good. The other lines
@@ -111,16 +128,18 @@ produced it, and the last column gives the requirement or goal it is held agains
 | figure | make target | result | target |
 |---|---|---|---|
 | frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 with the same figures; in time mode (soak-time_occupancy_p6, _p12, _p24, 216 records per crossing at full occupancy) 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, on the time-mode RTL of commit 53ecea8 (first run on fcbb934) | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
-| smallest L with every word matching | `make test-latency` | L_MIN = 115 (`ABD_LATENCY_MIN`): at P = 12, 114 failed while the chip's floor was still 106, and at P = 6 every value down to 106 passed; with the floor at 115 a smaller L is refused, so the runs on commits 96ceec5 and a418ca6 give 115 at both P; the same two cases with time mode set give 115 at both P on commit 07f9da6, where 114 is refused | at most 126 |
+| smallest L with every word matching | `make test-latency` | L_MIN = 120 (`ABD_LATENCY_MIN`) with the split stages, in every combination of split and time mode: with the floor lowered to 110 on a copy of the split RTL (commit 9522128), the P = 12 cases of all four combinations fail at 119 and pass at 120, and the P = 6 cases pass down to 110; with the floor at 120 a smaller L is refused. Before the split stages L_MIN was 115 (commits 96ceec5, a418ca6 and, with time mode, 07f9da6) | at most 126, and at most 121 for the split mode |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB | 1 LSB |
 | widths against double precision | `make test-prp` | worst error 1 LSB | 2 LSB |
+| seed weight `G` against `16 log2(A)` | `make test-sed-weight` | 0 mismatches with the formula over every A from 0 to 2^22 - 1; worst \|G/16 - log2 A\| 0.046024 at A = 2,260,991 | 0.06 |
+| split part `E1` against double precision | `make test-clu-split` | every D from -607 to 607; over 22,887 shared cells the worst \|E1 - E/(1 + 2^(-D/16))\| is 0.9836 of E/512 + 1 (D = 54, E = 61,624); `make test-model` gives 0.9509 over 20,593 shared cells of model events | E/512 + 1 |
 | cluster time `T` against double precision | `make test-prp` | worst error 1 LSB over the edge clusters and 20,000 random clusters (20,085 in all) | 1 LSB |
 | worst clu FIFO occupancy | `make test-clu` | 51 of 96 words | no cell lost |
 | readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 23 readout cases, with no lost, duplicated, refused or overflow record where the sender obeys throttle | every word and the throttle of every crossing |
 | throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5, and `make soak-readout` passed again on a418ca6 and on d85a5f4, main's RTL, with 1,548, 584 and 245 L1As held back by throttle; `make throttle-duty` was not run again); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
 | readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
 | APB wait for PREADY | `make formal` (handshake:prove, div4, div32), `make test` (test-top-apb_pclk_equal, _div32) | proved by PDR: at most 15 wait cycles for any `pclk` from `clk` down to `clk`/32, drifting, and every handshake step within its edge count; at most 7 at `clk`/4 and 5 at `clk`/32; the cover reaches 15 at `pclk` equal to `clk`; both whole-chip cases pass with the bound asserted | PREADY within 5 `pclk` plus 10 `clk` periods of the setup phase |
-| deliberate test bugs | `make mutants` | 48 rows; 43 killed by their unit tests, 3 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv`; rows 50 to 57, drawn on the lines the time mode added or changed, ran on commit bcc8289 (row 57 is killed by the unp checker's assertion that a group is timed only after its time lane was checked) | at least 30, every one killed or proved, at most 2 waived |
+| deliberate test bugs | `make mutants` | 56 rows; 51 killed by their unit tests, 3 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv`; rows 58 to 65, drawn on the lines the split mode added or changed in sed, clu and acc, are all killed (`scripts/mutants.py run clu acc` on commit b2192f2); rows 50 to 57, drawn on the lines the time mode added or changed, ran on commit bcc8289 (row 57 is killed by the unp checker's assertion that a group is timed only after its time lane was checked) | at least 30, every one killed or proved, at most 2 waived |
 | line, branch and cover point coverage | `make coverage` | lines 100.00% (4,038 of 4,038), branches 99.77% (2,144 of 2,149, each RTL branch counted once; lcov's count per instance 97.27%), 114 of 114 cover points, in the `.ci/run` of commit 118dd0f, the five unhit arms listed in `doc/known_issues.rst` (on commit f414f10 99.75% and 99.58%, before two constant functions were excluded; on commit 4d892bc, before the time mode, 99.79% and 99.85% with 72 cover points) | 90%, every cover point |
 | full-chip synthesis and timing | `make synth SYN_REPAIR=0` | 6,033,820 cells and 756 macros; worst setup slack +306.9 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit on commit cc6d0f6 and not made again); only reset crosses kept modules with more than 64 loads; the time-mode RTL (commit 2dde819; the release RTL of commit 9bf5669 gave +307.3 ps), see `syn/README.rst` | 360 MHz at the slow corner |
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on commit 9bf5669; lnk again on commit cda46ba with the second header's stream in each lane, +283.5 ps and 337,948 cells (264,428 cells and +483.1 ps on commit 27101b9); unp, clu, acc, prp, out and rdo again on the time-mode RTL, from +320.7 ps (acc, 1,527,017 cells with 320 macros) to +1,344.2 ps (prp); see `syn/README.rst` | 360 MHz at WC |
