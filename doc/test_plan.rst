@@ -1134,8 +1134,9 @@ weight of sed is listed under Histogram and seeds above.
      - ``test-model``
      - none
 
-The hit counts of the split-mode cover points will be measured in the next
-``make coverage`` run.
+``cover_shared_cell`` is a point of both ``abd_clu_checker`` and
+``abd_ctp_split_checker``, each counted on its own. The hit counts of the
+split-mode cover points will be measured in the next ``make coverage`` run.
 
 The split-mode findings of the design review are covered as follows.
 
@@ -1654,6 +1655,9 @@ These cases have no test, or their point was not hit in the runs above:
 - The tie between equidistant seeds and the eight-candidate limit have directed
   cases in ``test-clu`` but no cover point, because neither is visible on the
   signals the clu checker sees.
+- The six split-mode occupancy cases have not been run whole by ``make soak``,
+  so their 2,000-event lists are checked only over the three orbits of
+  ``make test``.
 
 Seed sweep
 ----------
@@ -1908,9 +1912,9 @@ included. ``make test-latency`` on the same four seeds gave L_MIN = 115 for
 all four latency cases, time mode clear and set. Its runs at L = 114 are
 refused by the model's range check of the latency register and are not
 simulated, so the runs at 115, 116, 118 and 126 are the ones that reached the
-chip. That was before the split stages, which raised the floor to 120 in every
-mode, so a ``LATENCY`` of 115 to 119 is now refused and these runs no longer
-reach the chip below 120. The two latency cases also passed through the recipe above on ``SEED``
+chip. That was before the split stages raised ``ABD_LATENCY_MIN`` to 120 in
+every mode. A ``LATENCY`` of 115 to 119 is now refused, so the bisection
+simulates no run below 120. The two latency cases also passed through the recipe above on ``SEED``
 1. The soak runs of the time-mode occupancy cases were not run on these seeds.
 
 lnk realignment windows
