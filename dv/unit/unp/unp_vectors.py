@@ -36,7 +36,7 @@ STIM_FIELDS = [
     ("p", 5), ("bunch", 12), ("orbit", 32), ("data", 1024), ("usable", 16), ("tc", 16),
     ("tower", 16), ("tc_max", 8), ("header_error", 16), ("crc_error", 16), ("align_error", 16),
     ("cfg_valid", 1), ("cfg_write", 1), ("cfg_addr", 14), ("cfg_wdata", 32), ("cfg_bank", 1),
-    ("cfg_copy", 1), ("stat_clear", 1), ("scalars0", 135), ("scalars1", 135),
+    ("cfg_copy", 1), ("stat_clear", 1), ("scalars0", 136), ("scalars1", 136),
 ]
 
 EXPECT_FIELDS = [
@@ -65,7 +65,8 @@ def scalar_vector(cfg):
     return (cfg.p | cfg.latency << 5 | cfg.out_count << 12 | cfg.lane_mask << 20
             | cfg.orbit_length << 36 | cfg.l1a_latency << 48 | cfg.throttle_depth << 58
             | cfg.rows << 62 | cfg.phi_bins << 69 | cfg.seed_threshold << 77
-            | cfg.out_threshold << 99 | cfg.tree_count << 128 | time_mode(cfg) << 134)
+            | cfg.out_threshold << 99 | cfg.tree_count << 128 | time_mode(cfg) << 134
+            | cfg.split_mode << 135)
 
 
 def time_mode(cfg):
