@@ -7,9 +7,10 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Limits of the sign-off
 ----------------------
 
-- The split mode's closure outside CI is not done. Its RTL passes every CI target, and
-  ``make synth UNIT=<unit>`` of sed, clu, acc, prp, out and rdo on its RTL is the only closure
-  run started (``syn/README.rst`` gives what finished). Not yet run on the split RTL: the joined
+- The split mode's closure outside CI is not done. ``make synth UNIT=<unit>`` met 360 MHz at WC
+  on the split RTL for clu, prp, out and rdo (``syn/README.rst``, Split mode). acc's timing and
+  sed's synthesis did not finish on the shared machine, so the two units with the widest split
+  logic have no timing figure yet. Not yet run on the split RTL: the joined
   chip (``make synth SYN_REPAIR=0``), ``make pnr`` of clu and acc (acc's route needs the
   machine alone), ``make gate-reset`` of the changed netlists and the whole-chip netlist case
   with split-mode events (``make gate-smoke-split``). The layout, gate-level and joined-chip
@@ -339,7 +340,8 @@ Deviations and weaknesses
   aa611b9 left these five arms unhit, with four arms and ten lines of two
   constant functions that the coverage exclusions missed (``make coverage``,
   ``build/coverage/missed_branches.txt``). Those functions are now excluded, and
-  the ``.ci/run`` of commit 118dd0f left only the five arms unhit.
+  the ``.ci/run`` of commit 118dd0f left only the five arms unhit, as did that of commit c63cd8e
+  with the split mode.
 - hst, twr, lnk, acc and rdo hold register copies of controls that would
   otherwise drive many kept slices, banks or lanes from one register. Each copy
   loads the same next-state value as the register it stands for, and the
