@@ -63,8 +63,10 @@ PNR_IO_LATENCY_rdo_readout := 450
 # first run with the time mode's macros reached the default too (11,278 buffers, -228.5 ps left).
 PNR_HOLD_BUFFERS_clu := 40
 PNR_HOLD_BUFFERS_acc := 40
-# At 40 percent utilization the detailed placement after clu's repair could not place 39 buffers
-PNR_UTILIZATION_clu := 30
+# At 40 percent utilization the detailed placement after clu's repair could not place 39 buffers.
+# The split stages widened its payload RAM, whose write-data pins then took 22,884 hold buffers at
+# CTS, and at 30 percent 8 of them found no site.
+PNR_UTILIZATION_clu := 25
 PNR_TIMEOUT ?= 10800
 # PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
 # detailed route the kernel killed for memory. Its runtime adds the time of the run before.
