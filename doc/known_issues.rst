@@ -166,12 +166,15 @@ Deviations and weaknesses
   module that has one, and would still build. Every module that instantiates a wrapper today has
   its bind, a wrapper with none above it fails to build, and a run in which a wrapper checker
   never sees a reset fails.
-- The smoke case (``top_smoke``) sets ``TIME_MODE`` at crossing 1000, so it takes effect at the
-  orbit boundary of crossing 1024, and never clears it. Neither ``test-top-smoke`` nor the netlist
-  run of ``make gate-smoke-split`` commits a clear of time mode, which among the whole-chip cases
-  only ``top_time_mode_change`` and ``top_time_mode_change_full`` do. A clear would take effect at crossing 2048 and double the case and its
-  netlist run, so none was added. ``dv/tb/top_case.py`` fails a case whose time-mode change
-  reaches no frame of its run, so a shortened smoke case cannot lose its time-mode events silently.
+- The smoke case (``top_smoke``) commits ``TIME_MODE`` and ``SPLIT_MODE`` at crossing 1001, so
+  they take effect at the orbit boundary of crossing 1024, and never clears them. Neither
+  ``test-top-smoke`` nor the netlist run of ``make gate-smoke-split`` commits a clear of either
+  mode, which among the whole-chip cases only ``top_time_mode_change``,
+  ``top_time_mode_change_full`` and ``top_split_mode_change`` do. A clear would take effect at
+  crossing 2048 and double the case and its netlist run, so none was added. ``dv/tb/top_case.py``
+  fails a case whose time-mode or split-mode change reaches no frame of its run, and a split case
+  whose frames share no cell, so a shortened smoke case cannot lose its time-mode or split-mode
+  events silently.
 
 - L_MIN is 115 (``ABD_LATENCY_MIN``). ``make test-latency`` found 114 failing
   at P = 12 with the constant still at 106, and at P = 6 every value down to the

@@ -138,8 +138,9 @@ the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
 ``rdo_depth15``, ``rdo_l1a_latency1000`` and ``rdo_reset_busy``, then
 ``trees_random``, ``trees_saturate``, ``trees_commit``, ``towers_full_p24``,
 ``towers_p6``, ``lane_mask``, ``out_threshold``, ``zero_energy`` and ``smoke``
-(a short run with trees, towers and L1As, time mode set at the first orbit
-boundary, which ``make gate-smoke`` also plays on the netlists), and
+(a short run with trees, towers, overlapping showers and L1As, time mode and
+split mode set with four ``SPLIT_ATTEN`` entries at the first orbit boundary,
+which ``make gate-smoke`` also plays on the netlists), and
 the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
 ``apb_pclk_div32`` (``clk``/32, the slowest supported), and the time-mode cases
 ``time_occupancy_p6``, ``_p12`` and ``_p24`` (three orbits, as above),

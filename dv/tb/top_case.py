@@ -224,6 +224,15 @@ def split_settings(case):
     return modes
 
 
+def setting_holds(cfg, name, value):
+    """Whether a configuration takes a setting of a case change, a table given as a list or as
+    {index: value} for the entries written."""
+    current = getattr(cfg, name)
+    if isinstance(current, list) and isinstance(value, dict):
+        return all(current[int(index)] == item for index, item in value.items())
+    return current == value
+
+
 def check_split_mode(case, model, cycles):
     """Fails a case whose change of split mode or attenuation reaches no event with a complete
     frame in the run, and a split case whose events with a frame share no cell, because either
@@ -237,7 +246,8 @@ def check_split_mode(case, model, cycles):
         taken = [event for event in model.events
                  if event.crossing >= change["crossing"] and event.clusters is not None
                  and event.frame_end < cycles
-                 and all(getattr(event.cfg, name) == value for name, value in settings.items())]
+                 and all(setting_holds(event.cfg, name, value)
+                         for name, value in settings.items())]
         print("split setting %s written at crossing %d: %d events with a frame in the run"
               % (json.dumps(settings, sort_keys=True), change["crossing"], len(taken)))
         if not taken:
