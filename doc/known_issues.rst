@@ -15,10 +15,6 @@ Limits of the sign-off
   machine alone), ``make gate-reset`` of the changed netlists and the whole-chip netlist case
   with split-mode events (``make gate-smoke-split``). The layout, gate-level and joined-chip
   figures in the README are of the time-mode RTL, before the split mode.
-- ``make soak`` has not run the six split-mode occupancy cases whole (2,000 events each).
-  ``make test`` runs their first 3,100 crossings, and ``make test-latency`` gives L_MIN = 120 in
-  all four combinations of split and time mode.
-
 - The time mode's sign-off outside CI rests on one whole-chip netlist case. ``make synth
   UNIT=<unit>`` met 360 MHz at WC for unp, clu, acc, prp, out and rdo on its RTL
   (``syn/README.rst``, Units), and the joined chip (``make synth SYN_REPAIR=0``) met it too.

@@ -160,7 +160,12 @@ data of one run of each of the three cases with both modes clear, the
 three-orbit cases of ``make test`` hit exactly the same line, branch and cover
 points of the RTL and the checkers as the 2,000-event runs (2,495, 2,501 and
 2,505 points at P = 6, 12 and 24), and every output word is compared in both.
-The six split-mode soaks have not been run yet.
+The six split-mode soaks ran whole on commit 73bad99 and passed, alone and with
+time mode: 2,008, 2,004 and 2,002 frames at P = 6, 12 and 24, every word compared
+with no mismatch, and every frame starting 126, 120 and 126 cycles after its
+last input word. Their events shared 65,048, 89,758 and 194,455 cells in split
+mode alone and 63,794, 71,632 and 159,341 with time mode, with 6,768 to 44,111
+sent records carrying a shared count.
 
 Lanes (lnk)
 -----------

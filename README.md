@@ -127,7 +127,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 
 | figure | make target | result | target |
 |---|---|---|---|
-| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 with the same figures; in time mode (soak-time_occupancy_p6, _p12, _p24, 216 records per crossing at full occupancy) 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, on the time-mode RTL of commit 53ecea8 (first run on fcbb934) | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
+| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 with the same figures; in time mode (soak-time_occupancy_p6, _p12, _p24, 216 records per crossing at full occupancy) 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, on the time-mode RTL of commit 53ecea8 (first run on fcbb934); in split mode, alone and with time mode (soak-split_occupancy_p6, _p12, _p24 and soak-split_time_occupancy_p6, _p12, _p24), 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, with 63,794 to 194,455 shared cells per case, on commit 73bad99 | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
 | smallest L with every word matching | `make test-latency` | L_MIN = 120 (`ABD_LATENCY_MIN`) with the split stages, in every combination of split and time mode: with the floor lowered to 110 on a copy of the split RTL (commit 9522128), the P = 12 cases of all four combinations fail at 119 and pass at 120, and the P = 6 cases pass down to 110; with the floor at 120 a smaller L is refused. Before the split stages L_MIN was 115 (commits 96ceec5, a418ca6 and, with time mode, 07f9da6) | at most 126, and at most 121 for the split mode |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB | 1 LSB |
 | widths against double precision | `make test-prp` | worst error 1 LSB | 2 LSB |
