@@ -224,7 +224,9 @@ cell, ties to the lower ID, split over three stages. Beside the compare of its
 last level, the weights and the attenuations of the four finalists are looked
 up, so the split module (``abd_clu_split``, three stages) takes registered
 inputs. The split stages run in every mode, and the word reaches ``m_clu`` ten
-cycles after its release decision, four more than without them.
+cycles after its release decision, four more than without them. The last stage
+(the primary and secondary part and the seed IDs) and the carry of the event end
+to ``m_clu`` are in ``abd_clu_output``.
 
 .. list-table::
    :header-rows: 1

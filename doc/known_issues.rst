@@ -137,9 +137,8 @@ Deviations and weaknesses
   is known only at the end of sed's last stage, so a per-seed weight would need one more stage
   on the seed bus, which S and the release rule of clu do not allow, or a weight bus one cycle
   behind the positions.
-- ``abd_clu.v`` holds about 740 lines, past the house limit of about 600 lines of logic, after
-  its tables moved into ``abd_clu_tables.v``. The split stages carry positions, payload, ToA
-  and indices for four more cycles, about 5,000 to 6,000 flops.
+- The split stages of clu carry the positions, payload, ToA and indices of every word for four
+  more cycles, about 5,000 to 6,000 flops.
 - acc adds the primary and the secondary entry of a bank without checking that a cell's two
   parts go to different clusters. clu never sends both parts to one cluster, which the clu
   checker and the split checker of the top assert, but no proof covers it.

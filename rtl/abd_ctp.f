@@ -38,6 +38,7 @@ rtl/clu/abd_clu_tables.v
 rtl/clu/abd_clu_split_table.v
 rtl/clu/abd_clu_split_cell.v
 rtl/clu/abd_clu_split.v
+rtl/clu/abd_clu_output.v
 rtl/clu/abd_clu.v
 rtl/acc/abd_acc_segment_node.v
 rtl/acc/abd_acc_segment_total.v

@@ -5,4 +5,5 @@ rtl/clu/abd_clu_tables.v
 rtl/clu/abd_clu_split_table.v
 rtl/clu/abd_clu_split_cell.v
 rtl/clu/abd_clu_split.v
+rtl/clu/abd_clu_output.v
 rtl/clu/abd_clu.v

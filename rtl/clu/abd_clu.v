@@ -42,21 +42,21 @@ module abd_clu #(
     output wire                                            cfg_hit,
     input  wire [                       `ABD_CS_WIDTH-1:0] cfg_scalars0,
     input  wire [                       `ABD_CS_WIDTH-1:0] cfg_scalars1,
-    output reg                                             m_clu_valid,
-    output reg  [                      `ABD_SEQ_WIDTH-1:0] m_clu_seq,
-    output reg  [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_valid,
-    output reg  [   RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] m_clu_cell,
-    output reg  [    RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0] m_clu_cell_toa,
-    output reg  [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_clustered,
-    output reg  [RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_id,
-    output reg  [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_shared,
-    output reg  [RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_second_id,
-    output reg  [ RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] m_clu_cell_second_energy,
-    output reg  [                                     6:0] m_clu_floor,
-    output reg                                             m_clu_event_end,
-    output reg  [                      `ABD_SEQ_WIDTH-1:0] m_clu_event_seq,
-    output reg  [                  `ABD_EVENT_E_WIDTH-1:0] m_clu_dropped_energy,
-    output reg                                             m_clu_q_cap
+    output wire                                            m_clu_valid,
+    output wire [                      `ABD_SEQ_WIDTH-1:0] m_clu_seq,
+    output wire [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_valid,
+    output wire [   RECORDS_PER_CYCLE*`ABD_CELL_WIDTH-1:0] m_clu_cell,
+    output wire [    RECORDS_PER_CYCLE*`ABD_TOA_WIDTH-1:0] m_clu_cell_toa,
+    output wire [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_clustered,
+    output wire [RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_id,
+    output wire [                   RECORDS_PER_CYCLE-1:0] m_clu_cell_shared,
+    output wire [RECORDS_PER_CYCLE*`ABD_SEED_ID_WIDTH-1:0] m_clu_cell_second_id,
+    output wire [ RECORDS_PER_CYCLE*`ABD_ENERGY_WIDTH-1:0] m_clu_cell_second_energy,
+    output wire [                                     6:0] m_clu_floor,
+    output wire                                            m_clu_event_end,
+    output wire [                      `ABD_SEQ_WIDTH-1:0] m_clu_event_seq,
+    output wire [                  `ABD_EVENT_E_WIDTH-1:0] m_clu_dropped_energy,
+    output wire                                            m_clu_q_cap
 );
 
   localparam CELLS = RECORDS_PER_CYCLE;
@@ -79,8 +79,6 @@ module abd_clu #(
   localparam ATTEN_ENTRIES = `ABD_SPLIT_ATTEN_ENTRIES;
   localparam ENERGY_WIDTH = `ABD_ENERGY_WIDTH;
   localparam REST_WIDTH = PAYLOAD_WIDTH - ENERGY_WIDTH;  // payload above the energy field
-
-  localparam END_STAGES = 8;  // event end from stage 1 to the output register
 
   // SIZE CHECK
   // A size the unit cannot take instantiates a module that does not exist, so elaboration stops.
@@ -528,195 +526,53 @@ module abd_clu #(
       .part_second(part_second)
   );
 
-  reg                            s7_valid_reg;
-  reg                            s8_valid_reg;
-  reg                            s9_valid_reg;
-  reg [      `ABD_SEQ_WIDTH-1:0] s7_seq_reg;
-  reg [      `ABD_SEQ_WIDTH-1:0] s8_seq_reg;
-  reg [      `ABD_SEQ_WIDTH-1:0] s9_seq_reg;
-  reg [               CELLS-1:0] s7_cell_valid_reg;
-  reg [               CELLS-1:0] s8_cell_valid_reg;
-  reg [               CELLS-1:0] s9_cell_valid_reg;
-  reg [CELLS*POSITION_WIDTH-1:0] s7_position_reg;
-  reg [CELLS*POSITION_WIDTH-1:0] s8_position_reg;
-  reg [CELLS*POSITION_WIDTH-1:0] s9_position_reg;
-  reg [         FLOOR_WIDTH-1:0] s7_floor_reg;
-  reg [         FLOOR_WIDTH-1:0] s8_floor_reg;
-  reg [         FLOOR_WIDTH-1:0] s9_floor_reg;
-  reg [            ID_WIDTH-1:0] s7_base_reg;
-  reg [            ID_WIDTH-1:0] s8_base_reg;
-  reg [            ID_WIDTH-1:0] s9_base_reg;
-  reg [    CELLS*REST_WIDTH-1:0] s7_rest_reg;
-  reg [    CELLS*REST_WIDTH-1:0] s8_rest_reg;
-  reg [    CELLS*REST_WIDTH-1:0] s9_rest_reg;
-  reg [     CELLS*TOA_WIDTH-1:0] s7_toa_reg;
-  reg [     CELLS*TOA_WIDTH-1:0] s8_toa_reg;
-  reg [     CELLS*TOA_WIDTH-1:0] s9_toa_reg;
-  reg [               CELLS-1:0] s7_found_reg;
-  reg [               CELLS-1:0] s8_found_reg;
-  reg [               CELLS-1:0] s9_found_reg;
-  reg [               CELLS-1:0] s7_share_reg;
-  reg [               CELLS-1:0] s8_share_reg;
-  reg [               CELLS-1:0] s9_share_reg;
-  reg [   CELLS*INDEX_WIDTH-1:0] s7_first_index_reg;
-  reg [   CELLS*INDEX_WIDTH-1:0] s8_first_index_reg;
-  reg [   CELLS*INDEX_WIDTH-1:0] s9_first_index_reg;
-  reg [   CELLS*INDEX_WIDTH-1:0] s7_second_index_reg;
-  reg [   CELLS*INDEX_WIDTH-1:0] s8_second_index_reg;
-  reg [   CELLS*INDEX_WIDTH-1:0] s9_second_index_reg;
+  // STAGES 7 TO 10: OUTPUT
+  wire q_cap_event;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      s7_valid_reg <= 1'b0;
-      s8_valid_reg <= 1'b0;
-      s9_valid_reg <= 1'b0;
-      s7_share_reg <= {CELLS{1'b0}};
-      s8_share_reg <= {CELLS{1'b0}};
-      s9_share_reg <= {CELLS{1'b0}};
-    end else begin
-      s7_valid_reg <= s6_valid_reg;
-      s8_valid_reg <= s7_valid_reg;
-      s9_valid_reg <= s8_valid_reg;
-      s7_share_reg <= s6_share;
-      s8_share_reg <= s7_share_reg;
-      s9_share_reg <= s8_share_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s7_seq_reg <= s6_seq_reg;
-    s7_cell_valid_reg <= s6_cell_valid_reg;
-    s7_position_reg <= s6_position_reg;
-    s7_floor_reg <= s6_floor_reg;
-    s7_base_reg <= s6_base_reg;
-    s7_rest_reg <= s6_rest;
-    s7_toa_reg <= s6_toa;
-    s7_found_reg <= first_found;
-    s7_first_index_reg <= first_index;
-    s7_second_index_reg <= second_index;
-    s8_seq_reg <= s7_seq_reg;
-    s8_cell_valid_reg <= s7_cell_valid_reg;
-    s8_position_reg <= s7_position_reg;
-    s8_floor_reg <= s7_floor_reg;
-    s8_base_reg <= s7_base_reg;
-    s8_rest_reg <= s7_rest_reg;
-    s8_toa_reg <= s7_toa_reg;
-    s8_found_reg <= s7_found_reg;
-    s8_first_index_reg <= s7_first_index_reg;
-    s8_second_index_reg <= s7_second_index_reg;
-    s9_seq_reg <= s8_seq_reg;
-    s9_cell_valid_reg <= s8_cell_valid_reg;
-    s9_position_reg <= s8_position_reg;
-    s9_floor_reg <= s8_floor_reg;
-    s9_base_reg <= s8_base_reg;
-    s9_rest_reg <= s8_rest_reg;
-    s9_toa_reg <= s8_toa_reg;
-    s9_found_reg <= s8_found_reg;
-    s9_first_index_reg <= s8_first_index_reg;
-    s9_second_index_reg <= s8_second_index_reg;
-  end
-
-  // EVENT END CARRY
-  reg [END_STAGES-1:0] end_pipe_reg;
-  reg [`ABD_SEQ_WIDTH-1:0] end_seq_pipe_reg[0:END_STAGES-1];
-  reg [`ABD_EVENT_E_WIDTH-1:0] end_energy_pipe_reg[0:END_STAGES-1];
-  reg [END_STAGES-1:0] end_q_cap_pipe_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      end_pipe_reg <= {END_STAGES{1'b0}};
-    end else begin
-      end_pipe_reg <= {end_pipe_reg[END_STAGES-2:0], s1_end_reg};
-    end
-  end
-
-  always @(posedge clk) begin : end_stage_register
-    integer stage;
-
-    end_seq_pipe_reg[0] <= s1_end_seq_reg;
-    end_energy_pipe_reg[0] <= s1_end_energy_reg;
-    end_q_cap_pipe_reg <= {end_q_cap_pipe_reg[END_STAGES-2:0], s1_end_q_cap_reg};
-    for (stage = 1; stage < END_STAGES; stage = stage + 1) begin
-      end_seq_pipe_reg[stage] <= end_seq_pipe_reg[stage-1];
-      end_energy_pipe_reg[stage] <= end_energy_pipe_reg[stage-1];
-    end
-  end
-
-  // OUTPUT
-  // A cell whose s1 part is zero leaves whole to s2 as its primary part. A cell without a second
-  // candidate or with split mode clear has a zero s2 part and leaves whole to s1.
-  reg [CELLS*`ABD_CELL_WIDTH-1:0] out_cell;
-  reg [CELLS*ID_WIDTH-1:0] out_id;
-  reg [CELLS-1:0] out_shared;
-  reg [CELLS*ID_WIDTH-1:0] out_second_id;
-  reg [CELLS*ENERGY_WIDTH-1:0] out_second_energy;
-  reg [ENERGY_WIDTH-1:0] out_first_part;
-  reg [ENERGY_WIDTH-1:0] out_second_part;
-  reg out_to_second;
-  reg [INDEX_WIDTH-1:0] out_index;
-  reg [INDEX_WIDTH-1:0] out_second_index;
-
-  always @* begin : output_assemble
-    integer c;
-
-    for (c = 0; c < CELLS; c = c + 1) begin
-      out_first_part = part_first[c*ENERGY_WIDTH+:ENERGY_WIDTH];
-      out_second_part = part_second[c*ENERGY_WIDTH+:ENERGY_WIDTH];
-      out_to_second = s9_share_reg[c] && out_first_part == {ENERGY_WIDTH{1'b0}} &&
-          out_second_part != {ENERGY_WIDTH{1'b0}};
-      out_shared[c] = s9_valid_reg && s9_share_reg[c] && out_first_part != {ENERGY_WIDTH{1'b0}} &&
-          out_second_part != {ENERGY_WIDTH{1'b0}};
-      out_index = out_to_second ? s9_second_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH] :
-          s9_first_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH];
-      out_second_index = s9_second_index_reg[c*INDEX_WIDTH+:INDEX_WIDTH];
-      out_cell[c*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH] = {
-        s9_rest_reg[c*REST_WIDTH+:REST_WIDTH],
-        out_to_second ? out_second_part : out_first_part,
-        s9_position_reg[c*POSITION_WIDTH+:POSITION_WIDTH]
-      };
-      out_id[c*ID_WIDTH+:ID_WIDTH] = s9_found_reg[c] ?
-          s9_base_reg + {{(ID_WIDTH - INDEX_WIDTH) {1'b0}}, out_index} : {ID_WIDTH{1'b0}};
-      out_second_id[c*ID_WIDTH+:ID_WIDTH] = out_shared[c] ?
-          s9_base_reg + {{(ID_WIDTH - INDEX_WIDTH) {1'b0}}, out_second_index} : {ID_WIDTH{1'b0}};
-      out_second_energy[c*ENERGY_WIDTH+:ENERGY_WIDTH] = out_shared[c] ? out_second_part :
-          {ENERGY_WIDTH{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      m_clu_valid <= 1'b0;
-      m_clu_event_end <= 1'b0;
-      m_clu_cell_valid <= {CELLS{1'b0}};
-      m_clu_cell_clustered <= {CELLS{1'b0}};
-      m_clu_cell_shared <= {CELLS{1'b0}};
-    end else begin
-      m_clu_valid <= s9_valid_reg;
-      m_clu_event_end <= end_pipe_reg[END_STAGES-1];
-
-      // The cell bits come from the word FIFO, which has no reset, so they are qualified here
-      m_clu_cell_valid <= s9_valid_reg ? s9_cell_valid_reg : {CELLS{1'b0}};
-      m_clu_cell_clustered <= s9_valid_reg ? s9_found_reg & s9_cell_valid_reg : {CELLS{1'b0}};
-      m_clu_cell_shared <= out_shared;
-    end
-  end
-
-  always @(posedge clk) begin
-    m_clu_seq <= s9_seq_reg;
-    m_clu_cell <= out_cell;
-    m_clu_cell_toa <= s9_toa_reg;
-    m_clu_cell_id <= out_id;
-    m_clu_cell_second_id <= out_second_id;
-    m_clu_cell_second_energy <= out_second_energy;
-    m_clu_floor <= s9_floor_reg;
-    m_clu_event_seq <= end_seq_pipe_reg[END_STAGES-1];
-    m_clu_dropped_energy <= end_energy_pipe_reg[END_STAGES-1];
-    m_clu_q_cap <= end_q_cap_pipe_reg[END_STAGES-1];
-  end
+  abd_clu_output #(
+      .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE),
+      .POSITION_WIDTH(POSITION_WIDTH),
+      .INDEX_WIDTH(INDEX_WIDTH)
+  ) u_output (
+      .clk(clk),
+      .rst(rst),
+      .word_valid(s6_valid_reg),
+      .word_seq(s6_seq_reg),
+      .word_cell_valid(s6_cell_valid_reg),
+      .word_position(s6_position_reg),
+      .word_floor(s6_floor_reg),
+      .word_base(s6_base_reg),
+      .word_rest(s6_rest),
+      .word_toa(s6_toa),
+      .word_share(s6_share),
+      .first_found(first_found),
+      .first_index(first_index),
+      .second_index(second_index),
+      .part_first(part_first),
+      .part_second(part_second),
+      .event_end(s1_end_reg),
+      .event_seq(s1_end_seq_reg),
+      .event_dropped_energy(s1_end_energy_reg),
+      .event_q_cap(s1_end_q_cap_reg),
+      .q_cap_event(q_cap_event),
+      .m_clu_valid(m_clu_valid),
+      .m_clu_seq(m_clu_seq),
+      .m_clu_cell_valid(m_clu_cell_valid),
+      .m_clu_cell(m_clu_cell),
+      .m_clu_cell_toa(m_clu_cell_toa),
+      .m_clu_cell_clustered(m_clu_cell_clustered),
+      .m_clu_cell_id(m_clu_cell_id),
+      .m_clu_cell_shared(m_clu_cell_shared),
+      .m_clu_cell_second_id(m_clu_cell_second_id),
+      .m_clu_cell_second_energy(m_clu_cell_second_energy),
+      .m_clu_floor(m_clu_floor),
+      .m_clu_event_end(m_clu_event_end),
+      .m_clu_event_seq(m_clu_event_seq),
+      .m_clu_dropped_energy(m_clu_dropped_energy),
+      .m_clu_q_cap(m_clu_q_cap)
+  );
 
   // CONFIGURATION
-  wire q_cap_event = end_pipe_reg[END_STAGES-1] && end_q_cap_pipe_reg[END_STAGES-1];
-
   abd_clu_tables u_tables (
       .clk(clk),
       .rst(rst),
