@@ -67,8 +67,8 @@ PNR_HOLD_BUFFERS_acc := 40
 # The split stages widened its payload RAM, whose write-data pins then took 22,884 hold buffers at
 # CTS, and at 30 percent 8 of them found no site.
 PNR_UTILIZATION_clu := 25
-# At 25 percent clu's global route ended with 44 overflows near its macros, with the flow's layer
-# adjustment of 25 percent, and the router itself proposed 16
+# At 25 percent clu's global route ended with 44 overflows, at the platform's layer adjustment of
+# 0.25, and the router itself proposed 0.16
 PNR_LAYER_ADJUSTMENT_clu := 0.16
 PNR_TIMEOUT ?= 10800
 # PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
@@ -88,9 +88,10 @@ PNR_HOLD_BUFFERS = $(PNR_HOLD_BUFFERS_$(PNR_NAME))
 PNR_LAYER_ADJUSTMENT = $(PNR_LAYER_ADJUSTMENT_$(PNR_NAME))
 PNR_FLOW = env ABD_IO_LATENCY=$(PNR_IO_LATENCY) \
   $(if $(PNR_HOLD_BUFFERS),ABD_MAX_BUFFER_PERCENT=$(PNR_HOLD_BUFFERS) PRE_CTS_TCL=$(CURDIR)/syn/pnr_buffer_limit.tcl) \
+  $(if $(PNR_LAYER_ADJUSTMENT),ABD_LAYER_ADJUSTMENT=$(PNR_LAYER_ADJUSTMENT) \
+    PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/pnr_layer_adjustment.tcl) \
   $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) \
-  WORK_HOME=$(abspath $(PNR_WORK)) $(if $(PNR_HALO),MACRO_PLACE_HALO="$(PNR_HALO)") \
-  $(if $(PNR_LAYER_ADJUSTMENT),ROUTING_LAYER_ADJUSTMENT=$(PNR_LAYER_ADJUSTMENT))
+  WORK_HOME=$(abspath $(PNR_WORK)) $(if $(PNR_HALO),MACRO_PLACE_HALO="$(PNR_HALO)")
 
 .PHONY: pnr pnr-report pnr-tree
 
