@@ -26,8 +26,10 @@ SYN_INCLUDES = $(addprefix $(CURDIR)/,$(sort rtl $(shell sed -n 's|^+incdir+||p'
 syn_unit_lists = rtl/common/abd_common.f rtl/$(1)/abd_$(1).f
 syn_netlist = $(BUILD)/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
-# $(call syn_flow,NAME,TOP,SOURCES) runs the flow in $(BUILD)/syn/NAME
-syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# $(call syn_flow,NAME,TOP,SOURCES) runs the flow in $(BUILD)/syn/NAME. The flow's make runs alone
+# (-j1), because its rule for the Yosys netlist names two targets, and under a parallel make such as
+# make -j3 syn-parts it ran the whole synthesis of a unit twice at once in one folder.
+syn_flow = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/syn/$(1) \
   ABD_SYN_TOP=$(2) ABD_SYN_NAME=$(1) ABD_SYN_DIR=$(CURDIR)/syn \
   ABD_SYN_SOURCES="$(3)" ABD_SYN_INCLUDES="$(SYN_INCLUDES)"
