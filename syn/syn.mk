@@ -8,7 +8,8 @@ SYN_UNITS := bdt twr hst acc prp clu sed lnk rdo unp out tfc  # longest first
 SYN_PARALLEL ?= 2
 # Command put in front of every synthesis and of the full-chip timing, such as a job-slot wrapper
 SYN_WRAP ?=
-SYN_TIMEOUT ?= 5400
+# sed's synthesis alone takes about 6,600 s
+SYN_TIMEOUT ?= 9000
 STA_TIMEOUT ?= $(if $(UNIT),1800,5400)
 # 0 times the netlist without repair_design
 SYN_REPAIR ?= 1
