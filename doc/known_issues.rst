@@ -7,14 +7,27 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Limits of the sign-off
 ----------------------
 
-- The split mode's closure outside CI is not done. ``make synth UNIT=<unit>`` met 360 MHz at WC
-  on the split RTL for clu, prp, out and rdo (``syn/README.rst``, Split mode). acc's timing and
-  sed's synthesis did not finish on the shared machine, so the two units with the widest split
-  logic have no timing figure yet. Not yet run on the split RTL: the joined
-  chip (``make synth SYN_REPAIR=0``), ``make pnr`` of clu and acc (acc's route needs the
-  machine alone), ``make gate-reset`` of the changed netlists and the whole-chip netlist case
-  with split-mode events (``make gate-smoke-split``). The layout, gate-level and joined-chip
-  figures in the README are of the time-mode RTL, before the split mode.
+- The split mode's closure outside CI is not complete. Done on the split RTL: each of sed, clu, acc, prp,
+  out and rdo meets 360 MHz at WC alone (``make synth UNIT=<unit>``, or ``make syn-parts`` and
+  ``make synth-timing UNIT=<unit>`` for sed and acc) (``syn/README.rst``, Split
+  mode), ``make gate-reset`` passes for the sed, clu, prp, out and rdo netlists, and the netlist of
+  the whole chip passes the smoke case with its time-mode and split-mode events (``make
+  gate-smoke-split``, ``dv/gate/README.rst``). Not done:
+
+  - ``make pnr UNIT=clu`` has not routed. At 30 percent utilization eight of its 22,884 hold
+    buffers found no site, and at 25 percent, with the layer adjustment its global router proposed,
+    it passed CTS and global routing (+380.2 ps of setup slack at WC) but the kernel killed the
+    detailed route twice for memory, at 18.1 and 20.5 GiB, beside other jobs. The route needs the
+    machine alone.
+  - ``make pnr UNIT=acc`` has not been run. Its time-mode route peaked at 22.1 GiB with nothing
+    else on the machine, and the split mode doubles the unit's sort, merge and route networks.
+  - ``make gate-reset GATE_UNIT=acc`` cannot run at full size. The netlist has 3,051,661 cells, and
+    Icarus would need about 29 GB at the 9.5 KB a cell that the time-mode netlist took.
+  - The netlists of these runs predate the move of clu's output stages into ``abd_clu_output``,
+    which eqy proved equal at clu's layout size but not at full size.
+
+  The layout rows in the README and in ``syn/README.rst`` for clu and acc stay those of the
+  time-mode RTL.
 - The time mode's sign-off outside CI rests on one whole-chip netlist case. ``make synth
   UNIT=<unit>`` met 360 MHz at WC for unp, clu, acc, prp, out and rdo on its RTL
   (``syn/README.rst``, Units), and the joined chip (``make synth SYN_REPAIR=0``) met it too.
