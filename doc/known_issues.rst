@@ -12,7 +12,9 @@ Limits of the sign-off
   ``make synth-timing UNIT=<unit>`` for sed and acc) (``syn/README.rst``, Split
   mode), ``make gate-reset`` passes for the sed, clu, prp, out and rdo netlists, and the netlist of
   the whole chip passes the smoke case with its time-mode and split-mode events (``make
-  gate-smoke-split``, ``dv/gate/README.rst``). Not done:
+  gate-smoke-split``, ``dv/gate/README.rst``), and the joined chip meets 360 MHz at WC without
+  ``repair_design`` (``make synth SYN_REPAIR=0``, 7,984,888 cells, +306.6 ps), its timing at a peak
+  of 22.7 GB, nearly the whole machine. Not done:
 
   - ``make pnr UNIT=clu`` has not routed. At 30 percent utilization eight of its 22,884 hold
     buffers found no site, and at 25 percent, with the layer adjustment its global router proposed,
