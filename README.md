@@ -94,9 +94,11 @@ where a unit changed since, its row in `syn/README.rst` says which run is of whi
   differs only by input ports that drove nothing, with the same netlist at the layout size (bdt's
   proved equal by Yosys).
 - `make synth UNIT=<unit>`: each of the twelve units meets 360 MHz at WC alone at full size, the
-  six that the time mode changes also on its RTL.
+  six that the time mode changes also on its RTL, and the six that the split mode changes on the
+  split RTL.
 - `make gate-reset GATE_UNIT=<unit>`: every unit netlist leaves reset from X in Icarus with every
-  control output known.
+  control output known, on the split RTL every changed unit but acc, whose netlist is too large
+  for Icarus on this machine.
 - `make gate-smoke-split`: the synthesized netlist of the whole chip passes the smoke case word
   for word against the model, on the release RTL, again on the time-mode RTL with the case's
   seven time-mode events, and on the split RTL with those events in split mode too.
