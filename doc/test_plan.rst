@@ -985,7 +985,8 @@ run.
    * - every output word on its fixed cycle in split mode, over 2,000 events
        from empty to full at P = 6, 12 and 24, with time mode clear and set
      - ``make soak`` (``soak-split_occupancy_p6``, ``_p12``, ``_p24`` and
-       ``soak-split_time_occupancy_p6``, ``_p12``, ``_p24``, not yet run), and
+       ``soak-split_time_occupancy_p6``, ``_p12``, ``_p24``, run on commit
+       73bad99), and
        the first three orbits of each in ``test-top-split_occupancy_p6``,
        ``_p12``, ``_p24`` and ``test-top-split_time_occupancy_p6``, ``_p12``,
        ``_p24``
