@@ -16,11 +16,15 @@ Limits of the sign-off
   ``repair_design`` (``make synth SYN_REPAIR=0``, 7,984,888 cells, +306.6 ps), its timing at a peak
   of 22.7 GB, nearly the whole machine. Not done:
 
-  - ``make pnr UNIT=clu`` has not routed. At 30 percent utilization eight of its 22,884 hold
-    buffers found no site, and at 25 percent, with the layer adjustment its global router proposed,
-    it passed CTS and global routing (+380.2 ps of setup slack at WC) but the kernel killed the
-    detailed route twice for memory, at 18.1 and 20.5 GiB, beside other jobs. The route needs the
-    machine alone.
+  - ``make pnr UNIT=clu`` misses its layout: no routed block. At 30 percent utilization eight of
+    its 22,884 hold buffers found no site, and at 25 percent, with the layer adjustment its global
+    router proposed, it passed CTS and global routing, its best figure (+380.2 ps of setup slack at
+    WC, hold met with the 30 ps margin after 544 more buffers). The kernel killed the detailed
+    route for memory three times, at 18.1 and 20.5 GiB beside other jobs and at 23.2 GiB alone on
+    the machine, 60 percent through its first iteration with 10,004 violations open. At four
+    records per cycle and 25 percent the route does not fit this machine. Most of the hold buffers
+    sit at the write-data pins of the payload RAM macros, so a floorplan or a layout size that
+    eases those pins is the likely way on.
   - ``make pnr UNIT=acc`` has not been run. Its time-mode route peaked at 22.1 GiB with nothing
     else on the machine, and the split mode doubles the unit's sort, merge and route networks.
   - ``make gate-reset GATE_UNIT=acc`` cannot run at full size. The netlist has 3,051,661 cells, and
