@@ -147,6 +147,10 @@ with 0 failures and 48 mutant rows with none surviving unproved, and ``make cove
 Deviations and weaknesses
 -------------------------
 
+- Nothing checks that the committed constant tables (``abd_prp_recip_table.v``,
+  ``abd_sed_log2_table.v``, ``abd_clu_split_table.v``) match their generators, which are run by
+  hand, and ``dv/tests/coverage_exclusions.vlt`` excludes the default arms of two of them by line
+  number, so a table of another length would move the exclusion silently.
 - sed computes the seed weight ``G`` for every candidate bin (384 leading-one and fraction
   units and about 8,300 flops), not once per kept seed as the plan gave. A seed's output slot
   is known only at the end of sed's last stage, so a per-seed weight would need one more stage
