@@ -224,13 +224,11 @@ def split_settings(case):
     return modes
 
 
-def setting_holds(cfg, name, value):
-    """Whether a configuration takes a setting of a case change, a table given as a list or as
-    {index: value} for the entries written."""
-    current = getattr(cfg, name)
-    if isinstance(current, list) and isinstance(value, dict):
-        return all(current[int(index)] == item for index, item in value.items())
-    return current == value
+def settings_hold(cfg, settings):
+    """Whether a configuration holds the settings of a case change."""
+    expected = cfg.copy()
+    expected.update(settings)
+    return expected == cfg
 
 
 def check_split_mode(case, model, cycles):
@@ -245,9 +243,7 @@ def check_split_mode(case, model, cycles):
             continue
         taken = [event for event in model.events
                  if event.crossing >= change["crossing"] and event.clusters is not None
-                 and event.frame_end < cycles
-                 and all(setting_holds(event.cfg, name, value)
-                         for name, value in settings.items())]
+                 and event.frame_end < cycles and settings_hold(event.cfg, settings)]
         print("split setting %s written at crossing %d: %d events with a frame in the run"
               % (json.dumps(settings, sort_keys=True), change["crossing"], len(taken)))
         if not taken:

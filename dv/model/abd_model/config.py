@@ -292,19 +292,24 @@ class Config:
         old = base.image()
         return [(addr, value) for addr, value in self.image().items() if old[addr] != value]
 
-    @classmethod
-    def from_dict(cls, values):
-        """Build from a dict of attribute names (tables as lists or {index: value})."""
-        cfg = cls()
+    def update(self, values):
+        """Set attributes from a dict of names, a table given whole as a list or as {index: value}
+        for the entries written."""
         for name, value in values.items():
-            if not hasattr(cfg, name):
+            if not hasattr(self, name):
                 raise KeyError(name)
-            current = getattr(cfg, name)
+            current = getattr(self, name)
             if isinstance(current, list) and isinstance(value, dict):
                 for index, item in value.items():
                     current[int(index)] = item
             else:
-                setattr(cfg, name, copy.deepcopy(value))
+                setattr(self, name, copy.deepcopy(value))
+
+    @classmethod
+    def from_dict(cls, values):
+        """Build from a dict of attribute names (tables as lists or {index: value})."""
+        cfg = cls()
+        cfg.update(values)
         cfg.check()
         return cfg
 

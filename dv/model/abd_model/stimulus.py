@@ -359,13 +359,7 @@ def build(case, plan=None):
     shadow = cfg
     for change in case.get("changes", []):
         new = shadow.copy()
-        for name, value in change["config"].items():
-            current = getattr(new, name)
-            if isinstance(current, list) and isinstance(value, dict):
-                for index, item in value.items():
-                    current[int(index)] = item
-            else:
-                setattr(new, name, value)
+        new.update(change["config"])
         new.check()
         _apb_writes(apb, lock_cycle + 9 * change["crossing"] + 4, new.writes_from(shadow))
         shadow = new
