@@ -403,8 +403,9 @@ discarded.
   no alignment, an empty read or an overflow does, and an inactive lane counts
   nothing in its statistics.
 * ``LANE_STAT`` words count the words read from an active lane while it is
-  usable, plus its header words that failed the check. Packets count the
-  packets whose lane was usable at word 0.
+  usable, plus its header words that failed the check. Words of tail and
+  transition gaps are not counted. Packets count the packets whose lane was
+  usable at word 0.
 * A lane's counts and status bits change a fixed number of cycles, at most
   eight, after the read that causes them, the same for every lane, and a vote loss is counted
   when the vote is known (five cycles after the judged word is read). A header
