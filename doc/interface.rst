@@ -371,7 +371,7 @@ second cycle after the cycle on which it arrives; a read one cycle after its
 arrival finds the FIFO empty. An aligned lane is read on every cycle, tail gaps
 included.
 Words in the orbit tail gap and before the schedule locks carry anything and are
-discarded.
+discarded. A lane can align at the slot that locks the schedule.
 
 * A lane that is not aligned discards words until it receives a header word
   with the marker and the BC0 flag. It keeps that word and the following ones in
