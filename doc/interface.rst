@@ -363,10 +363,11 @@ Lane timing and alignment
 A lane delivers one word per cycle on average. Word ``j`` of a slot must arrive
 (``s_lane_valid`` high) at least 2 and at most 28 cycles before its read cycle
 ``T(b) + j``. Within that window lanes may have any constant skew. A cycle with
-``s_lane_valid`` low delivers no word. The FIFO keeps the order of the words that
-arrive, so a word lost on the link makes every later word of the lane be read
-one cycle early relative to its packet (a slipped word), and a word that arrives
-too late makes the read find the FIFO empty. A word can be read from the
+``s_lane_valid`` low delivers no word. Each lane has a deskew FIFO of 32 words,
+which keeps the order of the words that arrive, so a word lost on the link makes
+every later word of the lane be read one cycle early relative to its packet (a
+slipped word), and a word that arrives too late makes the read find the FIFO
+empty. A word can be read from the
 second cycle after the cycle on which it arrives; a read one cycle after its
 arrival finds the FIFO empty. An aligned lane is read on every cycle, tail gaps
 included.
@@ -376,8 +377,11 @@ discarded. A lane can align at the slot that locks the schedule.
 * A lane that is not aligned discards words until it receives a header word
   with the marker and the BC0 flag. It keeps that word and the following ones in
   its FIFO. It becomes aligned at the read of word 0 of the next slot starting at
-  bunch 0 if that header is then at the head of its FIFO; if the FIFO fills
-  first, it is flushed and the lane hunts again.
+  bunch 0 if that header is then at the head of its FIFO. If the lane is still
+  not aligned after the read of the cycle on which the 32nd word after the kept
+  header arrives, the FIFO is flushed on that cycle. That word is dropped
+  without being examined as a header, and the lane hunts again from the next
+  word.
 * An aligned lane is read in lockstep with the others, one word per cycle. Its
   header is checked at every word 0: marker, BC0 flag, crossing tag equal to the
   slot's bunch, and ``T + W + 2 <= 9P``. A failed check is a header error.
