@@ -264,7 +264,8 @@ orbit boundary.
 * While a commit is pending or ``STATUS.COMMIT_BUSY`` is set, a write to any
   configuration register or table, or to ``COMMIT``, completes with PSLVERR and
   has no effect. Reads are always allowed.
-* While the schedule is unlocked, a commit takes effect at once.
+* While the schedule is unlocked, a commit swaps the banks and flips the epoch
+  at once.
 * Transition gap. When the change would make the first new frame start before
   the last old frame has ended (P or L reduced), the first slot of the new orbit
   is delayed by the smallest whole number of crossings ``g`` that avoids it.
