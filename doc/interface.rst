@@ -1670,6 +1670,16 @@ swap), the write is refused, because a pending commit refuses writes from the
 moment it is requested. A core-side update of a statistic and ``STAT_CLEAR`` on
 the same cycle leave the counter cleared.
 
+Each ``CHIP_STAT`` count changes within a bound of its cause:
+
+* a fast-control count (0 and 1) within four cycles of the cycle that it counts;
+* an event count (2 to 8) after the first cycle of its slot and by the cycle of
+  the first word of its frame;
+* an L1A count (9 to 13) within ten cycles of the fast-control slot that
+  carries the L1A;
+* a readout count (14 and 15) within two cycles of the transfer on the readout
+  port.
+
 Internal interfaces
 -------------------
 
