@@ -48,9 +48,13 @@ through a two-flop synchronizer.
 * An access that an APB reset cuts short took effect if and only if the core had
   sampled it. ``STATUS.CUT_SEEN`` is set when an APB reset ended a transfer in
   progress, including one whose request had not yet reached the core, and
-  ``STATUS.CUT_APPLIED`` tells whether that access was performed. A cut transfer
-  took effect if and only if both bits are set. An access that the core sampled
-  and refused counts as performed. Both bits clear when ``STATUS`` is read.
+  ``STATUS.CUT_APPLIED`` tells whether that access was performed. A transfer is
+  in progress from the rising edge of ``pclk`` that samples its setup phase with
+  ``presetn`` high, except an access completed with PSLVERR in its first access
+  cycle for a core reset (under APB transfers), which is never in progress. A
+  cut transfer took effect if and only if both bits are set. An access that the
+  core sampled and refused counts as performed. Both bits clear when ``STATUS``
+  is read.
 * After a core reset, the core accepts an APB request only after the APB side
   has seen the core reset both rise and fall and the request line is low, so a
   request raised before the core reset ended is completed by the APB side with
