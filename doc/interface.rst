@@ -203,7 +203,10 @@ The bunch counter, the orbit counter and the event counter live in tfc, and
 every tag in the chip comes from them.
 
 * The schedule is unlocked after a core reset. The first slot carrying BC0 locks
-  it: that crossing is bunch 0 of orbit 0.
+  it: that crossing is bunch 0 of orbit 0. An L1A in a slot before the lock is
+  ignored (it advances no counter, counts in no statistic and makes no readout
+  record), and a RESYNC there has no effect, because the event counter is
+  still 0.
 * Once locked, the bunch counter advances every crossing. On the last bunch of
   the orbit (``ORBIT_LENGTH - 1``) it wraps to 0 on the next crossing, and the
   orbit counter increments on that same crossing. An L1A on the last bunch is
@@ -213,7 +216,9 @@ every tag in the chip comes from them.
   M. Vojinović's thesis on the HGCAL electronics vertical slice, throttle and
   cluster properties, and tfc keeps the only copy for that reason.
 * A BC0 on a crossing whose bunch is not 0, or bunch 0 without BC0, is counted
-  in ``BC0_ERRORS``. The counters are never moved by BC0 once locked.
+  in ``BC0_ERRORS``. A missing slot at bunch 0 is counted in both
+  ``BC0_ERRORS`` and ``FC_SPACING_ERRORS``. The counters are never moved by BC0
+  once locked.
 * The event counter holds the number that the next accepted L1A receives. It is
   cleared by a core reset and by RESYNC, and it increments for every accepted
   L1A. It is 24 bits wide and wraps.
