@@ -194,7 +194,7 @@ Deviations and weaknesses
   whose frames share no cell, so a shortened smoke case cannot lose its time-mode or split-mode
   events silently.
 
-- L_MIN is 115 (``ABD_LATENCY_MIN``). ``make test-latency`` found 114 failing
+- L_MIN is 120 (``ABD_LATENCY_MIN``). ``make test-latency`` found 114 failing
   at P = 12 with the constant still at 106, and at P = 6 every value down to the
   constant passed. With the constant in the chip, a LATENCY below it is refused,
   so the bisection can no longer find a smaller passing value. It runs on the two
