@@ -48,9 +48,13 @@ through a two-flop synchronizer.
 * An access that an APB reset cuts short took effect if and only if the core had
   sampled it. ``STATUS.CUT_SEEN`` is set when an APB reset ended a transfer in
   progress, including one whose request had not yet reached the core, and
-  ``STATUS.CUT_APPLIED`` tells whether that access was performed. A cut transfer
-  took effect if and only if both bits are set. An access that the core sampled
-  and refused counts as performed. Both bits clear when ``STATUS`` is read.
+  ``STATUS.CUT_APPLIED`` tells whether that access was performed. A transfer is
+  in progress from the rising edge of ``pclk`` that samples its setup phase with
+  ``presetn`` high, except an access completed with PSLVERR in its first access
+  cycle for a core reset (under APB transfers), which is never in progress. A
+  cut transfer took effect if and only if both bits are set. An access that the
+  core sampled and refused counts as performed. Both bits clear when ``STATUS``
+  is read.
 * After a core reset, the core accepts an APB request only after the APB side
   has seen the core reset both rise and fall and the request line is low, so a
   request raised before the core reset ended is completed by the APB side with
@@ -199,7 +203,10 @@ The bunch counter, the orbit counter and the event counter live in tfc, and
 every tag in the chip comes from them.
 
 * The schedule is unlocked after a core reset. The first slot carrying BC0 locks
-  it: that crossing is bunch 0 of orbit 0.
+  it: that crossing is bunch 0 of orbit 0. An L1A in a slot before the lock is
+  ignored (it advances no counter, counts in no statistic and makes no readout
+  record), and a RESYNC there has no effect, because the event counter is
+  still 0.
 * Once locked, the bunch counter advances every crossing. On the last bunch of
   the orbit (``ORBIT_LENGTH - 1``) it wraps to 0 on the next crossing, and the
   orbit counter increments on that same crossing. An L1A on the last bunch is
@@ -209,7 +216,9 @@ every tag in the chip comes from them.
   M. Vojinović's thesis on the HGCAL electronics vertical slice, throttle and
   cluster properties, and tfc keeps the only copy for that reason.
 * A BC0 on a crossing whose bunch is not 0, or bunch 0 without BC0, is counted
-  in ``BC0_ERRORS``. The counters are never moved by BC0 once locked.
+  in ``BC0_ERRORS``. A missing slot at bunch 0 is counted in both
+  ``BC0_ERRORS`` and ``FC_SPACING_ERRORS``. The counters are never moved by BC0
+  once locked.
 * The event counter holds the number that the next accepted L1A receives. It is
   cleared by a core reset and by RESYNC, and it increments for every accepted
   L1A. It is 24 bits wide and wraps.
@@ -264,7 +273,8 @@ orbit boundary.
 * While a commit is pending or ``STATUS.COMMIT_BUSY`` is set, a write to any
   configuration register or table, or to ``COMMIT``, completes with PSLVERR and
   has no effect. Reads are always allowed.
-* While the schedule is unlocked, a commit takes effect at once.
+* While the schedule is unlocked, a commit swaps the banks and flips the epoch
+  at once.
 * Transition gap. When the change would make the first new frame start before
   the last old frame has ended (P or L reduced), the first slot of the new orbit
   is delayed by the smallest whole number of crossings ``g`` that avoids it.
@@ -363,21 +373,25 @@ Lane timing and alignment
 A lane delivers one word per cycle on average. Word ``j`` of a slot must arrive
 (``s_lane_valid`` high) at least 2 and at most 28 cycles before its read cycle
 ``T(b) + j``. Within that window lanes may have any constant skew. A cycle with
-``s_lane_valid`` low delivers no word. The FIFO keeps the order of the words that
-arrive, so a word lost on the link makes every later word of the lane be read
-one cycle early relative to its packet (a slipped word), and a word that arrives
-too late makes the read find the FIFO empty. A word can be read from the
+``s_lane_valid`` low delivers no word. Each lane has a deskew FIFO of 32 words,
+which keeps the order of the words that arrive, so a word lost on the link makes
+every later word of the lane be read one cycle early relative to its packet (a
+slipped word), and a word that arrives too late makes the read find the FIFO
+empty. A word can be read from the
 second cycle after the cycle on which it arrives; a read one cycle after its
 arrival finds the FIFO empty. An aligned lane is read on every cycle, tail gaps
 included.
 Words in the orbit tail gap and before the schedule locks carry anything and are
-discarded.
+discarded. A lane can align at the slot that locks the schedule.
 
 * A lane that is not aligned discards words until it receives a header word
   with the marker and the BC0 flag. It keeps that word and the following ones in
   its FIFO. It becomes aligned at the read of word 0 of the next slot starting at
-  bunch 0 if that header is then at the head of its FIFO; if the FIFO fills
-  first, it is flushed and the lane hunts again.
+  bunch 0 if that header is then at the head of its FIFO. If the lane is still
+  not aligned after the read of the cycle on which the 32nd word after the kept
+  header arrives, the FIFO is flushed on that cycle. That word is dropped
+  without being examined as a header, and the lane hunts again from the next
+  word.
 * An aligned lane is read in lockstep with the others, one word per cycle. Its
   header is checked at every word 0: marker, BC0 flag, crossing tag equal to the
   slot's bunch, and ``T + W + 2 <= 9P``. A failed check is a header error.
@@ -403,8 +417,9 @@ discarded.
   no alignment, an empty read or an overflow does, and an inactive lane counts
   nothing in its statistics.
 * ``LANE_STAT`` words count the words read from an active lane while it is
-  usable, plus its header words that failed the check. Packets count the
-  packets whose lane was usable at word 0.
+  usable, plus its header words that failed the check. Words of tail and
+  transition gaps are not counted. Packets count the packets whose lane was
+  usable at word 0.
 * A lane's counts and status bits change a fixed number of cycles, at most
   eight, after the read that causes them, the same for every lane, and a vote loss is counted
   when the vote is known (five cycles after the judged word is read). A header
@@ -1663,6 +1678,16 @@ write and a commit meet (the write sampled by the core on the cycle the banks
 swap), the write is refused, because a pending commit refuses writes from the
 moment it is requested. A core-side update of a statistic and ``STAT_CLEAR`` on
 the same cycle leave the counter cleared.
+
+Each ``CHIP_STAT`` count changes within a bound of its cause:
+
+* a fast-control count (0 and 1) within four cycles of the cycle that it counts;
+* an event count (2 to 8) after the first cycle of its slot and by the cycle of
+  the first word of its frame;
+* an L1A count (9 to 13) within ten cycles of the fast-control slot that
+  carries the L1A;
+* a readout count (14 and 15) within two cycles of the transfer on the readout
+  port.
 
 Internal interfaces
 -------------------
