@@ -50,8 +50,8 @@ through a two-flop synchronizer.
   progress, including one whose request had not yet reached the core, and
   ``STATUS.CUT_APPLIED`` tells whether that access was performed. A transfer is
   in progress from the rising edge of ``pclk`` that samples its setup phase with
-  ``presetn`` high, except an access completed with PSLVERR in its first access
-  cycle for a core reset (under APB transfers), which is never in progress. A
+  ``presetn`` high. An access that completes with PSLVERR in its first access
+  cycle because the core is in reset is never in progress. A
   cut transfer took effect if and only if both bits are set. An access that the
   core sampled and refused counts as performed. Both bits clear when ``STATUS``
   is read.
@@ -251,8 +251,7 @@ register in ``[L_MIN, 126]``; ``L_MIN`` is a design constant (120,
 ``ABD_LATENCY_MIN`` in the shared header) reported with the
 measured results in the README. The split stages are in the pipeline in every
 mode, so ``L_MIN`` is the same with ``SPLIT_MODE`` and ``TIME_MODE`` set or
-clear; it was 115 before they were added, and a ``LATENCY`` of 115 to 119 is now
-refused. A frame is sent for every slot used, even when
+clear, and a ``LATENCY`` below it is refused. A frame is sent for every slot used, even when
 no lane is aligned.
 
 Configuration epochs
