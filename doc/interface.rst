@@ -673,6 +673,27 @@ first. ``S = 14`` is a design constant.
 * Storage cap ``Q = 40``. A word arriving on cycle ``k`` is not stored when 40 or
   more stored words of its event are not yet releasable at ``k``. Its cells are
   unclustered, and the event's Q cap flag is set.
+* Release deadline ``K = 44``. A stored word that would be released on cycle
+  ``r >= T_max + S`` is released only if ``(r - T_max - S) + B(r) <= K``, where
+  ``B(r)`` is the number of the event's cluster groups not handed off before
+  ``r`` (below). Otherwise that word and every later stored word of its event
+  are discarded on cycle ``r``: their cells are unclustered, the event's Q cap
+  flag is set, and its release ends. The first word of the next event can be
+  released from cycle ``r + 1``.
+
+The deadline bounds the work left after the event's last input word, so every
+frame starts on its cycle at any ``LATENCY`` from ``L_MIN``. It counts the
+hand-off of the event's clusters to prp, which is modelled as follows. The kept
+seeds of an event form ``G = ceil(n / 4)`` groups of four consecutive IDs
+(group ``i`` holds IDs ``4i`` to ``4i+3``, the last one possibly fewer). On a
+cycle ``t``, ``C(t)`` is the number of leading groups whose clusters are all
+closed by the words of the event released before ``t``: a cluster of seed row
+``s`` is closed by a released word of floor ``f > s + 3``, and the last group
+counts only once the event's seed count is final (from ``T_max + S``). The
+number of groups handed off before cycle ``t`` is ``H(t)``, with ``H(r0) = 0``
+on the event's first release cycle ``r0`` and ``H(t + 1) = H(t) + 1`` when
+``H(t) < C(t)``, ``H(t)`` otherwise. ``B(r) = G - H(r)``, with ``G`` from the
+final seed count.
 
 Cluster assignment
 ------------------
@@ -768,7 +789,8 @@ cell once. The shared count is the number of shared member cells, saturated at
      - 7 (saturates at 127)
 
 A cluster closes when a word whose floor ``f`` exceeds its seed row plus 3 is
-released, or when the release of its event ends. A cluster whose seed bin has no
+released, or when the release of its event ends (after its last stored word, or
+on the cycle on which the deadline discards the rest). A cluster whose seed bin has no
 cell can have no cells at all; it is still a cluster.
 
 The unclustered energy of an event is the sum of ``E`` over its unclustered
