@@ -673,13 +673,14 @@ first. ``S = 14`` is a design constant.
 * Storage cap ``Q = 40``. A word arriving on cycle ``k`` is not stored when 40 or
   more stored words of its event are not yet releasable at ``k``. Its cells are
   unclustered, and the event's Q cap flag is set.
-* Release deadline ``K = 44``. A stored word that would be released on cycle
-  ``r >= T_max + S`` is released only if ``(r - T_max - S) + B(r) <= K``, where
-  ``B(r)`` is the number of the event's cluster groups not handed off before
-  ``r`` (below). Otherwise that word and every later stored word of its event
-  are discarded on cycle ``r``: their cells are unclustered, the event's Q cap
-  flag is set, and its release ends. The first word of the next event can be
-  released from cycle ``r + 1``.
+* Release deadline ``K = 44``, counted from cycle ``E = 9P - 2 + S``, the
+  cycle on which the words of a TC section of full length are all releasable.
+  On the first cycle ``t >= E`` on which ``(t - E) + B(t) > K``, every stored
+  word of the event not yet released is discarded: its cells are unclustered,
+  the event's Q cap flag is set, and the release of the event ends on ``t``.
+  ``B(t)`` is the number of the event's cluster groups not handed off before
+  ``t`` (below). The first word of the next event can be released from cycle
+  ``t + 1``.
 
 The deadline bounds the work left after the event's last input word, so every
 frame starts on its cycle at any ``LATENCY`` from ``L_MIN``. It counts the
@@ -688,12 +689,13 @@ seeds of an event form ``G = ceil(n / 4)`` groups of four consecutive IDs
 (group ``i`` holds IDs ``4i`` to ``4i+3``, the last one possibly fewer). On a
 cycle ``t``, ``C(t)`` is the number of leading groups whose clusters are all
 closed by the words of the event released before ``t``: a cluster of seed row
-``s`` is closed by a released word of floor ``f > s + 3``, and the last group
-counts only once the event's seed count is final (from ``T_max + S``). The
-number of groups handed off before cycle ``t`` is ``H(t)``, with ``H(r0) = 0``
-on the event's first release cycle ``r0`` and ``H(t + 1) = H(t) + 1`` when
-``H(t) < C(t)``, ``H(t)`` otherwise. ``B(r) = G - H(r)``, with ``G`` from the
-final seed count.
+``s`` is closed by a released word of floor ``f > s + 3``, and a group of fewer
+than four IDs counts only once the event's seed count is final (from
+``T_max + S``). The number of groups handed off before cycle ``t`` is
+``H(t)``: 0 up to the event's first release cycle ``r0``, and from there
+``H(t + 1) = H(t) + 1`` when ``H(t) < C(t)``, ``H(t)`` otherwise.
+``B(t) = G - H(t)``, with ``G`` from the final seed count. Since ``t + B(t)``
+never decreases, the last group of an event is handed off by ``E + K + 1``.
 
 Cluster assignment
 ------------------
