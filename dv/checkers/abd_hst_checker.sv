@@ -18,7 +18,17 @@ module abd_hst_checker #(
     input logic                                              cfg_valid,
     input logic                                              cfg_hit,
     input logic                                              message_valid,
+    input logic                                              message_start,
+    input logic                                              message_tc_end,
+    input logic [15:0]                                       message_seq,
+    input logic                                              message_epoch,
+    input logic                                              input_open_reg,
+    input logic                                              start_held_reg,
+    input logic                                              engine_draining,
     input logic                                              event_start,
+    input logic [15:0]                                       event_seq_reg,
+    input logic                                              event_epoch_reg,
+    input logic [6:0]                                        touched_end_reg,
     input logic                                              accumulate,
     input logic [1:0]                                        rows_touched,
     input logic [6:0]                                        pair_row,
@@ -133,9 +143,63 @@ module abd_hst_checker #(
     end
   endgenerate
 
+  // EVENT HANDOVER
+  // An event starts when the engine is idle or on the cycle of its last take, whose rows lie past
+  // the touched rows, so the live rows of two events never share an accumulator. A first message
+  // that finds the engine still taking rows can only be the TC end of an event with T_max = 0,
+  // which carries no cell. Its start is held for one cycle, and no message arrives meanwhile.
   event_handover :
   assert property (@(posedge clk) disable iff (rst)
     event_start |-> !engine_active_reg || engine_end);
+
+  handover_past_touched_rows :
+  assert property (@(posedge clk) disable iff (rst)
+    event_start && engine_active_reg |-> next_row_reg >= touched_end_reg);
+
+  closed_input_closes_rows :
+  assert property (@(posedge clk) disable iff (rst)
+    engine_active_reg && !input_open_reg |-> closed_reg == 7'd64);
+
+  draining_until_engine_end :
+  assert property (@(posedge clk) disable iff (rst)
+    !input_open_reg |-> engine_draining == (engine_active_reg && !engine_end));
+
+  wire start_meets_engine = message_start && engine_active_reg && !engine_end;
+
+  start_held_only_without_rows :
+  assert property (@(posedge clk) disable iff (rst)
+    start_meets_engine |-> message_tc_end && rows_touched == 2'b00 && !start_held_reg);
+
+  held_start_taken_next_cycle :
+  assert property (@(posedge clk) disable iff (rst)
+    start_meets_engine |=> start_held_reg && event_start && !message_valid);
+
+  no_message_while_held :
+  assert property (@(posedge clk) disable iff (rst) start_held_reg |-> !message_valid);
+
+  // The event taken is the one of the latest first message
+  logic [15:0] requested_seq;
+  logic requested_epoch;
+
+  always @(posedge clk) begin
+    if (message_start) begin
+      requested_seq <= message_seq;
+      requested_epoch <= message_epoch;
+    end
+  end
+
+  event_of_first_message :
+  assert property (@(posedge clk) disable iff (rst)
+    event_start |=> event_seq_reg == $past(message_start ? message_seq : requested_seq) &&
+        event_epoch_reg == $past(message_start ? message_epoch : requested_epoch));
+
+  // Counted for the unit testbench, which needs the held start to have happened
+  int held_starts;
+
+  always @(posedge clk) begin
+    if (rst) held_starts <= 0;
+    else if (start_meets_engine) held_starts <= held_starts + 1;
+  end
 
   // MERGED TOTAL COPIES
   // Each group of scatter slices reads its own register copy of the merged totals
@@ -309,6 +373,9 @@ module abd_hst_checker #(
   cover_event_handover :
   cover property (@(posedge clk) disable iff (rst) event_start && engine_active_reg);
 
+  cover_start_held :
+  cover property (@(posedge clk) disable iff (rst) start_meets_engine);
+
 endmodule
 
 module abd_hst_smooth_checker #(
@@ -371,7 +438,17 @@ bind abd_hst abd_hst_checker #(
     .cfg_valid(cfg_valid),
     .cfg_hit(cfg_hit),
     .message_valid(u_engine.message_valid),
+    .message_start(u_engine.message_start),
+    .message_tc_end(u_engine.message_tc_end),
+    .message_seq(u_engine.message_seq),
+    .message_epoch(u_engine.message_epoch),
+    .input_open_reg(u_engine.input_open_reg),
+    .start_held_reg(u_engine.start_held_reg),
+    .engine_draining(u_engine.engine_draining),
     .event_start(u_engine.event_start),
+    .event_seq_reg(u_engine.event_seq_reg),
+    .event_epoch_reg(u_engine.event_epoch_reg),
+    .touched_end_reg(u_engine.touched_end_reg),
     .accumulate(u_engine.accumulate),
     .rows_touched(u_engine.rows_touched),
     .pair_row(u_engine.pair_row),

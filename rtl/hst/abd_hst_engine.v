@@ -232,8 +232,11 @@ module abd_hst_engine #(
   end
 
   // EVENT STATE
-  // The rows of an event are all written no later than the cycle in which the next event's first
-  // message arrives here, because the packet trailer and header separate the two TC sections.
+  // The take of an event ends at most three cycles after its TC end message, once its three open
+  // rows and the two empty rows above them are taken. The next event's first TC message comes
+  // three cycles after that TC end at the earliest, but an event with T_max = 0 sends its TC end
+  // alone at word 0, two cycles after. Such an event touches no row, so its start is held here
+  // until the engine ends.
   reg input_open_reg;  // between the first message of an event and its TC end
   reg engine_active_reg;
   reg [6:0] closed_reg;  // rows below are closed
@@ -243,9 +246,20 @@ module abd_hst_engine #(
   reg [`ABD_SEQ_WIDTH-1:0] event_seq_reg;
   reg event_epoch_reg;
   reg store_half_reg;  // store half of the event being taken
+  reg start_held_reg;  // an event without rows waits for the engine
+  reg [`ABD_SEQ_WIDTH-1:0] held_seq_reg;
+  reg held_epoch_reg;
 
-  wire event_start = message_valid && !input_open_reg;
-  wire event_message = message_valid && (input_open_reg || event_start);
+  wire message_start = message_valid && !input_open_reg;
+  wire event_message = message_valid && (input_open_reg || message_start);
+
+  // While the input is closed every row is closed and the engine takes two rows a cycle, so it
+  // ends exactly when its next row reaches the touched end. That compare of registers stands for
+  // engine_end here to keep it off the take path.
+  wire engine_draining = engine_active_reg && next_row_reg < touched_end_reg;
+  wire start_request = message_start || start_held_reg;
+  wire event_start = start_request && !engine_draining;
+  wire start_held_next = start_request && engine_draining;
 
   wire [6:0] pair_row = {1'b0, message_pair};
   wire [6:0] message_touched_end =
@@ -305,6 +319,7 @@ module abd_hst_engine #(
   always @(posedge clk) begin
     if (rst) begin
       input_open_reg <= 1'b0;
+      start_held_reg <= 1'b0;
       engine_active_reg <= 1'b0;
       closed_reg <= 7'd0;
       next_row_reg <= 7'd0;
@@ -313,6 +328,7 @@ module abd_hst_engine #(
       store_half_reg <= 1'b0;
     end else begin
       input_open_reg <= input_open_next;
+      start_held_reg <= start_held_next;
       engine_active_reg <= engine_active_next;
       closed_reg <= closed_next;
       next_row_reg <= next_row_next;
@@ -328,9 +344,13 @@ module abd_hst_engine #(
   end
 
   always @(posedge clk) begin
+    if (message_start) begin
+      held_seq_reg   <= message_seq;
+      held_epoch_reg <= message_epoch;
+    end
     if (event_start) begin
-      event_seq_reg   <= message_seq;
-      event_epoch_reg <= message_epoch;
+      event_seq_reg   <= start_held_reg ? held_seq_reg : message_seq;
+      event_epoch_reg <= start_held_reg ? held_epoch_reg : message_epoch;
     end
   end
 
@@ -340,7 +360,7 @@ module abd_hst_engine #(
   // slot s at bits s*ROW_BUS of s_accumulator_rows.
   wire [1:0] low_slot = modulo3(pair_row);
   wire [1:0] high_slot = next_slot(low_slot);
-  wire accumulate = event_start || (event_message && engine_active_reg);
+  wire accumulate = message_start || (event_message && engine_active_reg);
 
   // SLOT CONTROL COPIES
   // Every group of scatter slices gets its own register copy of the slot controls, because one

@@ -116,6 +116,24 @@ def three_open_tail(cycles, cells, rng, row):
     return cycles
 
 
+def lagging_tail(cycles, cells, row):
+    """Closes two rows on each of the two cycles before the TC end, which leaves rows row, row+1
+    and row+2 open and holding cells, with the row engine two rows behind."""
+    open_row = cycles[-1][1] if cycles else 0
+    while open_row < row - 4:
+        step = min(2, row - 4 - open_row)
+        cycles.append((open_row, open_row + step, open_row, []))
+        open_row += step
+
+    def in_rows(*rows):
+        return [cell for cell in cells if cell[0] in rows]
+
+    cycles.append((row - 4, row - 2, row - 4, in_rows(row - 4, row - 3)))
+    cycles.append((row - 2, row, row - 1, in_rows(row - 1, row)))
+    cycles.append((row, row, row + 1, in_rows(row + 1, row + 2)))
+    return cycles
+
+
 # EVENT SHAPES
 def random_cells(rng, count, rows, phi_bins, h_max=4000, row_range=None, phi_range=None):
     low_row, high_row = row_range or (0, rows - 1)
@@ -193,6 +211,21 @@ def make_events(rng):
     add("threshold_zero", 1, 0, "retune")
     add("weight_unit_seeds", 1, [(3, 10, 2), (3, 20, 3), (3, 30, 4), (3, 40, 1), (10, 50, 5),
                                  (20, 70, 7)] + random_cells(rng, 40, 48, 160, 6), "eager")
+    # A full packet whose TC end leaves three rows open behind a lagging row engine, followed by
+    # an event with T_max = 0 (its TC end two cycles later, at word 0) and by one with T_max = 1.
+    # Their cells come from a copy of the generator, so the stimulus of the events above is
+    # unchanged.
+    rng = copy.deepcopy(rng)
+    for p, row in ((6, 49), (24, 61)):
+        for follower, follower_cells, mode in (
+                ("empty", [], "eager"),
+                ("one_word", random_cells(rng, 24, 48, 160, 4000, (0, 1)), "one_word")):
+            tail = [(tail_row, 3 + 11 * index + 5 * (tail_row % 2), 1500 + 100 * index)
+                    for tail_row in (row - 4, row - 3, row - 1, row, row + 1, row + 2)
+                    for index in range(5)]
+            add("lagging_tail_p%d" % p, 0, random_cells(rng, 150, 64, 192, 4000, (10, row - 9)) + tail,
+                "lagging_tail", p)
+            add("%s_after_lagging_tail_p%d" % (follower, p), 1, follower_cells, mode, p)
     return events
 
 
@@ -218,6 +251,15 @@ def build(rng, out):
                 # Idle TC words keep row 30 open until the TC section fills the packet
                 while len(cycles) < 9 * p - 2:
                     cycles.insert(len(cycles) - 2, (30, 30, 30, []))
+        elif mode == "lagging_tail":
+            row = max(cell[0] for cell in cells) - 2
+            cycles = lagging_tail(schedule([c for c in cells if c[0] < row - 4], rng, "eager", row - 4),
+                                  cells, row)
+            while len(cycles) < 9 * p - 2:
+                cycles.insert(len(cycles) - 3, (row - 4, row - 4, row - 4, []))
+        elif mode == "one_word":
+            assert len(cells) <= CELLS and all(cell[0] < 2 for cell in cells)
+            cycles = [(0, 0, 0, list(cells))]
         else:
             cycles = schedule(cells, rng, "eager" if mode == "reset" else mode, cfg.rows)
         words = 9 * p

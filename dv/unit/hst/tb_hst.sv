@@ -454,6 +454,10 @@ module tb_hst;
     if (longest_double_close_run < 32)
       fail($sformatf("longest run of cycles closing two rows is %0d, the cases need 32",
                      longest_double_close_run));
+    // The events with T_max = 0 after the lagging tails at P = 6 and 24 must meet a busy engine
+    if (u_hst.u_abd_hst_checker.held_starts < 2)
+      fail($sformatf("%0d event starts held for the row engine, the cases need 2",
+                     u_hst.u_abd_hst_checker.held_starts));
 
     // STATISTICS
     cfg_access(1'b0, 1'b0, int'(`ABD_ADDR_CHIP_STAT_BASE) + `ABD_CSTAT_SEED_CAP, 3'd0, data, hit);
@@ -483,6 +487,8 @@ module tb_hst;
     $display("tb_hst: seed weights %0d of G = 0, %0d in the top octave, largest G %0d",
              zero_weights, top_octave_weights, largest_weight);
     $display("tb_hst: longest run of cycles closing two rows %0d", longest_double_close_run);
+    $display("tb_hst: %0d event starts held for the row engine",
+             u_hst.u_abd_hst_checker.held_starts);
     $display("tb_hst: worst row close to rows_done %0d cycles, TC end to event end %0d cycles (S = %0d allows %0d)",
              worst_close, worst_end, S, S - 1);
     if (errors == 0) $display("PASS tb_hst");
