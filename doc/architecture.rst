@@ -158,6 +158,18 @@ entry of a row's closing word into hst. sed uses no RAM. sed clears its stored
 row below at reset and at each event end, rather than muxing the first message
 into the comparators, whose select would fan out to 8,448 inputs.
 
+The row engine takes two rows a cycle and ends an event two rows past its last
+touched row. At a TC end up to three rows are open, so the engine can need three
+more cycles. The next event's first TC message comes at word 1, at least three
+cycles after a TC end at word ``9P - 2``, and meets the engine no earlier than its
+last take, whose rows hold no cell. An event with ``T_max = 0`` instead sends its
+TC end alone at word 0, only two cycles after such a TC end. It touches no row,
+so the engine holds its start (sequence number, epoch and the start itself) in
+registers for that one cycle, and its take follows the previous event's last take
+as a word-1 start would. The start decision compares the next row with the
+touched end, both registers, which equals the engine's end test while the input
+is closed and keeps the take path as short as before.
+
 The per-bin logic of hst sits in two slice modules. Neither has parameters, so
 every instance is the same module and a hierarchical synthesis maps each once:
 

@@ -364,6 +364,12 @@ Histogram and seeds (hst, sed)
    * - next event starting while the row engine ends the previous one
      - ``test-hst``, ``test-top-occupancy_p6``
      - ``cover_event_handover``
+   * - event with ``T_max = 0`` whose TC end comes two cycles after a full
+       packet's, while the row engine still takes three open rows, at P = 6
+       and 24 (its start is held one cycle), and an event with ``T_max = 1``
+       after the same full packet
+     - ``test-hst``
+     - ``cover_start_held``
    * - more than 128 local maxima (seed cap)
      - ``test-hst``, ``test-top-clustering``, ``test-top-back_to_back_p6``
      - ``cover_seed_cap``
