@@ -201,7 +201,7 @@ module tb_lane_bfm
       case (fault.kind)
         "crc": packet_words[packet_words.size()-1] ^= 64'd1;
         "header": packet_words[0] ^= 64'd1 << 60;
-        "tag": packet_words[0] ^= 64'd1 << 36;
+        "tag": packet_words[0] ^= 64'd1 << (36 + fault.word);
         "length": packet_words[0][15:8] = 8'hFF;
         "bc0word": packet_words[fault.word] = BC0_LOOKALIKE;
         "skip": begin

@@ -59,6 +59,20 @@ def showers(rng, cfg, count=3, size=2, peak=1000, layers=4, **_):
     return Content(cells)
 
 
+def row_showers(rng, cfg, every=5, smallest=5, largest=40, **_):
+    """A shower of smallest to largest cells in each of rows 0, every, 2 * every ..., spread over
+    a few phi bins and layers, so the sender pads its way across the empty rows between them."""
+    cells = []
+    for row in range(0, cfg.rows, every):
+        centre = rng.randrange(cfg.phi_bins)
+        for _ in range(rng.randint(smallest, largest)):
+            offset = rng.randint(-3, 3)
+            phi = min(cfg.phi_bins - 1, max(0, centre + offset))
+            cells.append(make_cell(row, phi, rng.randrange(47), max(1, 800 >> abs(offset)),
+                                   rng.randrange(4)))
+    return Content(cells)
+
+
 def full(rng, cfg, tower_words=0, **_):
     """Every slot of every active lane carries a cell on every TC cycle."""
     lanes = _active_lanes(cfg)
@@ -210,6 +224,7 @@ GENERATORS = {
     "empty": empty,
     "sparse": sparse,
     "showers": showers,
+    "row_showers": row_showers,
     "full": full,
     "dense_last_rows": dense_last_rows,
     "many_maxima": many_maxima,
@@ -519,9 +534,10 @@ def _apply_word_faults(faults, index, lane, words):
             words.append(0)
         elif kind == "header":
             words[0] ^= 1 << 60
-        # A bad tag or length keeps the marker and BC0 flag, so a hunting lane takes the header
+        # A bad tag or length keeps the marker and BC0 flag, so a hunting lane takes the header.
+        # The tag fault's word is the bit of the crossing tag that it flips.
         elif kind == "tag":
-            words[0] ^= 1 << 36
+            words[0] ^= 1 << (36 + fault.get("word", 0))
         elif kind == "length":
             words[0] |= 0xFF << 8
         # A word with the header marker and BC0 flag that is not a header
