@@ -455,8 +455,9 @@ its TC section) the voting lanes are the usable lanes inside their TC section,
    passes when more than half of the ``n`` voting lanes have a slot 1 record
    with row at least ``v`` (``2 * count > n``). The new open row is ``o`` plus
    the number of passing votes. A lone record in a higher row is accepted
-   without closing the current row, so one faulty lane can neither close a row
-   nor move the pair.
+   without closing the current row, so one faulty lane cannot close a row, and
+   while the other voting lanes keep to the sender's rules below it moves the
+   pair only on a cycle where none of them has a record in the open row.
 5. A voting lane disagrees on a cycle when one of its records lies outside the
    pair. A lane that disagrees on 4 cycles of one event is declared misaligned
    and loses alignment after that cycle.
@@ -464,14 +465,37 @@ its TC section) the voting lanes are the usable lanes inside their TC section,
    ends after word ``T_max``, the largest ``T`` of the lanes usable at word 0 (or
    at word 0 when ``T_max`` is 0).
 
-A sender that places its records so that every record falls in the pair loses
-nothing. The reference sender, used by the tests, keeps the cells sorted by row,
-fills the voting lanes lane by lane (slot 0, then slot 1), never puts rows
-outside the window or more than two rows into one cycle, fills empty slots with
-padding records of the cycle's higher row, and sends padding-only cycles to
-advance the open row. Rows beyond the window never receive records, so a row
-that is never visited is simply empty. The chip accepts 32 records per cycle,
-every cycle, with none lost.
+The sender cannot know which lanes the chip reads, so its rules hold for any
+set of voting lanes. They apply to the records of one TC cycle on every active
+record lane inside its TC section (the sender's lanes):
+
+* every record of the cycle lies in two consecutive rows;
+* no record lies below the floor ``F``, the highest slot 1 row of any earlier
+  TC cycle of the event (0 on the first);
+* no record lies above ``U + 2``, where the reach ``U`` is the largest row
+  ``r`` such that on some earlier TC cycle of the event every one of the
+  sender's lanes had its slot 1 record in row ``r`` or above (0 on the first).
+
+The open row then stays between ``U`` and ``F`` whichever lanes vote, so the
+pair takes every record of the voting lanes, and every record of a lane that
+stays usable is accepted whatever other lanes are lost. A faulty lane that
+stays usable is not covered. With three or more voting lanes it can neither
+close a row nor hold one open, but on a cycle where no other voting lane has a
+record in row ``o`` and exactly one has a record in row ``o+2`` it can move the
+pair down and drop that lane's records of row ``o+2``. With two voting lanes it
+can hold a row open.
+
+The reference sender, used by the tests, keeps the cells sorted by row and
+fills its lanes lane by lane (slot 0, then slot 1). A cycle whose lowest
+remaining row ``r`` is at most ``U + 2`` carries the rows ``r`` and ``r + 1``,
+or ``r`` alone when ``r = U + 2``, and fills its empty slots with padding
+records of the higher of them. Otherwise, and when no cell remains, the cycle
+carries only padding records of row ``min(U + 2, 63)``, which raises the reach.
+When the lane-by-lane order would leave the reach too low for the rows of the
+next cycle and filling slot 0 of every lane first gives a higher reach, the
+cycle is filled slot 0 first, which keeps dense events within their packets.
+A row that receives no record is simply empty. The chip accepts 32 records per
+cycle, every cycle, with none lost.
 
 Tower partials travel in the tower section. The partial for tower ``t`` must
 travel on lane ``t mod 16`` in slot ``(t div 16) mod 2``; one in the wrong lane

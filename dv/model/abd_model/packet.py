@@ -5,6 +5,7 @@ from . import frontend
 from .config import LANES
 
 HEADER_MARKER = 0xD5
+ROW_MAX = 63
 MASK64 = (1 << 64) - 1
 
 
@@ -108,13 +109,15 @@ def _sorted_cells(cells):
     return sorted(cells, key=lambda cell: cell.row)
 
 
-def plan_tc(cells, voting_at, t_max, p, placement=None):
-    """Place the cells cycle by cycle; voting_at(k) gives the lanes voting on TC cycle k.
+def plan_tc(cells, lanes_at, t_max, p, placement=None):
+    """Place the cells cycle by cycle on the lanes that lanes_at(k) gives for TC cycle k, by the
+    sender's rules of the input contract: at most two consecutive rows per cycle, none below the
+    floor and none above the reach plus 2.
 
     placement, when given, receives per TC cycle {lane: (cell or None, cell or None)}.
     """
     remaining = _sorted_cells(cells)
-    open_row = 0
+    floor = reach = 0
     cycles = []
     k = 0
     while True:
@@ -125,46 +128,74 @@ def plan_tc(cells, voting_at, t_max, p, placement=None):
             break
         if k > 9 * p - 2:
             raise FitError("cells do not fit in the TC section")
-        voting = voting_at(k)
+        lanes = lanes_at(k)
         records = {}
-        if voting:
-            if remaining:
+        if lanes:
+            count = len(lanes)
+            top = min(reach + 2, ROW_MAX)
+            chosen = []
+            high = top
+            if remaining and remaining[0].row <= top:
                 first = remaining[0].row
-                if first < open_row:
-                    raise SenderError("row %d already closed" % first)
-                pair = open_row if first == open_row else open_row + 1
+                if first < floor:
+                    raise SenderError("row %d lies below the floor %d" % (first, floor))
+                high = min(first + 1, top)
                 taken = 0
-                while (taken < 2 * len(voting) and taken < len(remaining)
-                       and remaining[taken].row <= pair + 1):
+                while (taken < 2 * count and taken < len(remaining)
+                       and remaining[taken].row <= high):
                     taken += 1
                 chosen = remaining[:taken]
                 del remaining[:taken]
-                pad_row = min(pair + 1, 63)
-            else:
-                chosen = []
-                pad_row = min(open_row + 2, 63)
+
+            # Padding takes the higher row, so a cycle with room advances the floor and reach
             flat = [tc_record(cell.layer, cell.row, cell.phi, cell.type, cell.e)
                     for cell in chosen]
-            flat += [padding_record(pad_row)] * (2 * len(voting) - len(flat))
-            for index, lane in enumerate(voting):
-                records[lane] = (flat[2 * index], flat[2 * index + 1])
+            flat += [padding_record(high)] * (2 * count - len(flat))
+
+            # Lane by lane, unless that leaves the reach too low for the rows of the next cycle
+            # and slot 0 of every lane first raises it, which keeps dense events in their packets
+            order = [(2 * index, 2 * index + 1) for index in range(count)]
+            if remaining:
+                last = remaining[min(len(remaining), 2 * count) - 1].row
+                wanted = min(remaining[0].row + 1, last)
+                lane_reach = frontend.record_row(flat[1])
+                slot_reach = frontend.record_row(flat[count])
+                if wanted > lane_reach + 2 and slot_reach > lane_reach:
+                    order = [(index, count + index) for index in range(count)]
+            for index, lane in enumerate(lanes):
+                records[lane] = (flat[order[index][0]], flat[order[index][1]])
+            floor = max(floor, max(frontend.record_row(pair[1]) for pair in records.values()))
+            reach = max(reach, min(frontend.record_row(pair[1]) for pair in records.values()))
             if placement is not None:
-                padded = list(chosen) + [None] * (2 * len(voting) - len(chosen))
-                placement.append({lane: (padded[2 * index], padded[2 * index + 1])
-                                  for index, lane in enumerate(voting)})
+                padded = list(chosen) + [None] * (2 * count - len(chosen))
+                placement.append({lane: (padded[order[index][0]], padded[order[index][1]])
+                                  for index, lane in enumerate(lanes)})
         elif placement is not None:
             placement.append({})
-
-        step = frontend.vote(open_row, records)
-        if step.disagree or any(not all(flags) for flags in step.accepted.values()):
-            raise SenderError("the vote rejects a record of cycle %d" % k)
-        open_row = step.open_after
-        if remaining and remaining[0].row < open_row:
-            raise SenderError("cycle %d closes row %d before its cells" % (k, remaining[0].row))
         cycles.append(records)
     if remaining:
         raise FitError("%d cells left after the TC section" % len(remaining))
     return cycles
+
+
+def check_rows(cycles):
+    """Raises SenderError on a cycle that breaks the sender's row rules: more than two
+    consecutive rows, a record below the floor, or a record above the reach plus 2."""
+    floor = reach = 0
+    for k, records in enumerate(cycles, 1):
+        if not records:
+            continue
+        rows = [frontend.record_row(record) for pair in records.values() for record in pair]
+        if max(rows) - min(rows) > 1:
+            raise SenderError("cycle %d holds rows %d to %d" % (k, min(rows), max(rows)))
+        if min(rows) < floor:
+            raise SenderError("cycle %d has row %d below the floor %d" % (k, min(rows), floor))
+        if max(rows) > reach + 2:
+            raise SenderError("cycle %d has row %d above the reach %d plus 2"
+                              % (k, max(rows), reach))
+        slot1 = [frontend.record_row(pair[1]) for pair in records.values()]
+        floor = max(floor, max(slot1))
+        reach = max(reach, min(slot1))
 
 
 def send_event(cells, p, bunch, lane_mask=0xFFFF, towers=(), tc_counts=None, cfg=None):
@@ -177,17 +208,17 @@ def send_event(cells, p, bunch, lane_mask=0xFFFF, towers=(), tc_counts=None, cfg
     """
     time_mode = bool(cfg is not None and cfg.time_mode)
     active = [lane for lane in range(LANES) if lane_mask >> lane & 1]
-    voters = [lane for lane in active if not time_mode or lane < frontend.TIME_LANE_BASE]
+    record_lanes = [lane for lane in active if not time_mode or lane < frontend.TIME_LANE_BASE]
     for cell in cells:
         if cell.e == 0:
             raise SenderError("a cell must have nonzero raw energy")
-    if cells and not voters:
+    if cells and not record_lanes:
         raise SenderError("no active lane")
 
     placement = []
     if tc_counts is None:
-        cycles = plan_tc(cells, lambda k: voters, None, p, placement)
-        counts = [len(cycles) if lane in voters else 0 for lane in range(LANES)]
+        cycles = plan_tc(cells, lambda k: record_lanes, None, p, placement)
+        counts = [len(cycles) if lane in record_lanes else 0 for lane in range(LANES)]
         if time_mode:
             for group in range(frontend.TIME_GROUPS):
                 lane = frontend.TIME_LANE_BASE + group
@@ -195,8 +226,8 @@ def send_event(cells, p, bunch, lane_mask=0xFFFF, towers=(), tc_counts=None, cfg
                     counts[lane] = max(counts[other] for other in frontend.record_lanes(group))
     else:
         counts = list(tc_counts)
-        t_max = max([counts[lane] for lane in voters] + [0])
-        cycles = plan_tc(cells, lambda k: [lane for lane in voters if k <= counts[lane]],
+        t_max = max([counts[lane] for lane in record_lanes] + [0])
+        cycles = plan_tc(cells, lambda k: [lane for lane in record_lanes if k <= counts[lane]],
                          t_max, p, placement)
 
     slots = [[[], []] for _ in range(LANES)]
@@ -236,6 +267,7 @@ def send_event(cells, p, bunch, lane_mask=0xFFFF, towers=(), tc_counts=None, cfg
         time_words[lane] = words
         lanes[lane] = packet(p, bunch, words, lanes[lane])
 
+    check_rows(cycles)
     result = frontend.process_event(lanes, p, bunch, lane_mask, aligned=lane_mask, cfg=cfg)
     if result.flags & frontend.FLAGS_LANE_FAULTS:
         raise SenderError("the chip would flag the sent event: 0x%x" % result.flags)

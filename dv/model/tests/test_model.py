@@ -102,6 +102,148 @@ def full_occupancy_has_no_padding():
         event_invariants(cells, cfg, result, clusters)
 
 
+# LANES LOST TO THE CHIP
+def vote_plan_tc(cells, lanes_at, t_max, p, placement=None):
+    """The earlier sender, which took its open row from the chip's vote over all of its lanes."""
+    remaining = sorted(cells, key=lambda cell: cell.row)
+    open_row = 0
+    cycles = []
+    k = 0
+    while t_max is None and remaining or t_max is not None and k < t_max:
+        k += 1
+        if k > 9 * p - 2:
+            raise packet.FitError("cells do not fit in the TC section")
+        lanes = lanes_at(k)
+        records = {}
+        if lanes:
+            chosen = []
+            pad_row = min(open_row + 2, 63)
+            if remaining:
+                pair = open_row if remaining[0].row == open_row else open_row + 1
+                taken = 0
+                while (taken < 2 * len(lanes) and taken < len(remaining)
+                       and remaining[taken].row <= pair + 1):
+                    taken += 1
+                chosen = remaining[:taken]
+                del remaining[:taken]
+                pad_row = min(pair + 1, 63)
+            flat = [packet.tc_record(c.layer, c.row, c.phi, c.type, c.e) for c in chosen]
+            flat += [packet.padding_record(pad_row)] * (2 * len(lanes) - len(flat))
+            records = {lane: (flat[2 * i], flat[2 * i + 1]) for i, lane in enumerate(lanes)}
+            if placement is not None:
+                padded = list(chosen) + [None] * (2 * len(lanes) - len(chosen))
+                placement.append({lane: (padded[2 * i], padded[2 * i + 1])
+                                  for i, lane in enumerate(lanes)})
+        elif placement is not None:
+            placement.append({})
+        open_row = frontend.vote(open_row, records).open_after
+        cycles.append(records)
+    if remaining:
+        raise packet.FitError("%d cells left after the TC section" % len(remaining))
+    return cycles
+
+
+LOST_LANE_CHOICES = ((1, 2), (7, 8), (13, 14, 15))
+
+
+def lost_lane_draw(rng, trial):
+    """One event with one or two of its record lanes lost: (cfg, cells, tc_counts, losses)."""
+    time_mode = trial % 5 == 4
+    lane_mask = rng.choice((0xFFFF, 0xFFFE))
+    cfg = Config.from_dict({"p": rng.choice((6, 6, 12)), "lane_mask": lane_mask,
+                            "time_mode": int(time_mode)})
+    kind = rng.choice(("row_showers", "row_showers", "showers", "sparse", "mixed", "full"))
+    cells = stimulus.make_event({"kind": kind, "seed": trial, "per_row": rng.randint(1, 9)},
+                                cfg).cells
+    record_lanes = record_lanes_of(cfg)
+    tc_counts = None
+    if rng.random() < 0.3:
+        tc_counts = [rng.randint(20, 9 * cfg.p - 2) if lane in record_lanes else 0
+                     for lane in range(16)]
+        if time_mode:
+            for group in range(frontend.TIME_GROUPS):
+                tc_counts[frontend.TIME_LANE_BASE + group] = max(
+                    tc_counts[lane] for lane in frontend.record_lanes(group))
+    lanes = set()
+    for _ in range(rng.choice((1, 2))):
+        choices = [lane for lane in rng.choice(LOST_LANE_CHOICES) if lane in record_lanes]
+        lanes.add(rng.choice(choices or record_lanes))
+    # A lane lost at word 0 hunts or fails its header; a later one reads an empty FIFO
+    losses = {lane: rng.choice((0, rng.randint(1, 9 * cfg.p - 2))) for lane in lanes}
+    return cfg, cells, tc_counts, losses
+
+
+def lost_lane_failure(cfg, cells, tc_counts, losses, rng):
+    """Sends the event, loses the lanes and returns what goes wrong for the lanes that stay
+    usable, or None."""
+    while True:
+        try:
+            sent = packet.send_event(cells, cfg.p, 6, cfg.lane_mask, (), tc_counts, cfg)
+            break
+        except packet.FitError:
+            cells = cells[:len(cells) // 2]
+    lanes = [list(words) for words in sent.lanes]
+    aligned = cfg.lane_mask
+    for lane, at in losses.items():
+        if at:
+            lanes[lane][at:] = [None] * (len(lanes[lane]) - at)
+        elif rng.random() < 0.5:
+            aligned &= ~(1 << lane)
+        else:
+            lanes[lane][0] ^= 1 << 40
+    result = frontend.process_event(lanes, cfg.p, 6, cfg.lane_mask, aligned, cfg)
+
+    expected = []
+    for lane in range(16):
+        stop = losses.get(lane)
+        if stop == 0 or lane not in record_lanes_of(cfg):
+            continue
+        for k in range(1, sent.tc_counts[lane] + 1):
+            if stop is not None and k >= stop:
+                break
+            for record in (lanes[lane][k] & 0xFFFFFFFF, lanes[lane][k] >> 32):
+                if record & 0x3FF:
+                    fields = packet.tc_fields(record)
+                    expected.append((fields["row"], fields["phi"], fields["layer"],
+                                     fields["type"], fields["e"]))
+    got = sorted((c.row, c.phi, c.layer, c.type, c.e) for c in result.cells)
+    if got != sorted(expected):
+        return "%d of %d records of the usable lanes accepted" % (len(got), len(expected))
+    for lane, state in enumerate(result.lanes):
+        if state.dropped or state.disagreements or lane not in losses and state.lost_at:
+            return "lane %d drops %d records and disagrees on %d cycles" % (
+                lane, state.dropped, state.disagreements)
+    return None
+
+
+def record_lanes_of(cfg):
+    return [lane for lane in range(16) if cfg.lane_mask >> lane & 1
+            and (not cfg.time_mode or lane < frontend.TIME_LANE_BASE)]
+
+
+@check
+def lost_lanes_lose_nothing_else():
+    rng = random.Random(77)
+    for trial in range(400):
+        draw = lost_lane_draw(rng, trial)
+        failure = lost_lane_failure(*draw, rng)
+        assert failure is None, (trial, draw[3], failure)
+
+
+@check
+def vote_sender_fails_with_lost_lanes():
+    rng = random.Random(77)
+    saved = packet.plan_tc, packet.check_rows
+    packet.plan_tc, packet.check_rows = vote_plan_tc, lambda cycles: None
+    failures = 0
+    try:
+        for trial in range(400):
+            failures += lost_lane_failure(*lost_lane_draw(rng, trial), rng) is not None
+    finally:
+        packet.plan_tc, packet.check_rows = saved
+    assert failures, "the earlier sender loses no record on these draws"
+
+
 # DIRECTED CLUSTERING CASES
 @check
 def equidistant_goes_to_lower_id():
