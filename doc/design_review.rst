@@ -61,8 +61,13 @@ review of the split mode.
      - high
      - The row pair and the row close are voted among the usable lanes; records
        outside the pair are dropped and counted; a lane that disagrees on four
-       cycles is declared misaligned.
-     - ``test-top-lane_slip`` (lane 0 slips a word in its TC section) and ``test-unp``
+       cycles is declared misaligned. The sender's row rules hold for any set of
+       voting lanes, so a lost lane cannot put the sender and the chip out of
+       step.
+     - ``test-top-lane_slip`` (lane 0 slips a word in its TC section), ``test-unp``,
+       and ``test-top-lane_lost_15``, ``_16`` and ``_two`` (one or two lanes lost
+       while the sender fills every active lane, every record of the other lanes
+       accepted)
    * - 7
      - A readout ring of sixteen events is overwritten long before an L1A
        arrives, and a queued copy can read the next event under old tags.

@@ -149,7 +149,8 @@ the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
 split-mode cases ``split_occupancy_p6``, ``_p12`` and ``_p24``,
 ``split_time_occupancy_p6``, ``_p12`` and ``_p24`` (three orbits, as above),
 ``split_showers``, ``split_caps``, ``split_mode_change``,
-``split_lane_faults`` and ``split_resets``. The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
+``split_lane_faults`` and ``split_resets``, and the lost-lane cases
+``lane_lost_15``, ``lane_lost_16`` and ``lane_lost_two`` (below). The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
 ``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``. The 17
 ``test-top-gapless-*`` tests are listed under Top level below.
@@ -320,6 +321,11 @@ Unpacking (unp)
    * - a lane declared misaligned after four disagreeing cycles
      - ``test-unp``, ``test-top-lane_errors``
      - ``cover_vote_misaligned``
+   * - every record of the lanes that stay usable accepted while other lanes
+       are lost, the sender filling every active lane by the sender's rules
+     - ``test-model`` (``lost_lanes_lose_nothing_else``),
+       ``test-top-lane_lost_15``, ``_16``, ``_two``
+     - none, the case fails at generation on any drop
    * - records dropped and counted, the drop flag set
      - ``test-unp``, ``test-top-lane_errors``
      - ``cover_record_dropped``
@@ -568,6 +574,18 @@ Top level
      - the ``rdo_duty`` cases, ``test-top-rdo_loaded_p6``, ``make formal``
        and, outside CI, ``make soak-readout``
      - ``cover_throttle_rise``
+   * - one lane lost and hunting to the next orbit while the sender keeps
+       filling every active lane, with showers of 5 to 40 cells in every fifth
+       row: with 15 lanes active, lane 13 on a wrong crossing tag (bit 40), lane
+       14 on a link outage in its TC section and lane 8 on a bad header; with 16
+       active, lanes 2, 8 and 15 the same ways, some events with lane 0 or 5
+       ending its TC section early; lanes 13 and 14 together with 16 active;
+       lane 1 with 15 active; record lane 10 in time mode. Every record of the
+       other lanes is accepted in the model, and no other lane drops a record or
+       is lost
+     - ``test-top-lane_lost_15``, ``test-top-lane_lost_16``,
+       ``test-top-lane_lost_two``
+     - none, the frames are compared
    * - lanes dropped from ``LANE_MASK`` and brought back at orbit boundaries,
        with the vote over the remaining lanes, faults on inactive lanes that
        count nothing, and a lost inactive lane that realigns on the BC0 slot

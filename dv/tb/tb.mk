@@ -36,6 +36,7 @@ TOP_CASES += time_occupancy_p12 time_occupancy_p24 time_occupancy_p6 time_mode_c
 TOP_CASES += split_occupancy_p12 split_occupancy_p24 split_occupancy_p6 \
   split_time_occupancy_p12 split_time_occupancy_p24 split_time_occupancy_p6 split_showers \
   split_caps split_mode_change split_lane_faults split_resets
+TOP_CASES += lane_lost_15 lane_lost_16 lane_lost_two
 TOP_LATENCY_CASES := latency_p6 latency_p12 time_latency_p6 time_latency_p12
 TOP_LATENCY_CASES += split_latency_p6 split_latency_p12 split_time_latency_p6 split_time_latency_p12
 

@@ -280,6 +280,37 @@ def check_split_mode(case, model, cycles):
     return failures
 
 
+def usable_throughout(result, lane):
+    return bool(result.usable0 >> lane & 1) and result.lanes[lane].lost_at is None
+
+
+def check_intact_lanes(case, model, cycles):
+    """Fails a case with intact_lanes set when a lane drops a record, or a lane that no fault
+    names is not usable for a whole event, in any event with a frame in the run."""
+    faulted = {fault["lane"] for fault in case.get("faults", [])}
+    events = [event for event in model.events
+              if event.result is not None and event.frame_end < cycles]
+    failures = 0
+    lost = 0
+    for event in events:
+        result = event.result
+        for lane, state in enumerate(result.lanes):
+            if not event.cfg.lane_mask >> lane & 1:
+                continue
+            whole = usable_throughout(result, lane)
+            lost += lane in faulted and not whole
+            if state.dropped or lane not in faulted and not whole:
+                print("FAIL case: event %d (bunch %d, orbit %d) lane %d drops %d records, "
+                      "disagrees on %d cycles, usable at word 0 %d, lost at word %s"
+                      % (event.seq, event.bunch, event.orbit, lane, state.dropped,
+                         state.disagreements, result.usable0 >> lane & 1, state.lost_at))
+                failures += 1
+    print("intact lanes: %d events with a frame, %d cells accepted, %d event lanes lost to the "
+          "faults on lanes %s" % (len(events), sum(len(event.result.cells) for event in events),
+                                  lost, " ".join(str(lane) for lane in sorted(faulted))))
+    return failures
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the files of one top-level case")
     parser.add_argument("case")
@@ -331,6 +362,8 @@ def main(argv=None):
     if check_time_mode(case, model, scenario.stimulus.cycles):
         return 1
     if check_split_mode(case, model, scenario.stimulus.cycles):
+        return 1
+    if case.get("intact_lanes") and check_intact_lanes(case, model, scenario.stimulus.cycles):
         return 1
     run.write_files(scenario, model, args.folder)
 

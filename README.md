@@ -30,8 +30,9 @@ last input word. The RTL is Verilog-2005 for ASAP7 at 360 MHz (nine cycles per
   loss-of-alignment handling and per-lane statistics.
 - Bunch, orbit and event counters with a programmable orbit length, RESYNC, and
   a schedule that places every frame exactly L cycles after its last input word.
-- A row vote among the usable lanes that one faulty lane cannot steer, per-layer
-  calibration, per-type weights, regions and row prescale.
+- A row vote among the usable lanes that a lost lane cannot upset, and in which
+  one faulty lane among three or more can neither close a row nor hold one open,
+  per-layer calibration, per-type weights, regions and row prescale.
 - Streaming clustering at 32 cells per cycle: equal bins merged into row
   accumulators, a ping-pong 64 x 192 histogram store, phi and r/z smoothing, seeds with both caps, cell release by seed
   availability with the Q = 40 cap, nearest-seed assignment in a 32-seed window.
