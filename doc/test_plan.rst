@@ -574,15 +574,16 @@ Top level
      - the ``rdo_duty`` cases, ``test-top-rdo_loaded_p6``, ``make formal``
        and, outside CI, ``make soak-readout``
      - ``cover_throttle_rise``
-   * - one lane lost and hunting to the next orbit while the sender keeps
-       filling every active lane, with showers of 5 to 40 cells in every fifth
-       row: with 15 lanes active, lane 13 on a wrong crossing tag (bit 40), lane
-       14 on a link outage in its TC section and lane 8 on a bad header; with 16
-       active, lanes 2, 8 and 15 the same ways, some events with lane 0 or 5
-       ending its TC section early; lanes 13 and 14 together with 16 active;
-       lane 1 with 15 active; record lane 10 in time mode. Every record of the
-       other lanes is accepted in the model, and no other lane drops a record or
-       is lost
+   * - lanes lost while the sender keeps filling every active lane, in events
+       with a shower of 5 to 40 cells in every fifth row. ``lane_lost_15`` (15
+       lanes active) loses lane 13 on a wrong crossing tag (bit 40), lane 14 on
+       a link outage in its TC section and lane 8 on a bad header, one per
+       orbit. ``lane_lost_16`` loses lanes 2, 8 and 15 the same ways with 16
+       lanes active, in events of which some end the TC section of lane 0 or 5
+       early. ``lane_lost_two`` loses lanes 13 and 14 together, then lane 1
+       with 15 lanes active and record lane 10 in time mode. A lost lane hunts
+       to the next orbit, and the case fails at generation when another lane
+       drops a record or is lost
      - ``test-top-lane_lost_15``, ``test-top-lane_lost_16``,
        ``test-top-lane_lost_two``
      - none, the frames are compared
