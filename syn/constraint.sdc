@@ -21,23 +21,56 @@ if {[info exists ::env(ABD_IO_LATENCY)] && $::env(ABD_IO_LATENCY) ne ""} {
 }
 set_clock_latency -source $io_latency [get_clocks clk_io]
 
-# APB clock at 100 MHz, asynchronous to the core. Only the two-flop synchronizers cross, so no
-# path between the two clocks is timed.
-set pclk_period 10000
+# APB clock at its fastest, equal to clk, asynchronous to the core. pclk may run anywhere from
+# clk down to clk/32, and the slave's logic must close at the fastest of these.
+set pclk_period $clk_period
+
+# The APB master's flops hang on the slave's own pclk tree, so its inputs start from a virtual
+# clock with that tree's delay as source latency. The tree of the slave and the register file
+# (make pnr-tree UNIT=rdo PART=apb_regs) reaches its register leaves from 106.1 ps at WC and from
+# 54.7 ps at BC. One latency serves both corners, so hold is checked from the BC leaf and setup
+# from the WC leaf. The WC figure also stands in for the tree until it is built.
+set pclk_latency 105
+set pclk_latency_early 50
 if {[llength [get_ports -quiet pclk]]} {
-  # The APB master's flops hang on a pclk tree balanced with ours, so its inputs start from a
-  # virtual clock with the same source latency, as the core inputs do
   create_clock -name pclk -period $pclk_period [get_ports pclk]
-  set_clock_latency $tree_latency [get_clocks pclk]
+  set_clock_latency $pclk_latency [get_clocks pclk]
   create_clock -name pclk_io -period $pclk_period
-  set_clock_latency -source $tree_latency [get_clocks pclk_io]
 } elseif {[llength [get_ports -quiet presetn]]} {
   # A block without pclk that takes presetn (the register file of rdo) gets it from the APB domain
   create_clock -name pclk_io -period $pclk_period
 }
 if {[llength [get_clocks -quiet pclk_io]]} {
-  set_clock_groups -asynchronous -group [get_clocks {clk clk_io}] \
-    -group [get_clocks -quiet {pclk pclk_io}]
+  set_clock_latency -source -late $pclk_latency [get_clocks pclk_io]
+  set_clock_latency -source -early $pclk_latency_early [get_clocks pclk_io]
+}
+
+# CLOCK CROSSINGS
+set core_clocks [get_clocks {clk clk_io}]
+set apb_clocks [get_clocks -quiet {pclk pclk_io}]
+if {[llength $apb_clocks]} {
+  # The request fields (m_addr, m_wdata, m_write into op_addr_reg, op_wdata_reg, op_write_reg) and
+  # the answer (m_rdata, m_error into PRDATA, PSLVERR) are held while their qualifier is high and
+  # sampled one destination edge after its second synchronizer flop. Each bit must therefore arrive
+  # within two destination periods. Every path between the domains is bounded to one period,
+  # without clock latency, which leaves the other period for the qualifier's own arrival, its
+  # settling and the skew between the two trees.
+  set crossing_bound [expr {min($clk_period, $pclk_period)}]
+  set_max_delay -ignore_clock_latency $crossing_bound -from $apb_clocks -to $core_clocks
+  set_max_delay -ignore_clock_latency $crossing_bound -from $core_clocks -to $apb_clocks
+
+  # The handshake keeps the data stable for periods around every sampling edge, and the two
+  # clocks have no phase relation, so a hold check across them means nothing
+  set_false_path -hold -from $apb_clocks -to $core_clocks
+  set_false_path -hold -from $core_clocks -to $apb_clocks
+
+  # The first flop of a two-flop synchronizer (abd_sync_bits, abd_reset_sync) takes a bit from the
+  # other domain at any time and may go metastable, so its input is not timed. These are the
+  # request, acknowledge, busy and reset echo bits and the two resets.
+  set synchronizers [get_cells -quiet -hierarchical *_sync*capture_reg*]
+  if {[llength $synchronizers]} {
+    set_false_path -to $synchronizers
+  }
 }
 
 # PLL jitter plus the skew allowance of a clock tree that is not built yet
@@ -87,12 +120,14 @@ set_output_delay -min 0 -clock clk $core_outputs
 
 # APB PORTS
 if {[llength [get_clocks -quiet pclk_io]]} {
-  # The APB master launches from pclk flops and keeps 30 percent of the period for its own logic
-  set_input_delay -max 3000 -clock pclk_io $apb_inputs
+  # The master keeps 30 percent of the pclk period for its clock-to-output and wire, about the
+  # 800 ps of a core input at the same period, and the slave's logic has the other 70 percent
+  set apb_budget [expr {round(0.3 * $pclk_period)}]
+  set_input_delay -max $apb_budget -clock pclk_io $apb_inputs
   set_input_delay -min 25 -clock pclk_io $apb_inputs
   # PRDATA, PREADY and PSLVERR feed the master's decode, which gets the same 30 percent
   if {[llength $apb_outputs]} {
-    set_output_delay -max 3000 -clock pclk $apb_outputs
+    set_output_delay -max $apb_budget -clock pclk $apb_outputs
     set_output_delay -min 0 -clock pclk $apb_outputs
   }
 }

@@ -38,6 +38,11 @@ PNR_PARAMS_rdo_stats :=
 PNR_PARAMS_rdo_timing :=
 PNR_PARAMS_rdo_frame_writer :=
 PNR_PARAMS_rdo_tower_writer :=
+PNR_PARAMS_rdo_apb_regs :=
+# The APB slave and the register file meet only in rdo's top, which also holds the readout part.
+# The vehicle syn/abd_rdo_apb_regs.v joins the two alone, so that one layout holds both ends of
+# every crossing between pclk and clk. It is not part of the RTL file lists.
+PNR_SOURCES_rdo_apb_regs := $(CURDIR)/syn/abd_rdo_apb_regs.v
 # A block with many ports for its cells gets a lower utilization, so that its edge holds the pins
 PNR_UTILIZATION_rdo_tower_writer := 25
 PNR_UTILIZATION_hst_smooth_window := 25
@@ -86,11 +91,12 @@ PNR_HALO = $(PNR_HALO_$(PNR_NAME))
 PNR_IO_LATENCY = $(PNR_IO_LATENCY_$(PNR_NAME))
 PNR_HOLD_BUFFERS = $(PNR_HOLD_BUFFERS_$(PNR_NAME))
 PNR_LAYER_ADJUSTMENT = $(PNR_LAYER_ADJUSTMENT_$(PNR_NAME))
+PNR_SOURCES = $(PNR_SOURCES_$(PNR_NAME))
 PNR_FLOW = env ABD_IO_LATENCY=$(PNR_IO_LATENCY) \
   $(if $(PNR_HOLD_BUFFERS),ABD_MAX_BUFFER_PERCENT=$(PNR_HOLD_BUFFERS) PRE_CTS_TCL=$(CURDIR)/syn/pnr_buffer_limit.tcl) \
   $(if $(PNR_LAYER_ADJUSTMENT),ABD_LAYER_ADJUSTMENT=$(PNR_LAYER_ADJUSTMENT) \
     PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/pnr_layer_adjustment.tcl) \
-  $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES)) \
+  $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES) $(PNR_SOURCES)) \
   WORK_HOME=$(abspath $(PNR_WORK)) $(if $(PNR_HALO),MACRO_PLACE_HALO="$(PNR_HALO)")
 
 .PHONY: pnr pnr-report pnr-tree
@@ -139,4 +145,4 @@ pnr-tree:
 	  { tail -n 20 $(PNR_WORK)/tree.log; echo "FAIL pnr-tree $(PNR_TOP): see $(PNR_WORK)/tree.log"; exit 1; }
 	@grep -q '^register leaves ' $(PNR_WORK)/tree.log || \
 	  { echo "FAIL pnr-tree $(PNR_TOP): no register leaves in $(PNR_WORK)/tree.log"; exit 1; }
-	@sed -n '/^register leaves /p; /^Clock clk$$/,/^ *latency$$/p' $(PNR_WORK)/tree.log
+	@sed -n '/^register leaves /p; /^Clock p\{0,1\}clk$$/,/^ *latency$$/p' $(PNR_WORK)/tree.log

@@ -1,33 +1,48 @@
-# Clock insertion delay after CTS with placement parasitics. The smallest register leaf at WC bounds
-# the source latency of a unit's inputs (PNR_IO_LATENCY in syn/pnr.mk).
+# Clock insertion delay after CTS with placement parasitics. The smallest register leaf of clk at WC
+# bounds the source latency of a unit's inputs (PNR_IO_LATENCY in syn/pnr.mk).
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 4_1_cts.odb 4_cts.sdc
-set_propagated_clock [get_clocks clk]
+set tree_clocks {}
+foreach clock [get_clocks -quiet {clk pclk}] {
+  if {![get_property $clock is_virtual]} {
+    lappend tree_clocks $clock
+  }
+}
+set_propagated_clock $tree_clocks
 estimate_parasitics -placement
 
 # REGISTER LEAVES
-set count 0
-foreach pin [get_pins -hierarchical */CLK] {
-  set arrival [get_property $pin arrival_max_rise]
-  if {$arrival eq ""} {
-    continue
+# One line per clock, because the smallest pclk leaf sets the source latency of the APB inputs
+# (pclk_latency in syn/constraint.sdc)
+foreach clock $tree_clocks {
+  set name [get_name $clock]
+  set count 0
+  foreach pin [get_pins -hierarchical */CLK] {
+    if {[lsearch -exact [get_full_name [get_property $pin clocks]] $name] < 0} {
+      continue
+    }
+    set arrival [get_property $pin arrival_max_rise]
+    if {$arrival eq ""} {
+      continue
+    }
+    if {$count == 0 || $arrival < $low} {
+      set low $arrival
+      set low_pin [get_full_name $pin]
+    }
+    if {$count == 0 || $arrival > $high} {
+      set high $arrival
+    }
+    incr count
   }
-  if {$count == 0 || $arrival < $low} {
-    set low $arrival
-    set low_pin [get_full_name $pin]
+  if {$count == 0} {
+    error "no register clock pin of $name has a clock arrival"
   }
-  if {$count == 0 || $arrival > $high} {
-    set high $arrival
-  }
-  incr count
+  puts [format "register leaves of %s %d, insertion %.1f to %.1f ps, smallest at %s" $name $count \
+    $low $high $low_pin]
 }
-if {$count == 0} {
-  error "no register clock pin has a clock arrival"
-}
-puts [format "register leaves %d, insertion %.1f to %.1f ps, smallest at %s" $count $low $high $low_pin]
 
 # EVERY LEAF, MACROS INCLUDED
 foreach scene {WC BC} {
   puts "corner $scene"
-  report_clock_latency -clocks clk -scenes $scene -digits 1
+  report_clock_latency -clocks $tree_clocks -scenes $scene -digits 1
 }
