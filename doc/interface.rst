@@ -56,7 +56,7 @@ through a two-flop synchronizer.
   request raised before the core reset ended is completed by the APB side with
   PSLVERR and never performed, however short the core reset was.
 * ``pclk`` may run at any frequency from that of ``clk`` down to ``clk``/32
-  (11.25 MHz), and the layout constraints time it at 100 MHz. We stop at
+  (11.25 MHz), and the layout constraints time it at the fastest. We stop at
   ``clk``/32 because the shortest core reset that the APB side is sure to see,
   two ``pclk`` periods, is already 64 cycles there, and that is the range the
   handshake proof covers. ``rst`` must be held for at least two ``pclk``
@@ -1512,7 +1512,7 @@ may come at any time and last any allowed length.
        edges of the clock that takes it (4 ``clk``, 3 ``pclk``, 6 ``clk``,
        3 ``pclk``), which sum to the bound in time at any ratio
    * - ``handshake:div4``
-     - ``clk``/4 from any phase, next to the 100 MHz of the constraints
+     - ``clk``/4 from any phase, next to 100 MHz
      - at most 7 wait cycles
    * - ``handshake:div32``
      - ``clk``/32 from any phase

@@ -26,12 +26,12 @@ set_clock_latency -source $io_latency [get_clocks clk_io]
 set pclk_period $clk_period
 
 # The APB master's flops hang on the slave's own pclk tree, so its inputs start from a virtual
-# clock with that tree's delay as source latency. The tree of the slave and the register file
-# (make pnr-tree UNIT=rdo PART=apb_regs) reaches its register leaves from 106.1 ps at WC and from
-# 54.7 ps at BC. One latency serves both corners, so hold is checked from the BC leaf and setup
-# from the WC leaf. The WC figure also stands in for the tree until it is built.
+# clock with that tree's delay as source latency. After CTS (make pnr-tree UNIT=rdo PART=apb_regs)
+# the tree reaches its first register leaf at 106.1 ps at WC and 54.7 ps at BC, and after routing
+# at 95.9 ps and 47.6 ps. One latency serves both corners, so hold is checked from below the BC
+# leaf and setup from the WC leaf, which also stands in for the tree until it is built.
 set pclk_latency 105
-set pclk_latency_early 50
+set pclk_latency_early 45
 if {[llength [get_ports -quiet pclk]]} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
   set_clock_latency $pclk_latency [get_clocks pclk]

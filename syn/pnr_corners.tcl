@@ -47,6 +47,28 @@ proc worst {delay scene} {
   return [format %.1f [get_property [lindex $paths 0] slack]]
 }
 
+# CLOCK CROSSINGS
+# Worst slack against the crossing bound of syn/constraint.sdc in each direction, in a block that
+# holds both ends of the crossings
+proc crossing {from to scene} {
+  set paths [find_timing_paths -path_delay max -scenes $scene -from [get_clocks $from] \
+    -to [get_clocks $to] -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  set path [lindex $paths 0]
+  return [format "%.1f %s %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
+set crossings {}
+if {[llength [get_ports -quiet pclk]] && [llength [get_ports -quiet clk]]} {
+  foreach scene $::env(CORNERS) {
+    lappend crossings "crossing_pclk_clk_$scene [crossing pclk clk $scene]"
+    lappend crossings "crossing_clk_pclk_$scene [crossing clk pclk $scene]"
+  }
+}
+
 set report [open $::env(ABD_PNR_REPORT) w]
 puts $report "design $::env(DESIGN_NAME)"
 puts $report "cells $cells"
@@ -56,5 +78,8 @@ puts $report "unrouted $unrouted"
 foreach scene $::env(CORNERS) {
   puts $report "setup_$scene [worst max $scene]"
   puts $report "hold_$scene [worst min $scene]"
+}
+foreach line $crossings {
+  puts $report $line
 }
 close $report

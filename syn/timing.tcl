@@ -216,6 +216,25 @@ puts $report [format "worst setup slack %.1f ps" [sta::worst_slack -max -corner 
 puts $report [format "total negative slack %.1f ps" [sta::total_negative_slack -max -corner WC]]
 set violations [sta::endpoint_violation_count max]
 puts $report "failing endpoints $violations"
+
+# CLOCK CROSSINGS
+# Worst slack against the crossing bound of syn/constraint.sdc in each direction, where the design
+# holds both ends of the crossings
+if {[llength [get_ports -quiet pclk]] && [llength [get_ports -quiet clk]]} {
+  puts $report ""
+  puts $report "clock crossings"
+  foreach {from to} {pclk clk clk pclk} {
+    set paths [find_timing_paths -path_delay max -corner WC -from [get_clocks $from] \
+      -to [get_clocks $to] -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $paths]} {
+      set path [lindex $paths 0]
+      puts $report [format "  %-5s to %-5s %.1f ps  %s -> %s" $from $to [get_property $path slack] \
+        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    } else {
+      puts $report [format "  %-5s to %-5s no path" $from $to]
+    }
+  }
+}
 puts $report ""
 puts $report [join $fanout_report \n]
 puts $report ""
