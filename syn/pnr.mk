@@ -129,8 +129,9 @@ pnr:
 	python3 syn/pnr_report.py $(PNR_WORK) || status=1; \
 	if [ $$status -ne 0 ]; then echo "FAIL pnr $(PNR_TOP): see $(PNR_WORK)/flow.log"; exit 1; fi
 
+# The runs of make pnr-tree stop at CTS and are not rows
 pnr-report:
-	@python3 syn/pnr_report.py $(wildcard $(BUILD)/pnr/*)
+	@python3 syn/pnr_report.py $(filter-out %_tree,$(wildcard $(BUILD)/pnr/*))
 
 pnr-tree: PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)_tree
 pnr-tree:
