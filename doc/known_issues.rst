@@ -54,7 +54,8 @@ Limits of the sign-off
   either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu, acc and out (at their layout
   sizes), hst's slice modules, merge, smoothing window and row engine, and
   rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part,
-  frame writer, tower writer, ring and readout part (figures in ``syn/README.rst``). The row
+  frame writer, tower writer, ring and readout part, and the APB slave and register file
+  together with ``pclk`` at the speed of ``clk`` (figures in ``syn/README.rst``). The row
   engine's run folder was not kept on this machine; its figures were read from
   ``make pnr-report`` before it was lost.
 

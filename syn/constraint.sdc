@@ -27,7 +27,7 @@ set pclk_period $clk_period
 
 # The APB master's flops hang on the slave's own pclk tree, so its inputs start from a virtual
 # clock with that tree's delay as source latency. After CTS (make pnr-tree UNIT=rdo PART=apb_regs)
-# the tree reaches its first register leaf at 106.1 ps at WC and 54.7 ps at BC, and after routing
+# the tree reaches its first register leaf at 107.9 ps at WC and 55.7 ps at BC, and after routing
 # at 95.9 ps and 47.6 ps. One latency serves both corners, so hold is checked from below the BC
 # leaf and setup from the WC leaf, which also stands in for the tree until it is built.
 set pclk_latency 105
