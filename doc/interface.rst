@@ -699,9 +699,10 @@ first. ``S = 14`` is a design constant.
   unclustered, and the event's Q cap flag is set.
 * Release deadline ``K = 44``, counted from cycle ``E = 9P - 2 + S``, the
   cycle on which the words of a TC section of full length are all releasable.
-  On the first cycle ``t >= E`` on which ``(t - E) + B(t) > K``, every stored
-  word of the event not yet released is discarded: its cells are unclustered,
-  the event's Q cap flag is set, and the release of the event ends on ``t``.
+  On the first cycle ``t >= E`` on which the event still has stored words not
+  yet released and ``(t - E) + B(t) > K``, those words are discarded: their
+  cells are unclustered, the event's Q cap flag is set, and the release of the
+  event ends on ``t``.
   ``B(t)`` is the number of the event's cluster groups not handed off before
   ``t`` (below). The first word of the next event can be released from cycle
   ``t + 1``.
