@@ -334,7 +334,8 @@ module abd_acc_checker (
   assert property (@(posedge clk) disable iff (rst)
       m_acc_event_end |-> (m_acc_event_flags & ~END_FLAGS) == '0);
 
-  // Every clu event end produces exactly one hand-off event end
+  // Every clu event end produces exactly one hand-off event end, and the unit holds at most one
+  // ended event per tag
   int events_in_reg;
 
   always_ff @(posedge clk) begin
@@ -343,7 +344,11 @@ module abd_acc_checker (
   end
 
   no_end_without_its_event :
-  assert property (@(posedge clk) disable iff (rst) events_in_reg >= 0 && events_in_reg <= 2);
+  assert property (@(posedge clk) disable iff (rst)
+      events_in_reg >= 0 && events_in_reg <= `ABD_ACC_TAGS);
+
+  cover_three_events_in_unit :
+  cover property (@(posedge clk) disable iff (rst) events_in_reg == 3);
 
   // COVER POINTS
   logic cells_share_bank;
@@ -402,28 +407,40 @@ module abd_acc_bank_checker (
 endmodule
 
 module abd_acc_seeds_checker (
-    input logic                      clk,
-    input logic                      rst,
-    input logic                      active,
-    input logic                      half,
-    input logic [1:0]                live_reg,
-    input logic [`ABD_SEQ_WIDTH-1:0] seq_in_reg,
-    input logic [`ABD_SEQ_WIDTH-1:0] seq_reg [0:1],
-    input logic                      valid_reg,
-    input logic [6:0]                valid_lanes,
-    input logic [7:0]                cycle_end_id,
-    input logic [7:0]                known_count_reg [0:1]
+    input logic                           clk,
+    input logic                           rst,
+    input logic                           active,
+    input logic                           new_event,
+    input logic [`ABD_ACC_TAG_WIDTH-1:0]  tag,
+    input logic [`ABD_ACC_TAGS-1:0]       live_reg,
+    input logic [`ABD_SEQ_WIDTH-1:0]      seq_in_reg,
+    input logic [`ABD_SEQ_WIDTH-1:0]      seq_reg [0:`ABD_ACC_TAGS-1],
+    input logic                           valid_reg,
+    input logic [6:0]                     valid_lanes,
+    input logic [7:0]                     cycle_end_id,
+    input logic [7:0]                     known_count_reg [0:`ABD_ACC_TAGS-1]
 );
 
-  // The seeds of an event are kept until its clusters are all closed
+  localparam logic [`ABD_ACC_TAG_WIDTH-1:0] TWO = 2;
+
+  // The seeds of an event are kept in the slot of its tag until its event end has been taken
   no_seed_table_overrun :
   assert property (@(posedge clk) disable iff (rst)
-      active && live_reg[half] |-> seq_reg[half] == seq_in_reg);
+      active && live_reg[tag] |-> seq_reg[tag] == seq_in_reg);
 
   seed_ids_continue :
   assert property (@(posedge clk) disable iff (rst)
-      valid_reg && valid_lanes != 7'd0 && live_reg[half] && seq_reg[half] == seq_in_reg |->
-      cycle_end_id - 8'(valid_lanes) == known_count_reg[half] && cycle_end_id <= 8'd128);
+      valid_reg && valid_lanes != 7'd0 && live_reg[tag] && seq_reg[tag] == seq_in_reg |->
+      cycle_end_id - 8'(valid_lanes) == known_count_reg[tag] && cycle_end_id <= 8'd128);
+
+  // COVER POINTS
+  // The seeds of an event arrive while the event two before it has not ended
+  cover_seeds_two_events_ahead :
+  cover property (@(posedge clk) disable iff (rst)
+      new_event && live_reg[tag - TWO] && seq_reg[tag - TWO] == seq_in_reg - 16'd2);
+
+  cover_three_events_of_seeds :
+  cover property (@(posedge clk) disable iff (rst) $countones(live_reg) == 3);
 
 endmodule
 
@@ -435,18 +452,22 @@ module abd_acc_send_checker #(
     input logic                                      clk,
     input logic                                      rst,
     input logic                                      end_valid,
-    input logic                                      end_half,
+    input logic [`ABD_ACC_TAG_WIDTH-1:0]             end_tag,
     input logic [`ABD_SEQ_WIDTH-1:0]                 end_seq,
     input logic                                      word_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]                 word_seq,
-    input logic [1:0]                                ended_reg,
-    input logic [1:0]                                seed_live,
-    input logic [2*`ABD_SEQ_WIDTH-1:0]               seed_seq,
-    input logic [1:0]                                seed_count_final,
-    input logic [2*8-1:0]                            seed_known_count,
-    input logic [2*8-1:0]                            seed_count,
+    input logic [1:0]                                word_live_reg,
+    input logic [`ABD_SEQ_WIDTH-1:0]                 word_seq_reg [0:1],
+    input logic [`ABD_ACC_TAGS-1:0]                  ended_reg,
+    input logic [`ABD_ACC_TAGS-1:0]                  seed_live,
+    input logic [`ABD_ACC_TAGS*`ABD_SEQ_WIDTH-1:0]   seed_seq,
+    input logic [`ABD_ACC_TAGS-1:0]                  seed_count_final,
+    input logic [`ABD_ACC_TAGS*8-1:0]                seed_known_count,
+    input logic [`ABD_ACC_TAGS*8-1:0]                seed_count,
+    input logic                                      armed_reg,
+    input logic                                      closed_reg,
     input logic                                      send_end,
-    input logic                                      half,
+    input logic [`ABD_ACC_TAG_WIDTH-1:0]             tag_reg,
     input logic [`ABD_SEQ_WIDTH-1:0]                 send_seq,
     input logic [`ABD_SEED_ID_WIDTH-$clog2(LANES):0] group_reg,
     input logic [BANKS*`ABD_ACC_TAG_WIDTH-1:0]       tag_copy_reg,
@@ -459,18 +480,32 @@ module abd_acc_send_checker #(
   // An event ends on the clu side only after its seed stream has ended
   seeds_final_at_event_end :
   assert property (@(posedge clk) disable iff (rst)
-      end_valid |-> seed_live[end_half] && seed_seq[end_half*16+:16] == end_seq &&
-      seed_count_final[end_half] && seed_count[end_half*8+:8] == seed_known_count[end_half*8+:8]);
+      end_valid |-> seed_live[end_tag] && seed_seq[end_tag*16+:16] == end_seq &&
+      seed_count_final[end_tag] && seed_count[end_tag*8+:8] == seed_known_count[end_tag*8+:8]);
 
-  // A half is handed off before the event two later ends in it
-  no_half_overrun :
+  // An event's end side is handed off before the event with its tag ends again
+  no_tag_overrun :
   assert property (@(posedge clk) disable iff (rst)
-      end_valid |-> !ended_reg[end_half] || (send_end && half == end_half));
+      end_valid |-> !ended_reg[end_tag] || (send_end && tag_reg == end_tag));
 
   // Words carry only clusters whose seeds are known
   words_after_their_seeds :
   assert property (@(posedge clk) disable iff (rst)
-      word_valid |-> seed_live[word_seq[0]] && seed_seq[word_seq[0]*16+:16] == word_seq);
+      word_valid |-> seed_live[word_seq[`ABD_ACC_TAG_WIDTH-1:0]] &&
+      seed_seq[word_seq[`ABD_ACC_TAG_WIDTH-1:0]*16+:16] == word_seq);
+
+  // Groups closed by the floor belong to the event of the hand-off tag, which is the word-side
+  // event of the tag's half
+  open_hand_off_of_word_event :
+  assert property (@(posedge clk) disable iff (rst)
+      armed_reg && closed_reg && !ended_reg[tag_reg] |->
+      word_live_reg[tag_reg[0]] && word_seq_reg[tag_reg[0]][`ABD_ACC_TAG_WIDTH-1:0] == tag_reg);
+
+  // COVER POINTS
+  // An event ends while the event two before it is still being handed off
+  cover_end_during_hand_off_two_before :
+  cover property (@(posedge clk) disable iff (rst)
+      end_valid && ended_reg[end_tag ^ 2'd2] && !(send_end && tag_reg == (end_tag ^ 2'd2)));
 
   // BANK COPIES
   // Every bank's copy of the tag and slot equals the send state, from the first cycle after reset

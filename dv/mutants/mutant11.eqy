@@ -19,7 +19,8 @@ gold-match *_reg*
 gold-match s_*
 gold-match clk
 gold-match rst
-gold-match release_half
+gold-match release_tag
+gold-match read_tag_high
 gold-match read_half
 gold-match read_id
 gold-match live

@@ -400,14 +400,17 @@ module abd_acc #(
   end
 
   // SEEDS
-  wire [1:0] seed_live;
-  wire [2*SEQ_WIDTH-1:0] seed_seq;
-  wire [2*8-1:0] seed_known_count;
-  wire [1:0] seed_count_final;
-  wire [2*8-1:0] seed_count;
-  wire [1:0] seed_cap;
-  wire [1:0] seed_window_cap;
-  wire [1:0] seed_release;
+  localparam TAGS = `ABD_ACC_TAGS;
+
+  wire [TAGS-1:0] seed_live;
+  wire [TAGS*SEQ_WIDTH-1:0] seed_seq;
+  wire [TAGS*8-1:0] seed_known_count;
+  wire [TAGS-1:0] seed_count_final;
+  wire [TAGS*8-1:0] seed_count;
+  wire [TAGS-1:0] seed_cap;
+  wire [TAGS-1:0] seed_window_cap;
+  wire [TAGS-1:0] seed_release;
+  wire [2*TAG_WIDTH-3:0] seed_read_tag_high;
   wire seed_read_half;
   wire [ID_WIDTH-1:0] seed_read_id;
   wire [`ABD_ROW_WIDTH-1:0] seed_read_row;
@@ -426,7 +429,7 @@ module abd_acc #(
       .s_sed_seed_count(s_sed_seed_count),
       .s_sed_seed_cap(s_sed_seed_cap),
       .s_sed_window_cap(s_sed_window_cap),
-      .release_half(seed_release),
+      .release_tag(seed_release),
       .live(seed_live),
       .seq(seed_seq),
       .known_count(seed_known_count),
@@ -434,6 +437,7 @@ module abd_acc #(
       .count(seed_count),
       .seed_cap(seed_cap),
       .window_cap(seed_window_cap),
+      .read_tag_high(seed_read_tag_high),
       .read_half(seed_read_half),
       .read_id(seed_read_id),
       .read_row(seed_read_row)
@@ -490,6 +494,7 @@ module abd_acc #(
       .seed_cap(seed_cap),
       .seed_window_cap(seed_window_cap),
       .seed_release(seed_release),
+      .seed_read_tag_high(seed_read_tag_high),
       .seed_read_half(seed_read_half),
       .seed_read_id(seed_read_id),
       .seed_read_row(seed_read_row),

@@ -76,6 +76,7 @@
 `define ABD_ACC_SLOT_WIDTH 2
 `define ABD_ACC_CELL_WIDTH 51
 `define ABD_ACC_SEND_LANES 4
-`define ABD_ACC_TAG_WIDTH 2                 // seq bits that tell apart the events sharing a half
+`define ABD_ACC_TAG_WIDTH 2                 // seq bits that tell apart the events held in the unit
+`define ABD_ACC_TAGS (1 << `ABD_ACC_TAG_WIDTH)  // events held in the unit, one per tag value
 
 `endif

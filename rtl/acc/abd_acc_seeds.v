@@ -1,4 +1,4 @@
-// Seed rows and counts of the two events in the accumulator, taken from the seed bus.
+// Seed rows and counts of the events in the accumulator, one slot per tag, taken from the seed bus.
 `include "abd_ctp_defs.vh"
 `include "acc/abd_acc_defs.vh"
 
@@ -16,22 +16,27 @@ module abd_acc_seeds #(
     input wire [7:0] s_sed_seed_count,
     input wire s_sed_seed_cap,
     input wire s_sed_window_cap,
-    input wire [1:0] release_half,  // the close side is done with it
-    output wire [1:0] live,
-    output wire [2*`ABD_SEQ_WIDTH-1:0] seq,
-    output wire [2*8-1:0] known_count,  // IDs seen so far
-    output wire [1:0] count_final,
-    output wire [2*8-1:0] count,
-    output wire [1:0] seed_cap,
-    output wire [1:0] window_cap,
+    input wire [`ABD_ACC_TAGS-1:0] release_tag,  // the close side is done with the event
+    output wire [`ABD_ACC_TAGS-1:0] live,
+    output wire [`ABD_ACC_TAGS*`ABD_SEQ_WIDTH-1:0] seq,
+    output wire [`ABD_ACC_TAGS*8-1:0] known_count,  // IDs seen so far
+    output wire [`ABD_ACC_TAGS-1:0] count_final,
+    output wire [`ABD_ACC_TAGS*8-1:0] count,
+    output wire [`ABD_ACC_TAGS-1:0] seed_cap,
+    output wire [`ABD_ACC_TAGS-1:0] window_cap,
+    input wire [2*`ABD_ACC_TAG_WIDTH-3:0] read_tag_high,  // tag bits above the half, per half
     input wire read_half,
     input wire [`ABD_SEED_ID_WIDTH-1:0] read_id,
     output wire [`ABD_ROW_WIDTH-1:0] read_row
 );
 
   localparam SEQ_WIDTH = `ABD_SEQ_WIDTH;
+  localparam TAG_WIDTH = `ABD_ACC_TAG_WIDTH;
+  localparam TAGS = `ABD_ACC_TAGS;
   localparam LANE_BITS = $clog2(LANES);
-  localparam ROWS_PER_COLUMN = 2 * (`ABD_SEEDS_MAX / LANES);  // both halves
+  localparam BLOCKS = `ABD_SEEDS_MAX / LANES;  // IDs of one column per event
+  localparam BLOCK_BITS = $clog2(BLOCKS);
+  localparam ROWS_PER_COLUMN = TAGS * BLOCKS;
   localparam POS_WIDTH = `ABD_SEED_POS_WIDTH;
   localparam ROW_WIDTH = `ABD_ROW_WIDTH;
 
@@ -77,22 +82,22 @@ module abd_acc_seeds #(
     end
   endgenerate
 
-  // EVENT STATE PER HALF
-  wire half = seq_in_reg[0];
+  // EVENT STATE PER TAG
+  wire [TAG_WIDTH-1:0] tag = seq_in_reg[TAG_WIDTH-1:0];
   wire active = valid_reg || end_reg;
 
-  reg [1:0] live_reg;
-  reg [1:0] live_next;
-  reg [SEQ_WIDTH-1:0] seq_reg[0:1];
-  reg [7:0] known_count_reg[0:1];
-  reg [7:0] known_count_next[0:1];
-  reg [1:0] count_final_reg;
-  reg [1:0] count_final_next;
-  reg [7:0] count_reg[0:1];
-  reg [1:0] seed_cap_state_reg;
-  reg [1:0] window_cap_state_reg;
+  reg [TAGS-1:0] live_reg;
+  reg [TAGS-1:0] live_next;
+  reg [SEQ_WIDTH-1:0] seq_reg[0:TAGS-1];
+  reg [7:0] known_count_reg[0:TAGS-1];
+  reg [7:0] known_count_next[0:TAGS-1];
+  reg [TAGS-1:0] count_final_reg;
+  reg [TAGS-1:0] count_final_next;
+  reg [7:0] count_reg[0:TAGS-1];
+  reg [TAGS-1:0] seed_cap_state_reg;
+  reg [TAGS-1:0] window_cap_state_reg;
 
-  wire new_event = active && (!live_reg[half] || seq_reg[half] != seq_in_reg);
+  wire new_event = active && (!live_reg[tag] || seq_reg[tag] != seq_in_reg);
 
   // Seed lanes are a valid prefix, so the cycle's last ID is the first ID plus the valid count.
   // Bit k of a thermometer count is the parity of lanes 2^k-1, 2^(k+1)-1 and so on.
@@ -113,50 +118,59 @@ module abd_acc_seeds #(
 
   wire [7:0] cycle_end_id = first_id_reg + {1'b0, valid_lanes};
 
-  always @(*) begin
-    live_next = live_reg & ~release_half;
+  always @(*) begin : state_next
+    integer tag_index;
+
+    live_next = live_reg & ~release_tag;
     count_final_next = count_final_reg;
-    known_count_next[0] = known_count_reg[0];
-    known_count_next[1] = known_count_reg[1];
+    for (tag_index = 0; tag_index < TAGS; tag_index = tag_index + 1) begin
+      known_count_next[tag_index] = known_count_reg[tag_index];
+    end
 
     if (new_event) begin
-      count_final_next[half] = 1'b0;
-      known_count_next[half] = 8'd0;
+      count_final_next[tag] = 1'b0;
+      known_count_next[tag] = 8'd0;
     end
-    if (active) live_next[half] = 1'b1;
-    if (valid_reg && valid_lanes != 7'd0) known_count_next[half] = cycle_end_id;
-    if (end_reg) count_final_next[half] = 1'b1;
+    if (active) live_next[tag] = 1'b1;
+    if (valid_reg && valid_lanes != 7'd0) known_count_next[tag] = cycle_end_id;
+    if (end_reg) count_final_next[tag] = 1'b1;
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : state_register
+    integer tag_index;
+
     if (rst) begin
-      live_reg <= 2'b00;
-      count_final_reg <= 2'b00;
-      known_count_reg[0] <= 8'd0;
-      known_count_reg[1] <= 8'd0;
+      live_reg <= {TAGS{1'b0}};
+      count_final_reg <= {TAGS{1'b0}};
+      for (tag_index = 0; tag_index < TAGS; tag_index = tag_index + 1) begin
+        known_count_reg[tag_index] <= 8'd0;
+      end
     end else begin
       live_reg <= live_next;
       count_final_reg <= count_final_next;
-      known_count_reg[0] <= known_count_next[0];
-      known_count_reg[1] <= known_count_next[1];
+      for (tag_index = 0; tag_index < TAGS; tag_index = tag_index + 1) begin
+        known_count_reg[tag_index] <= known_count_next[tag_index];
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (active) seq_reg[half] <= seq_in_reg;
+    if (active) seq_reg[tag] <= seq_in_reg;
     if (end_reg) begin
-      count_reg[half] <= seed_count_reg;
-      seed_cap_state_reg[half] <= seed_cap_reg;
-      window_cap_state_reg[half] <= window_cap_reg;
+      count_reg[tag] <= seed_count_reg;
+      seed_cap_state_reg[tag] <= seed_cap_reg;
+      window_cap_state_reg[tag] <= window_cap_reg;
     end
   end
 
   // SEED ROW TABLE
-  // Column c holds IDs c, c+LANES, c+2*LANES and so on of both halves. Lane k carries ID
+  // Column c holds IDs c, c+LANES, c+2*LANES and so on of every tag. Lane k carries ID
   // first_id + k, so rotating the lanes by first_id lines every seed up with its column.
   wire [LANES*ROW_WIDTH-1:0] column_row;
 
   genvar column;
+  genvar read_side;
+  genvar block;
 
   generate
     for (column = 0; column < LANES; column = column + 1) begin : g_column
@@ -170,19 +184,42 @@ module abd_acc_seeds #(
 
       always @(posedge clk) begin
         if (write)
-          row_reg[{half, id[6:LANE_BITS]}] <= seed_row_reg[source_lane*ROW_WIDTH+:ROW_WIDTH];
+          row_reg[{tag, id[6:LANE_BITS]}] <= seed_row_reg[source_lane*ROW_WIDTH+:ROW_WIDTH];
       end
 
-      assign column_row[column*ROW_WIDTH+:ROW_WIDTH] = row_reg[{read_half, read_id[6:LANE_BITS]}];
+      // Each half takes the rows of the tag it reads, whose upper bits come from a register,
+      // ahead of the late read_half select
+      wire [2*BLOCKS*ROW_WIDTH-1:0] half_row;
+
+      for (read_side = 0; read_side < 2; read_side = read_side + 1) begin : g_half
+        wire [TAG_WIDTH-2:0] high = read_tag_high[read_side*(TAG_WIDTH-1)+:TAG_WIDTH-1];
+
+        for (block = 0; block < BLOCKS; block = block + 1) begin : g_block
+          localparam integer ENTRY = read_side * BLOCKS + block;
+          localparam [BLOCK_BITS:0] LOW = ENTRY[BLOCK_BITS:0];  // half and block
+
+          assign half_row[LOW*ROW_WIDTH+:ROW_WIDTH] = row_reg[{high, LOW}];
+        end
+      end
+
+      assign column_row[column*ROW_WIDTH+:ROW_WIDTH] =
+          half_row[{read_half, read_id[6:LANE_BITS]}*ROW_WIDTH+:ROW_WIDTH];
     end
   endgenerate
 
   // OUTPUTS
+  genvar out_tag;
+
+  generate
+    for (out_tag = 0; out_tag < TAGS; out_tag = out_tag + 1) begin : g_output
+      assign seq[out_tag*SEQ_WIDTH+:SEQ_WIDTH] = seq_reg[out_tag];
+      assign known_count[out_tag*8+:8] = known_count_reg[out_tag];
+      assign count[out_tag*8+:8] = count_reg[out_tag];
+    end
+  endgenerate
+
   assign live = live_reg;
-  assign seq = {seq_reg[1], seq_reg[0]};
-  assign known_count = {known_count_reg[1], known_count_reg[0]};
   assign count_final = count_final_reg;
-  assign count = {count_reg[1], count_reg[0]};
   assign seed_cap = seed_cap_state_reg;
   assign window_cap = window_cap_state_reg;
   assign read_row = column_row[read_id[LANE_BITS-1:0]*ROW_WIDTH+:ROW_WIDTH];
