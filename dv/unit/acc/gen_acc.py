@@ -417,9 +417,118 @@ def close_cycle(event, word_cycles, end, group):
     return end
 
 
+# SLOTS AT P = 6
+# Events start every 9P = 54 cycles. Offsets are counted from the cycle on which word 0 of the
+# event is on the unp bus and give the cycle at the acc ports. clu releases the words held to the TC
+# end S = 14 cycles after it and hands each on 10 cycles later. An event without TC words
+# (T_max = 0) closes every row at word 0, and sed sends its one seed message 10 cycles later.
+SLOT_CYCLES = 54
+SLOT_START = 20
+T_MAX = 52                      # 9P - 2
+RELEASE_DELAY = 14 + 10         # TC end to the first released word at acc
+EMPTY_SEEDS = 10
+SEED_LAST = T_MAX + 11          # the last seed message of an event with rows open to the TC end
+
+
+def late_seed_offsets(first_row):
+    # Rows below the band close early, one pair per cycle, and the rest close at the TC end
+    early = first_row // 2
+    offsets = [11 + pair for pair in range(early)]
+    return offsets + [SEED_LAST - (ROWS // 2 - 1 - pair) for pair in range(early, ROWS // 2)]
+
+
+def late_event(rng, seeded, first_row=20):
+    # Every word holds cells of a four-row band that stays open to the TC end, so clu stores 40
+    # words, drops the rest and releases the 40 only after T_max + S. Seeds lie in the band, so every
+    # cluster closes at the release end.
+    seeds = []
+    if seeded:
+        seeds = [(first_row + 2 * (index // 16), 12 * (index % 16) + 3) for index in range(32)]
+    words = []
+    for word in range(40):
+        floor = first_row + (1 if word >= 20 else 0)
+        words.append((floor, make_cells(rng, seeds, floor, rng.randint(8, 32), clustered=0.9)))
+    event = flags(rng, Event(seeds, words))
+    event.q_cap = True
+    event.seed_offsets = late_seed_offsets(first_row)
+    event.release_offset = T_MAX + RELEASE_DELAY
+    return event
+
+
+def backlog_event(rng):
+    # 40 words of rows 0 and 1 are held until the open row passes row 6 on TC cycle 46, while the
+    # cells of rows 8 and 16 arrive in dropped words. Their 96 seeds close only at the release end,
+    # so 24 groups are handed off after it.
+    seeds = [(row, 6 * index) for row in (0, 8, 16) for index in range(32)]
+    words = [(0, make_cells(rng, seeds, 0, 32, rows=0, clustered=0.9))]
+    for _ in range(39):
+        words.append((1, make_cells(rng, seeds, 1, rng.randint(16, 32), rows=1, clustered=0.9)))
+    event = flags(rng, Event(seeds, words))
+    event.q_cap = True
+    event.seed_offsets = [SEED_LAST - (ROWS // 2 - 1 - pair) for pair in range(ROWS // 2)]
+    event.release_offset = 46 + RELEASE_DELAY
+    return event
+
+
+def empty_slot(rng):
+    event = flags(rng, Event([], []))
+    event.seed_offsets = [EMPTY_SEEDS]
+    event.release_offset = RELEASE_DELAY
+    return event
+
+
+def place_slots(events):
+    sed = {}
+    clu = {}
+    closes = []
+    clu_end = -1
+    for number, event in enumerate(events):
+        word0 = SLOT_START + SLOT_CYCLES * number
+        next_id = 0
+        last = len(event.seed_offsets) - 1
+        for index, offset in enumerate(event.seed_offsets):
+            rows = (0, ROWS - 1) if last == 0 else (2 * index, 2 * index + 1)
+            lanes = [seed for seed in event.seeds if rows[0] <= seed[0] <= rows[1]]
+            cycle = word0 + offset
+            assert cycle not in sed
+            sed[cycle] = dict(seq=number, first=next_id, seeds=lanes, end=index == last,
+                              count=len(event.seeds), seed_cap=event.seed_cap, window_cap=event.window_cap)
+            next_id += len(lanes)
+
+        # Words leave one per cycle once releasable and after every word of the event before
+        cycle = max(clu_end + 1, word0 + event.release_offset)
+        word_cycles = []
+        for floor, cells in event.words:
+            clu.setdefault(cycle, {})["word"] = (number, floor, cells)
+            word_cycles.append((cycle, floor))
+            cycle += 1
+        clu.setdefault(cycle, {})["end"] = (number, event.dropped, event.q_cap)
+        clu_end = cycle
+        closes.append((word_cycles, cycle))
+    return sed, clu, closes
+
+
+def late_events(rng):
+    # Each late event is followed within two slots by events whose seeds arrive at their earliest
+    kinds = ["late", "late", "empty", "late_seeded", "empty", "empty", "backlog", "empty", "empty",
+             "late_seeded", "late_seeded", "late", "late_seeded", "empty", "empty", "backlog", "late",
+             "empty", "empty"]
+    events = []
+    for kind in kinds:
+        if kind == "late":
+            events.append(late_event(rng, False))
+        elif kind == "late_seeded":
+            events.append(late_event(rng, True, rng.choice([8, 20, 40])))
+        elif kind == "backlog":
+            events.append(backlog_event(rng))
+        else:
+            events.append(empty_slot(rng))
+    return events
+
+
 # FILES
-def write(out, name, events, rng, store_margin=STORE_MARGIN, idle=0.1):
-    sed, clu, closes = schedule(rng, events, store_margin, idle)
+def write(out, name, events, rng, store_margin=STORE_MARGIN, idle=0.1, placed=None):
+    sed, clu, closes = placed if placed else schedule(rng, events, store_margin, idle)
     last = max(list(sed) + list(clu)) + 1
     with open(os.path.join(out, name + "_stimulus.hex"), "w") as stimulus:
         for cycle in range(last):
@@ -548,6 +657,11 @@ def main():
     split_rng = random.Random(args.seed * 104729 + 29)
     write(args.out, "split", split_events(split_rng), split_rng, idle=0.0)
     write(args.out, "split_timed", split_timed_events(split_rng), split_rng, store_margin=args.tight_margin)
+
+    # Events at P = 6 whose release ends as late as the storage cap allows
+    late_rng = random.Random(args.seed * 7877 + 41)
+    events = late_events(late_rng)
+    write(args.out, "late", events, late_rng, placed=place_slots(events))
 
 
 if __name__ == "__main__":

@@ -358,6 +358,8 @@ module tb_acc;
     if (only == "" || only == "split") run_case("split");
     reset_unit(2);
     if (only == "" || only == "split") run_case("split_timed");
+    reset_unit(2);
+    if (only == "" || only == "late") run_case("late");
 
     $display("LATENCY closing word at the clu port to m_acc_valid: %0d to %0d cycles", close_latency_min,
              close_latency_max);
