@@ -291,6 +291,26 @@ banks, or at the event end. Groups of four leave in ID order, one per cycle, fou
 cycles after the closing update, and the event end leaves 12 cycles after clu's
 event end plus one cycle per queued group.
 
+The seed rows and counts, and the end side of the hand-off, are kept per tag
+(``seq`` mod 4), like the bank RAM, so four events fit. The word side stays one
+per half, because the words of an event follow the end of the event before it.
+At P = 6, counted from the cycle on which an event's word 0 is on the unp bus:
+
+- Its seed state is needed until its event end reaches the hand-off, at most
+  125 cycles (a TC end at word 52, 40 stored words released from 14 cycles
+  after it, 10 cycles in clu and 9 in acc).
+- The seeds of the event two later can arrive after 118 cycles, those of the
+  event three later after 172 cycles. Two tags would therefore not be enough at
+  P = 6, and three would.
+- Its end side is needed until its last group has left. Behind the hand-offs of
+  the two events before it, of 33 cycles each at most, that is at most 83 cycles
+  after its event end, while the event four later ends 124 cycles after it at
+  the earliest.
+
+The tag of each half's word-side event comes from a register, so the seed
+state of both halves is selected ahead of the late choice of the hand-off half,
+and the close test sees a two-way select there.
+
 The repeated logic of acc is cut into slice modules so that synthesis with the
 hierarchy kept can map each kind once. Every instance of a kind has the same
 parameters, and what differs between instances arrives on ports. The fourteen

@@ -224,9 +224,9 @@ Deviations and weaknesses
 - The clu FIFO keeps its 96 words. We count at most Q + S = 54 stored words
   at S = 14, and ``test-clu`` shows a worst occupancy of 51 words.
 - acc relies on the seed window cap (a cluster takes no cells once the cluster
-  32 IDs above it has one) and on event spacing for its seed and end state,
-  which holds two events; an assertion fires if either is broken, and there is
-  no fallback path.
+  32 IDs above it has one) for its bank update, and on the event timing of the
+  specification for its seed and end state, which holds four events, one per
+  tag. An assertion fires if either is broken, and there is no fallback path.
 - A lane lost alone on an empty read with two BC0 headers among its last words
   reads both streams until the pulse or the end of the window picks one, and a
   pulse on the bunch-0 word 0 read itself steers the lane's own read, so no

@@ -78,8 +78,10 @@ Tests
        difference ``D`` from -607 to 607 and on random shared cells, against
        the model and against the exact share in double precision
    * - ``test-acc``
-     - acc alone: merging, forwarding, cap flags, event order and the two parts
-       of shared cells
+     - acc alone: merging, forwarding, cap flags, event order, the two parts
+       of shared cells, and events at P = 6 released at the Q cap as late as
+       the specification allows, with the seeds of later events at their
+       earliest
    * - ``test-prp``
      - prp accuracy over 20,000 random clusters and the edge clusters, then the
        unit on stimulus from the model, with one cluster for each of the 256
@@ -424,6 +426,13 @@ Accumulation, properties and trees (acc, prp, bdt)
    * - 128 clusters in one event
      - ``test-acc``, ``test-top-clustering``
      - ``cover_max_clusters``
+   * - at P = 6, the seeds of an event arrive before the event two earlier,
+       released at the Q cap after T_max + S, has ended in acc
+     - ``test-acc`` (``late``)
+     - ``cover_seeds_two_events_ahead``
+   * - an event ends while the event two earlier still hands off 24 groups
+     - ``test-acc`` (``late``)
+     - ``cover_end_during_hand_off_two_before``
    * - energy invariant, bit for bit
      - every top-level case (frame header lanes 2 and 3)
      - none
