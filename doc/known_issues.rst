@@ -108,7 +108,19 @@ Limits of the sign-off
 Failing tests and missed coverage
 ---------------------------------
 
-``dv/tests/known_failing.txt`` lists no test. ``test-lnk-second-bc0``,
+``dv/tests/known_failing.txt`` lists ``test-top-late_backlog_p6``, which misses
+the frame deadline at P = 6 and L = 126. Its first event stores 40 words of
+rows 0 and 1 while the open row stays at 1, and its cells in rows 8 and 16
+come in words dropped at the Q cap. The stored words are released from 14
+cycles after the open row passes row 6 on TC cycle 46, and their floors close
+no cluster, so all 24 groups of its 96 clusters leave acc after the release
+end. The last group reaches out less than 9 cycles before the frame header:
+the frame is sent on its cycle with 92 of 96 eligible clusters and the late
+flag, and ``event_complete_before_frame`` of the out checker fires. The latency
+budget allows 19 cycles of prp backlog at the last close, and this event has
+24. ``make test-latency`` does not run the case.
+
+``test-lnk-second-bc0``,
 ``test-lnk-two-bc0-pulse``, ``test-top-gapless-alone_second_bc0`` and
 ``test-top-gapless-vote_between_two_bc0`` failed while a lane lost alone held
 only the first BC0 header among its last words, and pass since the lane

@@ -139,7 +139,8 @@ to full), ``mode_change``, ``resets``, ``showers_p6``,
 the nine ``rdo_duty_p<P>_<class>`` cases, ``rdo_loaded_p6``, ``rdo_depth0``,
 ``rdo_depth15``, ``rdo_l1a_latency1000`` and ``rdo_reset_busy``, then
 ``trees_random``, ``trees_saturate``, ``trees_commit``, ``towers_full_p24``,
-``towers_p6``, ``lane_mask``, ``out_threshold``, ``zero_energy`` and ``smoke``
+``towers_p6``, ``lane_mask``, ``out_threshold``, ``zero_energy``, ``late_release_p6``,
+``late_backlog_p6`` and ``smoke``
 (a short run with trees, towers, overlapping showers and L1As, time mode and
 split mode set with four ``SPLIT_ATTEN`` entries at the first orbit boundary,
 which ``make gate-smoke`` also plays on the netlists), and
@@ -300,6 +301,15 @@ Fast control and schedule (tfc)
      - ``test-top-latency_p6``, ``_p12``, ``test-latency``, the occupancy cases
        (``a_frame_phase`` in the top checker)
      - none, the latency is asserted on every frame
+   * - at P = 6 and L = 126, an event released at the Q cap after T_max + S
+       followed by two events without TC words, whose seeds come at their
+       earliest
+     - ``test-top-late_release_p6``
+     - ``cover_seeds_two_events_ahead``
+   * - at P = 6 and L = 126, an event whose 24 groups all leave acc after a
+       late release end (known failure, the frame misses its deadline)
+     - ``test-top-late_backlog_p6``
+     - none, ``event_complete_before_frame`` stops the run at the first frame
 
 Unpacking (unp)
 ---------------

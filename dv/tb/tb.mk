@@ -30,6 +30,7 @@ TOP_CASES += rdo_orbit_wrap rdo_burst rdo_node_events_p6 rdo_full_copy_p24 rdo_c
   trees_random trees_saturate trees_commit towers_full_p24 towers_p6
 TOP_CASES += rdo_loaded_p6 rdo_depth0 rdo_depth15 rdo_l1a_latency1000
 TOP_CASES += lane_mask out_threshold zero_energy rdo_reset_busy smoke
+TOP_CASES += late_release_p6 late_backlog_p6
 TOP_CASES += apb_pclk_equal apb_pclk_div32
 TOP_CASES += time_occupancy_p12 time_occupancy_p24 time_occupancy_p6 time_mode_change \
   time_lane_faults time_lane_mask time_resets time_short_section time_mode_change_full

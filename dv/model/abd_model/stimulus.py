@@ -119,6 +119,19 @@ def seed_rows(rng, cfg, first=4, **_):
     return Content([cell for cell in cells if 0 <= cell.phi < cfg.phi_bins and cell.row < cfg.rows])
 
 
+def held_rows(rng, cfg, filler=1344, seed_rows=(8, 16), **_):
+    """32 maxima in row 0, then row 1 cells enough to reach the Q cap, then 32 maxima in each seed row.
+
+    The open row stays at 1 while the stored words arrive and passes row 6 only three TC cycles
+    before the cells of the first seed row, so the stored words are released late, their floors
+    never close a cluster, and every cluster closes at the release end.
+    """
+    cells = _maxima((0,), 32, 6, rng, energy=1000)
+    cells += [make_cell(1, 6 * (index % 32) + 3, rng.randrange(47), 1) for index in range(filler)]
+    cells += _maxima(seed_rows, 32, 6, rng)
+    return Content([cell for cell in cells if cell.phi < cfg.phi_bins and cell.row < cfg.rows])
+
+
 def equidistant(rng, cfg, **_):
     """Cells at equal squared distance from two seeds, in phi and in row."""
     cells = [make_cell(20, 50, 3, 900), make_cell(20, 54, 3, 900), make_cell(20, 52, 3, 2)]
@@ -215,6 +228,7 @@ GENERATORS = {
     "many_maxima": many_maxima,
     "window_overflow": window_overflow,
     "seed_rows": seed_rows,
+    "held_rows": held_rows,
     "equidistant": equidistant,
     "overlap": overlap,
     "towers": tower_section,
