@@ -188,7 +188,9 @@ module abd_out_checker (
   event_complete_before_frame :
   assert property (@(posedge clk) disable iff (rst)
     frm_start |-> owned_reg[frm_set] && owner_reg[frm_set] == frm_seq && tags_reg[frm_set] &&
-                  ended_reg[frm_set] && age_reg[frm_set] >= 3'd4);
+                  ended_reg[frm_set] && age_reg[frm_set] >= 3'd4)
+  else $error("late frame: event seq %0d is not complete five cycles before its frame start",
+              frm_seq);
 
   // Two events share an energy bank, so an event must not write its first cluster energies
   // before the other event of the bank has taken its sent-energy sum
@@ -197,6 +199,75 @@ module abd_out_checker (
     s_prp_valid |-> !(owned_reg[s_prp_seq[1:0] ^ 2'd2] && clusters_reg[s_prp_seq[1:0] ^ 2'd2] &&
                       !summed_reg[s_prp_seq[1:0] ^ 2'd2] &&
                       !(sum_read && sum_read_set == (s_prp_seq[1:0] ^ 2'd2))));
+
+  // EVENT END MARGIN
+  // Cycles between an event's end and the last cycle that event_complete_before_frame allows,
+  // five cycles before its frame start. A late event prints how far it missed, and the run ends
+  // with the smallest margin, so a case shows how close it came to the limit. +out_margins
+  // prints the margin of every event.
+  int clock_count;
+  int end_cycle[int];  // by seq, cleared at each reset because seq restarts
+  int start_cycle[int];
+  int smallest_margin;
+  int margins;
+  int late_events;
+  bit show_margins;
+
+  initial begin
+    show_margins = $test$plusargs("out_margins");
+    clock_count = 0;
+    smallest_margin = 0;
+    margins = 0;
+    late_events = 0;
+  end
+
+  task automatic take_margin(input int seq, input int margin);
+    if (margins == 0 || margin < smallest_margin) smallest_margin = margin;
+    margins++;
+    if (margin < 0) begin
+      late_events++;
+      $display("out checker: event seq %0d ended %0d cycles after its deadline", seq, -margin);
+    end else if (show_margins) begin
+      $display("out checker: event seq %0d ended %0d cycles before its deadline", seq, margin);
+    end
+  endtask
+
+  // A loop rather than an always block, so that the bookkeeping can use blocking assignments
+  initial begin
+    forever begin
+      @(posedge clk);
+      margin_cycle();
+    end
+  end
+
+  task automatic margin_cycle();
+    clock_count++;
+    if (rst) begin
+      end_cycle.delete();
+      start_cycle.delete();
+      return;
+    end
+    if (s_prp_event_end) begin
+      if (start_cycle.exists(int'(s_prp_event_seq))) begin
+        take_margin(int'(s_prp_event_seq), start_cycle[int'(s_prp_event_seq)] - 5 - clock_count);
+        start_cycle.delete(int'(s_prp_event_seq));
+      end else begin
+        end_cycle[int'(s_prp_event_seq)] = clock_count;
+      end
+    end
+    if (frm_start) begin
+      if (end_cycle.exists(int'(frm_seq)))
+        take_margin(int'(frm_seq), clock_count - 5 - end_cycle[int'(frm_seq)]);
+      else start_cycle[int'(frm_seq)] = clock_count;
+      end_cycle.delete(int'(frm_seq));
+    end
+  endtask
+
+  final begin
+    if (margins > 0)
+      $display("out checker: smallest event end margin %0d cycles over %0d frames, %0d late",
+               smallest_margin, margins, late_events);
+  end
 
   // FRAME TIMING
   header_after_frame_start :
@@ -210,7 +281,8 @@ module abd_out_checker (
     m_out_sof |-> m_out_valid && m_out_data[`ABD_FH_MARKER] == `ABD_OUT_MARKER);
 
   frame_never_late :
-  assert property (@(posedge clk) disable iff (rst) m_out_sof |-> !m_out_data[`ABD_FLAG_LATE]);
+  assert property (@(posedge clk) disable iff (rst) m_out_sof |-> !m_out_data[`ABD_FLAG_LATE])
+  else $error("late frame: header of seq %0d with flag 9 set", m_out_data[`ABD_FH_SEQ]);
 
   slots_follow_header :
   assert property (@(posedge clk) disable iff (rst)

@@ -176,6 +176,23 @@ module tb_ctp
     end
   end
 
+  // LATE FRAMES
+  // The model never sets the late flag, so every frame that carries it fails the run. The first
+  // ones are named on their own line, because the word mismatches that follow hide the cause.
+  int late_headers;
+
+  initial begin
+    late_headers = 0;
+    forever begin
+      @(negedge clk);
+      if (rst_sampled || !m_out_valid || !m_out_sof || !m_out_data[`ABD_FLAG_LATE]) continue;
+      if (late_headers++ < 6)
+        $display("FAIL out: late frame, seq %0d at cycle %0d with header flags 0x%03h, %0d clusters",
+                 m_out_data[`ABD_FH_SEQ], cycle, m_out_data[`ABD_FLAG_WIDTH-1:0],
+                 m_out_data[`ABD_FH_CLUSTERS]);
+    end
+  end
+
   // BUSY RESETS
   // A reset listed as busy must find throttle low and a readout word transferring on its first
   // cycle, which is the corner the case is placed for
@@ -888,9 +905,8 @@ module tb_ctp
     u_scoreboard.compare(u_monitor.captured);
     u_scoreboard.check_frames(u_monitor.captured);
     u_scoreboard.check_latency();
-    $display("out: %0d words compared, %0d frames checked, %0d mismatches, %0d late flags",
-             u_scoreboard.compared, u_scoreboard.frames, u_scoreboard.mismatches,
-             u_scoreboard.late_frames);
+    $display("out: %0d words compared, %0d frames checked, %0d mismatches, %0d late frames",
+             u_scoreboard.compared, u_scoreboard.frames, u_scoreboard.mismatches, late_headers);
     $display("lanes: %0d words, fast control: %0d slots with %0d L1As, apb: %0d accesses",
              u_lanes.words, u_fc.slots, u_fc.l1as, u_apb.accesses);
     $display("fast control: %0d L1As held back by throttle, throttle high on %0d of %0d crossings",
@@ -899,7 +915,7 @@ module tb_ctp
              u_rdo.words, u_rdo.packets, u_rdo.crc_errors);
     u_rdo.close();
     errors = u_scoreboard.errors() + u_monitor.idle_errors + u_rdo.errors + u_apb.errors +
-        apb_late + stimulus_errors + busy_errors + reset_read_errors;
+        apb_late + stimulus_errors + busy_errors + reset_read_errors + late_headers;
     if (errors == 0) $display("PASS tb_ctp");
     else $display("FAIL tb_ctp: %0d errors", errors);
     $finish;

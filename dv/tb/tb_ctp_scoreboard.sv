@@ -27,7 +27,6 @@ module tb_ctp_scoreboard
   int latency_errors;
   int cell_errors;
   int frames;
-  int late_frames;
   int compared;
 
   initial begin
@@ -36,7 +35,6 @@ module tb_ctp_scoreboard
     latency_errors = 0;
     cell_errors = 0;
     frames = 0;
-    late_frames = 0;
     compared = 0;
   end
 
@@ -106,7 +104,6 @@ module tb_ctp_scoreboard
         continue;
       end
       frames++;
-      if (observed[index].data[`ABD_FLAG_LATE]) late_frames++;
       total = lane_of(observed[index].data, 2)[63:32];
       unclustered = lane_of(observed[index].data, 2)[31:0];
       not_sent = lane_of(observed[index].data, 3)[63:32];

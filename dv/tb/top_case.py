@@ -7,6 +7,10 @@ import random
 import sys
 
 from abd_model import chip, frontend, run, stimulus
+from abd_model.config import ADDR_CHIP_STAT
+
+# CHIP_STAT[7], read at the end of every run. The model never counts a late frame.
+LATE_FRAMES = ADDR_CHIP_STAT + 4 * 7
 
 
 def cycle_of(item, lock_cycle):
@@ -313,6 +317,8 @@ def main(argv=None):
     # must be placed where the counter is steady, because the core samples it some cycles later.
     if plan:
         case["checks"] = case.get("checks", []) + plan["stats"]
+    case["checks"] = case.get("checks", []) + [
+        {"op": "stat", "addr": "0x%04x" % LATE_FRAMES, "cycle": scenario.stimulus.cycles - 128}]
     for item in case.get("checks", []):
         if item["op"] == "stat":
             scenario.stimulus.probes.append((cycle_of(item, lock), int(str(item["addr"]), 0)))
