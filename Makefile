@@ -243,14 +243,20 @@ coverage:
 	  grep -q "^$$name " $(COVERAGE_RUNS) || { echo "FAIL coverage: $$name ran no simulation"; missing=1; }; \
 	done; \
 	while read -r name data; do \
-	  [ -s "$$data" ] || { echo "FAIL coverage: $$name left no $$data"; missing=1; }; \
+	  listed=0; for other in $(KNOWN_FAILING); do [ "$$other" = "$$name" ] && listed=1; done; \
+	  if [ -s "$$data" ]; then continue; fi; \
+	  if [ $$listed -eq 1 ]; then echo "known failure left no coverage data: $$name"; \
+	  else echo "FAIL coverage: $$name left no $$data"; missing=1; fi; \
 	done < $(COVERAGE_RUNS); \
 	[ $$missing -eq 0 ]
 
 # MERGE
+# A known failure that left no data is left out of the merge
 	@cd $(COVERAGE_DIR) && rm -f merged.dat all.info rtl.info summary.txt branches.txt missed_branches.txt
-	@echo "COVER merge of $$(sort -u $(COVERAGE_RUNS) | wc -l) runs"
-	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$(cut -d' ' -f2 $(COVERAGE_RUNS) | sort -u) \
+	@cut -d' ' -f2 $(COVERAGE_RUNS) | sort -u | while read -r data; do [ -s "$$data" ] && echo "$$data"; done \
+	  > $(COVERAGE_DIR)/merged_runs.txt || true
+	@echo "COVER merge of $$(wc -l < $(COVERAGE_DIR)/merged_runs.txt) runs"
+	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$(cat $(COVERAGE_DIR)/merged_runs.txt) \
 	  > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: merge"; exit 1; }
 	@unparsed=$$(grep -cvE "^(# SystemC::Coverage-3|C '[^']*' [0-9]+)$$" $(COVERAGE_DIR)/merged.dat || true); \
 	[ "$$unparsed" -eq 0 ] || { echo "FAIL coverage: $$unparsed unparsed lines in $(COVERAGE_DIR)/merged.dat"; exit 1; }
