@@ -2,7 +2,7 @@ import json
 import random
 from dataclasses import dataclass, field
 
-from . import chip, packet
+from . import chip, frontend, packet
 from .cluster import Cell
 from .config import ADDR_COMMIT, Config, LANES
 
@@ -15,6 +15,7 @@ class Content:
     cells: list = field(default_factory=list)
     towers: list = field(default_factory=list)      # (tower, partial energy) in send order
     toa_given: bool = False                         # the cells carry their own ToA
+    held: dict = None                               # hold_rows placement: t, shuffle, fast
 
 
 def make_cell(row, phi, layer, e, kind=0, toa=0):
@@ -88,6 +89,72 @@ def dense_last_rows(rng, cfg, first_row=None, rows=8, **_):
         cells.append(make_cell(first_row + index * rows // total, rng.randrange(cfg.phi_bins),
                                rng.randrange(47), rng.randint(1, 1023)))
     return Content(cells)
+
+
+def band(rng, cfg, per_row=32, first=0, last=None, **_):
+    """per_row cells in every row from first to last (the last row of the geometry by default)."""
+    last = cfg.rows - 1 if last is None else last
+    return Content([make_cell(row, rng.randrange(cfg.phi_bins), rng.randrange(47),
+                              rng.randint(1, 1023), rng.randrange(4))
+                    for row in range(first, last + 1) for _ in range(per_row)])
+
+
+def _random_rows(rng, cfg, count, first, height):
+    return [make_cell(first + rng.randrange(height), rng.randrange(cfg.phi_bins),
+                      rng.randrange(47), rng.randint(1, 1023), rng.randrange(4))
+            for _ in range(count)]
+
+
+def crowded(rng, cfg, fill=(0.6, 0.95), rows=(2, 12), above=0.05, above_rows=6, t=(68, 70),
+            spread=0.5, shuffle=0.5, **_):
+    """A band of consecutive rows that fills most of the packet, and a few cells in the rows
+    above it, so that the rows stay open until the TC end and the Q cap is reached.
+
+    fill is the share of the record slots that the cells take on the words left after the
+    padding that reaches the band's first row, and rows the height of the band, each drawn from
+    its range. above is the share of the cells in the above_rows rows above the band. spread is
+    the chance that hold_rows spreads the cells over a TC section of t words, drawn from its
+    range, rather than sending them at the full rate, and shuffle the chance that the records
+    of each word go to random lanes and slots. An event neither spread nor shuffled is placed
+    by the reference sender.
+    """
+    lanes = _active_lanes(cfg)
+    words = min(rng.randint(*t), 9 * cfg.p - 2)
+    height = rng.randint(*rows)
+    first = rng.randrange(cfg.rows - height - above_rows + 1)
+    count = int(round(rng.uniform(*fill) * (words - (first + 1) // 2 - 2) * 2 * lanes))
+    upper = int(round(above * count))
+    cells = _random_rows(rng, cfg, count - upper, first, height)
+    cells += _random_rows(rng, cfg, upper, first + height, above_rows)
+    held = {"t": words if rng.random() < spread else None, "shuffle": rng.random() < shuffle}
+    return Content(sorted(cells, key=lambda cell: cell.row),
+                   held=held if held["t"] or held["shuffle"] else None)
+
+
+def worst(rng, cfg, first=0, height=4, fill=0.9, maxima=12, step=2, per_row=16, shuffle=False,
+          **_):
+    """The latency worst case at T_max = 9P - 2: the Q cap with 40 words waiting at the TC end,
+    and seeds past both caps, most of which close only at the event end.
+
+    A band of height rows from first takes a fill share of the record slots on the words that
+    the rest leaves, spread so that its words wait for rows that stay open. The last words
+    cross maxima rows at the full rate, every step rows from three above the band, each with
+    per_row isolated maxima staggered in phi from row to row, which pass the window cap of 32
+    seeds in 8 rows. They close the band's rows only in the last words, so its words still
+    wait at the TC end, and they are past the Q cap, so no stored word passes their seeds.
+    """
+    lanes = _active_lanes(cfg)
+    words = 9 * cfg.p - 2
+    top = first + height
+    spacing = cfg.phi_bins // per_row
+    cells = []
+    for index in range(maxima):
+        cells += _maxima([top + 3 + step * index], per_row, spacing, rng,
+                         offset=index % 2 * (spacing // 2))
+    band_words = words - _words_needed(cells, 2 * lanes, top - 1) - (first + 1) // 2 - 2
+    cells += _random_rows(rng, cfg, int(round(fill * band_words * 2 * lanes)), first, height)
+    return Content(sorted(cells, key=lambda cell: cell.row),
+                   held={"t": words, "shuffle": shuffle, "fast": top + 3})
 
 
 def _maxima(rows, per_row, spacing, rng, energy=600, offset=0):
@@ -220,6 +287,9 @@ GENERATORS = {
     "towers": tower_section,
     "mixed": mixed,
     "listed": listed,
+    "band": band,
+    "crowded": crowded,
+    "worst": worst,
 }
 
 
@@ -466,14 +536,14 @@ def _place_event(spec, event, limit, redraws):
 
     A draw that does not fit its packets is not a legal event, so with fit_redraws set it is
     drawn again from the next seed of a chain, at most that many times. redraws receives
-    (spec, seed taken) for each spec that needed it.
+    (spec, seed taken) for each spec that needed it. With the spec key truncate, the cells that
+    do not fit are left out instead (see _send_prefix).
     """
     drawn = dict(spec)
     for attempt in range(limit + 1):
         content = make_event(drawn, event.cfg)
         try:
-            sent = packet.send_event(content.cells, event.p, event.bunch, event.cfg.lane_mask,
-                                     content.towers, drawn.get("tc_counts"), event.cfg)
+            sent = _send(content, drawn, event)
         except packet.FitError:
             if attempt == limit:
                 raise
@@ -482,6 +552,151 @@ def _place_event(spec, event, limit, redraws):
         if attempt:
             redraws.append((spec, drawn["seed"]))
         return content, sent
+
+
+def _send(content, spec, event):
+    if content.held is not None:
+        return _send_held(content, event, spec.get("seed", 1))
+    if spec.get("truncate"):
+        return _send_prefix(content, spec, event)
+    return packet.send_event(content.cells, event.p, event.bunch, event.cfg.lane_mask,
+                             content.towers, spec.get("tc_counts"), event.cfg)
+
+
+def _send_prefix(content, spec, event):
+    """Sends the longest row-ordered prefix of the cells that the reference sender fits in the
+    packets with the spec's tc_counts, and keeps only those cells in the content."""
+    cells = sorted(content.cells, key=lambda cell: cell.row)
+
+    def attempt(count):
+        return packet.send_event(cells[:count], event.p, event.bunch, event.cfg.lane_mask,
+                                 content.towers, spec.get("tc_counts"), event.cfg)
+
+    try:
+        return attempt(len(cells))
+    except packet.FitError:
+        pass
+    fits, fails = 0, len(cells)
+    while fails - fits > 1:
+        middle = (fits + fails) // 2
+        try:
+            attempt(middle)
+            fits = middle
+        except packet.FitError:
+            fails = middle
+    content.cells = cells[:fits]
+    return attempt(fits)
+
+
+# HELD PLACEMENT
+def hold_rows(cells, voters, t, rng=None, fast=64, limit=None):
+    """TC words 1 to t for the cells in row order, each {lane: (record 0, record 1)}. With t
+    None every cell goes at the full rate and the section ends with the last cell, at most
+    limit words.
+
+    The cells below row fast are spread evenly over the words that the cells from row fast on
+    leave, as far as the words that the rows still need at two rows a word allow, so the last
+    of them go on the last word before those. Cells from row fast on follow at the full rate.
+    Padding takes the row of the word's last cell, so a row closes only once its cells are sent
+    and the rows above the last cells stay open until word t. A gap in the rows is crossed with
+    padding in the upper row of the pair.
+
+    With rng the records of each word, padding included, are dealt to random lanes and slots.
+    A row can then close a word later than its cells allow, so one word is kept to spare and
+    the last cells may go a word early.
+    """
+    remaining = sorted(cells, key=lambda cell: cell.row)
+    slots = 2 * len(voters)
+    after = _words_needed([cell for cell in remaining if cell.row >= fast], slots, fast - 4)
+    open_row = 0
+    cycles = []
+    for k in range(1, (t or limit) + 1):
+        if t is None and not remaining:
+            break
+        pair = open_row
+        taken = 0
+        if remaining:
+            pair = open_row if remaining[0].row == open_row else open_row + 1
+            quota = min(slots, len(remaining))
+            spread = sum(1 for cell in remaining if cell.row < fast) if t else 0
+            left = (t or 0) - k + 1 - after
+            spare = 0 if rng is None else 1
+            if spread and left > 0 and _words_needed(remaining, slots, open_row) + spare <= t - k:
+                quota = min(quota, -(-spread // left))
+            while taken < quota and remaining[taken].row <= pair + 1:
+                taken += 1
+        flat = [packet.tc_record(cell.layer, cell.row, cell.phi, cell.type, cell.e)
+                for cell in remaining[:taken]]
+        pad_row = min(remaining[taken - 1].row if taken else pair + 1 if remaining else pair, 63)
+        del remaining[:taken]
+        flat += [packet.padding_record(pad_row)] * (slots - len(flat))
+        if rng is not None:
+            rng.shuffle(flat)
+        records = {lane: (flat[2 * index], flat[2 * index + 1])
+                   for index, lane in enumerate(voters)}
+        step = frontend.vote(open_row, records)
+        if step.disagree or any(not all(flags) for flags in step.accepted.values()):
+            raise packet.SenderError("the vote rejects a record of word %d" % k)
+        open_row = step.open_after
+        if remaining and remaining[0].row < open_row:
+            raise packet.SenderError("word %d closes row %d before its cells"
+                                     % (k, remaining[0].row))
+        cycles.append(records)
+    if remaining:
+        raise packet.FitError("%d cells left after word %d" % (len(remaining), len(cycles)))
+    return cycles
+
+
+def _words_needed(cells, slots, open_row=0):
+    """Words that the cells in row order need at the most per word, two rows a word, with a
+    gap in the rows crossed two rows a word."""
+    counts = {}
+    for cell in cells:
+        counts[cell.row] = counts.get(cell.row, 0) + 1
+    rows = sorted(counts)
+    words = 0
+    while rows:
+        if rows[0] > open_row + 2:
+            words += (rows[0] - open_row - 1) // 2
+        words += 1
+        room = slots
+        pair = rows[0]
+        while rows and rows[0] <= pair + 1 and room:
+            taken = min(room, counts[rows[0]])
+            counts[rows[0]] -= taken
+            room -= taken
+            open_row = rows[0]
+            if counts[rows[0]] == 0:
+                rows.pop(0)
+    return words
+
+
+def _cell_key(cell):
+    return (cell.row, cell.phi, cell.layer, cell.type, cell.e)
+
+
+def _send_held(content, event, seed):
+    """The packets of an event placed by hold_rows, checked as the reference sender checks its
+    own: every record lane of the mask carries the same T, and the chip must accept every
+    cell."""
+    cfg = event.cfg
+    if cfg.time_mode or content.towers:
+        raise packet.SenderError("the held placement sends cells alone, with time mode clear")
+    voters = [lane for lane in range(LANES) if cfg.lane_mask >> lane & 1]
+    rng = random.Random("shuffle %d" % seed) if content.held.get("shuffle") else None
+    cycles = hold_rows(content.cells, voters, content.held["t"], rng,
+                       content.held.get("fast", 64), 9 * event.p - 2)
+    counts = [len(cycles) if lane in voters else 0 for lane in range(LANES)]
+    lanes = [packet.packet(event.p, event.bunch,
+                           [packet.word(*cycles[k][lane]) for k in range(counts[lane])], [])
+             for lane in range(LANES)]
+    result = frontend.process_event(lanes, event.p, event.bunch, cfg.lane_mask,
+                                    aligned=cfg.lane_mask, cfg=cfg)
+    if result.flags & frontend.FLAGS_LANE_FAULTS:
+        raise packet.SenderError("the chip would flag the held event: 0x%x" % result.flags)
+    if sorted(map(_cell_key, result.cells)) != sorted(map(_cell_key, content.cells)):
+        raise packet.SenderError("the vote did not accept every held cell")
+    return packet.SentEvent(lanes, counts, [0] * LANES, cycles)
 
 
 TIME_FAULTS = ("toa_word", "time_short")
