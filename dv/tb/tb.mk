@@ -36,8 +36,10 @@ TOP_CASES += time_occupancy_p12 time_occupancy_p24 time_occupancy_p6 time_mode_c
 TOP_CASES += split_occupancy_p12 split_occupancy_p24 split_occupancy_p6 \
   split_time_occupancy_p12 split_time_occupancy_p24 split_time_occupancy_p6 split_showers \
   split_caps split_mode_change split_lane_faults split_resets
+TOP_CASES += deadline_q_cap_p8 empty_after_full_p6
 TOP_LATENCY_CASES := latency_p6 latency_p12 time_latency_p6 time_latency_p12
 TOP_LATENCY_CASES += split_latency_p6 split_latency_p12 split_time_latency_p6 split_time_latency_p12
+TOP_LATENCY_CASES += latency_worst_p6 latency_worst_p8 latency_worst_p12
 
 # The occupancy cases, with time mode and split mode clear and set, hold 2,000 events each and run
 # whole as soaks outside CI (make soak). make test runs them over their first 3,100 crossings,
@@ -53,6 +55,11 @@ TOP_DIRECTED := skew crc header slip drop silent late_bc0 lost_mid misaligned_la
   misaligned_last2 misaligned_last3 misaligned_before_bc0 misaligned_before_bc0_last4
 TESTS := $(addprefix test-top-,$(TOP_CASES)) $(addprefix test-top-directed-,$(TOP_DIRECTED)) \
   $(TESTS)
+
+# A whole-chip run goes on past failed assertions, up to 1,000 errors, so that it still prints
+# its summary and writes its coverage data. A run that stops at its first error leaves none,
+# and a known failure would then be missing from make coverage.
+TB_ERROR_LIMIT := +verilator+error+limit+1000
 
 # The readout is checked by the model after the run, because L1As follow throttle
 define readout_check
@@ -79,7 +86,7 @@ $(TB_CASES)/%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildcard d
 	  $(PYTHON) dv/tb/top_case.py --seed $(SEED) $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
 
 $(addprefix test-top-,$(TOP_CASES)): test-top-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES)/%/case.txt
-	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/$*,$*$(TB_SEED_SUFFIX))
+	$(call sim_run,tb,tb_ctp,$(TB_ERROR_LIMIT) +case=$(TB_CASES)/$*,$*$(TB_SEED_SUFFIX))
 	$(call readout_check,$(TB_CASES)/$*)
 	$(call test_pass)
 
@@ -93,7 +100,7 @@ $(TB_CASES)/soak_%/case.txt: dv/tests/cases/top_%.json dv/tb/top_case.py $(wildc
 	@$(PYTHON) dv/tb/top_case.py --seed $(SEED) $< $(@D) > $(@D).log 2>&1 || { cat $(@D).log; exit 1; }
 
 $(addprefix soak-,$(OCCUPANCY_SOAKS)): soak-%: $(BUILD)/tb/obj/tb_ctp $(TB_CASES)/soak_%/case.txt
-	$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/soak_$*,soak_$*$(TB_SEED_SUFFIX))
+	$(call sim_run,tb,tb_ctp,$(TB_ERROR_LIMIT) +case=$(TB_CASES)/soak_$*,soak_$*$(TB_SEED_SUFFIX))
 	$(call readout_check,$(TB_CASES)/soak_$*)
 	$(call test_pass)
 
@@ -112,7 +119,7 @@ define plan_case
 endef
 
 define plan_test
-$(call sim_run,tb,tb_ctp,+case=$(TB_CASES)/$(1)_$* +test=$*,$(1)_$*$(TB_SEED_SUFFIX))
+$(call sim_run,tb,tb_ctp,$(TB_ERROR_LIMIT) +case=$(TB_CASES)/$(1)_$* +test=$*,$(1)_$*$(TB_SEED_SUFFIX))
 $(call readout_check,$(TB_CASES)/$(1)_$*,--plan $(TB_CASES)/$(1)_$*/plan.txt)
 $(call test_pass)
 endef
@@ -126,7 +133,8 @@ $(addprefix test-top-directed-,$(TOP_DIRECTED)): test-top-directed-%: $(BUILD)/t
 	$(call plan_test,directed)
 
 # The smallest passing L is found by bisection between 1 and 126, assuming that a larger L never
-# fails where a smaller one passes; both L_MIN and L_MIN - 1 are run, so the edge itself is measured
+# fails where a smaller one passes; both L_MIN and L_MIN - 1 are run, so the edge itself is measured.
+# A case that fails at L = 126 is reported and left out of L_MIN, and the target fails at the end.
 .PHONY: test-latency
 test-latency: $(BUILD)/tb/obj/tb_ctp
 	@mkdir -p $(TB_CASES)/latency
@@ -134,13 +142,17 @@ test-latency: $(BUILD)/tb/obj/tb_ctp
 	  folder=$(TB_CASES)/latency/$$1-$$2; \
 	  TOP_LATENCY=$$2 $(PYTHON) dv/tb/top_case.py --seed $(SEED) dv/tests/cases/top_$$1.json $$folder \
 	    > $$folder.log 2>&1 || return 1; \
-	  $(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) +verilator+coverage+file+$$folder/coverage.dat +case=$$folder \
+	  $(BUILD)/tb/obj/tb_ctp $(SIM_FLAGS) $(TB_ERROR_LIMIT) +verilator+coverage+file+$$folder/coverage.dat \
+	    +case=$$folder \
 	    > $$folder/run.log 2>&1 || true; \
 	  grep -qx 'PASS tb_ctp' $$folder/run.log && ! grep -qE '^(%Error|%Fatal|FAIL)' $$folder/run.log; \
 	}; \
-	smallest=0; \
+	smallest=0; failed=0; \
 	for name in $(TOP_LATENCY_CASES); do \
-	  if ! run_case $$name 126; then echo "FAIL test-latency: $$name fails at L = 126"; exit 1; fi; \
+	  if ! run_case $$name 126; then \
+	    echo "FAIL test-latency: $$name fails at L = 126, see $(TB_CASES)/latency/$$name-126/run.log"; \
+	    failed=1; continue; \
+	  fi; \
 	  low=0; high=126; \
 	  while [ $$((high - low)) -gt 1 ]; do \
 	    middle=$$(((low + high) / 2)); \
@@ -149,7 +161,8 @@ test-latency: $(BUILD)/tb/obj/tb_ctp
 	  echo "$$name: smallest passing L $$high, first failure at L = $$low in $(TB_CASES)/latency/$$name-$$low/run.log"; \
 	  if [ $$high -gt $$smallest ]; then smallest=$$high; fi; \
 	done; \
-	echo "L_MIN measured $$smallest"
+	echo "L_MIN measured $$smallest over the cases that pass at L = 126"; \
+	[ $$failed -eq 0 ]
 
 # Directed lane tests on the case top_directed_gapless, whose orbit is a whole number of slots, so
 # that the BC0 slot follows the last slot of an orbit without a tail gap. A name gives the words
