@@ -108,7 +108,21 @@ Limits of the sign-off
 Failing tests and missed coverage
 ---------------------------------
 
-``dv/tests/known_failing.txt`` lists no test. ``test-lnk-second-bc0``,
+``dv/tests/known_failing.txt`` lists one test.
+
+- ``test-top-deadline_q_cap_p8`` fails with late frames at every legal L.
+  Events that reach the Q cap at P = 8 with T_max = 70, rows open until the TC
+  end and 57 to 128 clusters closing at the release end finish in prp after
+  the cycle that out needs, and their frames carry the late flag. An event
+  that misses by one cycle differs from the model in flag 9 alone, and those
+  that missed by five cycles or more in these runs also lost clusters, with
+  cluster counts and cap flags in their headers that differ from the model. The stage budget of the
+  specification's worst case (the Q cap at T_max = 9P - 2 with up to 128 seeds
+  closing at the release end, both seed caps) is about 145 cycles with the
+  present design, against the limit of 126, and L_MIN is not yet derived from
+  it. The worst-case cases of ``make test-latency`` fail for the same reason.
+
+``test-lnk-second-bc0``,
 ``test-lnk-two-bc0-pulse``, ``test-top-gapless-alone_second_bc0`` and
 ``test-top-gapless-vote_between_two_bc0`` failed while a lane lost alone held
 only the first BC0 header among its last words, and pass since the lane
@@ -350,19 +364,21 @@ Deviations and weaknesses
   the cycles on which rdo receives the L1A, the crossing phase and the schedule
   strobes from the architecture notes, because the specification gives only the
   chip's ports.
-- Five branch arms are reached by no test: the unp dropped-record counter and
+- Three branch arms are reached by no test: the unp dropped-record counter and
   the time lane check-error counter held at ``0xFFFFFFFF`` (each needs 2^32
-  events), out's late-frame qualify and count, which a ``LATENCY`` at or above
-  ``ABD_LATENCY_MIN`` cannot reach, and the lnk lane's implicit arm for a pick of
-  the second stream whose word 0 is neither in the usable nor in the out stage.
-  That arm is dead, because a second stream starts only on a bunch-0 word 0
-  read, and ``second_word0_placed`` in the lnk checker asserts it. It was left in
-  the RTL, which was synthesized and laid out with it. The ``.ci/run`` of commit
-  aa611b9 left these five arms unhit, with four arms and ten lines of two
-  constant functions that the coverage exclusions missed (``make coverage``,
+  events), and the lnk lane's implicit arm for a pick of the second stream
+  whose word 0 is neither in the usable nor in the out stage. That arm is dead,
+  because a second stream starts only on a bunch-0 word 0 read, and
+  ``second_word0_placed`` in the lnk checker asserts it. It was left in the RTL,
+  which was synthesized and laid out with it. Out's late-frame qualify and
+  count are reached only by the known-failing ``test-top-deadline_q_cap_p8``,
+  whose events miss their deadline at ``LATENCY`` 126 (above), and they would
+  go unhit again once it passes. The ``.ci/run`` of commit aa611b9 left these
+  five arms unhit, with four arms and ten lines of two constant functions that
+  the coverage exclusions missed (``make coverage``,
   ``build/coverage/missed_branches.txt``). Those functions are now excluded, and
-  the ``.ci/run`` of commit 118dd0f left only the five arms unhit, as did that of commit c63cd8e
-  with the split mode.
+  the ``.ci/run`` of commits 118dd0f and c63cd8e left only the five arms unhit.
+  With the deadline case, ``make coverage`` leaves the three above.
 - hst, twr, lnk, acc and rdo hold register copies of controls that would
   otherwise drive many kept slices, banks or lanes from one register. Each copy
   loads the same next-state value as the register it stands for, and the

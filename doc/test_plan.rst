@@ -112,7 +112,10 @@ Tests
      - the smallest passing L by bisection on the two latency cases, and on
        the same cases with time mode set (``top_time_latency_p6``, ``_p12``),
        with split mode set (``top_split_latency_p6``, ``_p12``) and with both
-       set (``top_split_time_latency_p6``, ``_p12``)
+       set (``top_split_time_latency_p6``, ``_p12``), and on the
+       specification's worst case at P = 6, 8 and 12
+       (``top_latency_worst_p6``, ``_p8``, ``_p12``, see Latency below); a case
+       that fails at L = 126 is reported and fails the target
    * - ``make formal``
      - the readout proofs at reduced sizes and the APB handshake proofs, as
        listed in the interface specification (readout proofs, APB transfers)
@@ -149,7 +152,9 @@ the APB cases ``apb_pclk_equal`` (``pclk`` equal to ``clk``) and
 split-mode cases ``split_occupancy_p6``, ``_p12`` and ``_p24``,
 ``split_time_occupancy_p6``, ``_p12`` and ``_p24`` (three orbits, as above),
 ``split_showers``, ``split_caps``, ``split_mode_change``,
-``split_lane_faults`` and ``split_resets``. The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
+``split_lane_faults`` and ``split_resets``, and the two deadline cases
+``deadline_q_cap_p8`` (known to fail) and ``empty_after_full_p6`` (Latency
+below). The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
 ``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``. The 17
 ``test-top-gapless-*`` tests are listed under Top level below.
@@ -296,7 +301,8 @@ Fast control and schedule (tfc)
      - ``cover_bc0_error``, ``cover_spacing_error``
    * - fixed output latency ``L`` whatever the data
      - ``test-top-latency_p6``, ``_p12``, ``test-latency``, the occupancy cases
-       (``a_frame_phase`` in the top checker)
+       (``a_frame_phase`` in the top checker), ``test-top-deadline_q_cap_p8``
+       (known to fail, Latency below)
      - none, the latency is asserted on every frame
 
 Unpacking (unp)
@@ -362,7 +368,7 @@ Histogram and seeds (hst, sed)
      - ``test-hst``, every top-level case through the clusters
      - none, compared word by word
    * - next event starting while the row engine ends the previous one
-     - ``test-hst``, ``test-top-occupancy_p6``
+     - ``test-hst``, ``test-top-occupancy_p6``, ``test-top-empty_after_full_p6``
      - ``cover_event_handover``
    * - more than 128 local maxima (seed cap)
      - ``test-hst``, ``test-top-clustering``, ``test-top-back_to_back_p6``
@@ -391,7 +397,7 @@ Clustering (clu)
      - checked by
      - cover point
    * - storage cap Q = 40 sets the Q cap flag
-     - ``test-clu``, ``test-top-showers_p6``
+     - ``test-clu``, ``test-top-showers_p6``, ``test-top-deadline_q_cap_p8``
      - ``cover_q_cap``
    * - FIFO holding 40 words or more
      - ``test-clu``, ``test-top-showers_p6``
@@ -639,6 +645,102 @@ Top level
      - the same ``test-top-gapless-*`` cases, checked after the run by the
        readout check
      - none, every read is compared with the model
+
+Latency
+~~~~~~~
+
+No frame may be late, so every whole-chip run checks the late flag and the
+late-frame count in three places. The frame header is compared word by word
+with the model, which never sets flag 9. The testbench prints a line starting
+``FAIL out: late frame`` for the first frames that carry the flag, and
+``event_complete_before_frame`` and ``frame_never_late`` in out's checker
+report ``late frame`` in their messages. Every case ends with a read of
+``CHIP_STAT[7]`` (late frames) 128 cycles before the end of the run, compared
+with the model's count of zero. Out's checker also prints how many cycles each
+late event ended after its deadline (five cycles before its frame start) and
+the smallest margin of the run, and ``+out_margins`` prints the margin of every
+event. A whole-chip run goes on past failed assertions, up to 1,000 errors, so
+that it ends with its summary and its coverage data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - purpose
+   * - ``top_deadline_q_cap_p8``
+     - frames on time when events reach the Q cap with many seeds at P = 8,
+       ``LATENCY`` 126, N = 40. Its 100 ``crowded`` events alternate between
+       random draws (60 to 95 percent of the record slots as cells in 2 to 12
+       rows, 5 percent in the 6 rows above, T_max 68 to 70, spread or at the
+       full rate, records dealt to random lanes and slots or placed by the
+       reference sender) and 50 draws at T_max = 70, chosen by the model from
+       4,000 because 40 words wait at the TC end, at least 57 clusters close at
+       the release end and the last word is releasable 13 or 14 cycles after
+       the TC end. A ``worst`` event (below) follows every 25 of them, so
+       that some events are still open when their frame starts. Known to fail
+       (``doc/known_issues.rst``).
+   * - ``top_latency_worst_p6``, ``_p8``, ``_p12``
+     - the specification's worst case for ``make test-latency`` (``worst``
+       generator): a band of 3 rows spread over the TC section, so that 40
+       words wait at the TC end, then 12 rows of 16 isolated maxima crossed at
+       the full rate in the last words, past the Q cap, so that both seed
+       caps are reached and every kept seed closes at the event end, at
+       T_max = 9P - 2, half of the events with their records in lane order
+       and half dealt to random lanes and slots
+   * - ``top_empty_after_full_p6``
+     - an event without TC words right after a TC section that fills the
+       packet, at P = 6, ``LATENCY`` 126, N = 54: the even slots hold 32 cells
+       in each of rows 0 to 51 with T = 52 on 15 lanes and T = 5 on one, so the
+       sender falls behind and three rows are still open when word 52 is read
+       (the packets hold 1,570 of the 1,664 cells, and the reference sender
+       sends the row-ordered cells that fit). Half of the odd slots have
+       T = 0 and W = 0 on every lane, and the others T_max = 1 or 2, with
+       padding only or with two to six cells.
+
+Measured on the RTL of commit b953271 with the testbench of this plan:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - L
+     - late frames
+     - latest event end past its deadline
+   * - ``top_deadline_q_cap_p8``, ``crowded`` events
+     - 126
+     - 18 of 100
+     - 1 cycle
+   * - ``top_deadline_q_cap_p8``, ``crowded`` events
+     - 120
+     - 50 of 100
+     - 7 cycles
+   * - ``top_deadline_q_cap_p8``, ``worst`` events
+     - 126
+     - 4 of 4
+     - 9 cycles
+   * - ``top_deadline_q_cap_p8``, ``worst`` events
+     - 120
+     - 4 of 4
+     - 15 cycles
+   * - ``top_latency_worst_p6``
+     - 126
+     - 20 of 20
+     - 8 cycles
+   * - ``top_latency_worst_p8``
+     - 126
+     - 16 of 16
+     - 9 cycles
+   * - ``top_latency_worst_p12``
+     - 126
+     - 12 of 12
+     - 9 cycles
+
+In the model, the latest events of ``top_deadline_q_cap_p8`` have 40 words
+waiting at the TC end and 57 to 64 clusters that no stored word closes, so they
+close at the release end. The worst-case events have 40 words waiting and 128
+such clusters at P = 8 and 12 (96 of 128 at P = 6). ``crowded`` traffic drawn
+without the choice above, 400 events spread and 400 at the full rate, had no
+late frame at L = 126, with smallest margins of 1 and 6 cycles.
 
 Register copies
 ~~~~~~~~~~~~~~~
@@ -1595,10 +1697,12 @@ second stream (``doc/known_issues.rst``):
 - ``abd_unp_tables.v`` line 114, the dropped-record counter held at
   ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.
 - ``abd_out.v`` lines 170 and 459, an event still open when its frame starts,
-  which qualifies it at once and counts a late frame. The register file refuses
-  a ``LATENCY`` below ``ABD_LATENCY_MIN``, so no whole-chip case can make a late
-  frame, and the specification does not give the header of such a frame, so a
-  unit test would have no expected value to compare against.
+  which qualifies it at once and counts a late frame. The known-failing
+  ``test-top-deadline_q_cap_p8`` reaches both (now lines 172 and 467), because
+  its events miss their deadline at ``LATENCY`` 126. ``make coverage`` after
+  the ``make test`` of this branch gave lines 100.00% (4,710 of 4,710),
+  branches 99.88% (2,408 of 2,411) and 145 of 145 cover points, with the
+  other three arms of this list unhit.
 - ``abd_unp_tables.v`` line 155, the time lane check-error counter held at
   ``0xFFFFFFFF``, for the same reason as the dropped-record counter.
 - ``abd_lnk_lane.v`` line 685, the implicit arm of a second-stream pick whose
@@ -1624,8 +1728,9 @@ These cases have no test, or their point was not hit in the runs above:
   tests, and ``cover_below_threshold`` by ``test-top-out_threshold``.
 - ``cover_short_overflow`` was hit only by ``test-top-rdo_ignore_throttle``.
   ``test-rdo-accept`` never gives a short record flagged overflow.
-- ``cover_event_handover`` was hit once in ``test-hst``. At the top level only
-  the three occupancy cases reached it.
+- ``cover_event_handover`` was hit once in ``test-hst``. At the top level the
+  three occupancy cases reached it, and since then ``empty_after_full_p6`` and
+  ``deadline_q_cap_p8`` do.
 - ``LANE_MASK`` changes in ``test-top-lane_mask`` only. ``THROTTLE_DEPTH`` is 2
   in every top-level case except ``rdo_depth0`` and ``rdo_depth15``, and the
   depths between are covered by the ``throttle`` proofs of ``make formal``

@@ -116,8 +116,12 @@ occupancy soaks pass. The joined chip of its RTL meets 360 MHz at WC before plac
 `repair_design`. The layouts of clu and acc and acc's reset check are not done on its RTL, and the
 layout figures below stay those of the time-mode RTL, as `doc/known_issues.rst` says.
 
-`doc/known_issues.rst` names what remains. It lists no data corruption, no missing feature, no
-deviation from the specification and no hang while the APB reset lasts the eight `clk` cycles that
+`doc/known_issues.rst` names what remains. It lists one deviation from the specification: an
+event that reaches the Q cap with many seeds closing at the release end can finish after its frame
+has started, at every legal L, and the frame is then sent with the late flag and, when the event
+misses by several cycles, with clusters missing and wrong header counts
+(`test-top-deadline_q_cap_p8`, known to fail). It lists no other data
+corruption, no missing feature and no hang while the APB reset lasts the eight `clk` cycles that
 the specification requires. A shorter APB reset can leave PREADY low for good. The other lines
 are sign-off limits (reduced layout sizes, one whole-chip case on the netlist, a single estimate
 for the input clock latency), gaps in what some tests check, a mutant table with 31 of its 48 rows
@@ -132,7 +136,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | figure | make target | result | target |
 |---|---|---|---|
 | frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 with the same figures; in time mode (soak-time_occupancy_p6, _p12, _p24, 216 records per crossing at full occupancy) 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, on the time-mode RTL of commit 53ecea8 (first run on fcbb934); in split mode, alone and with time mode (soak-split_occupancy_p6, _p12, _p24 and soak-split_time_occupancy_p6, _p12, _p24), 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, with 63,794 to 194,455 shared cells per case, on commit 73bad99 | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
-| smallest L with every word matching | `make test-latency` | L_MIN = 120 (`ABD_LATENCY_MIN`) with the split stages, in every combination of split and time mode: with the floor lowered to 110 on a copy of the split RTL (commit 9522128), the P = 12 cases of all four combinations fail at 119 and pass at 120, and the P = 6 cases pass down to 110; with the floor at 120 a smaller L is refused. Before the split stages L_MIN was 115 (commits 96ceec5, a418ca6 and, with time mode, 07f9da6) | at most 126, and at most 121 for the split mode |
+| smallest L with every word matching | `make test-latency` | L_MIN = 120 (`ABD_LATENCY_MIN`) with the split stages, in every combination of split and time mode: with the floor lowered to 110 on a copy of the split RTL (commit 9522128), the P = 12 cases of all four combinations fail at 119 and pass at 120, and the P = 6 cases pass down to 110; with the floor at 120 a smaller L is refused. Before the split stages L_MIN was 115 (commits 96ceec5, a418ca6 and, with time mode, 07f9da6). The worst-case cases added since (`top_latency_worst_p6`, `_p8`, `_p12`) fail at L = 126, their latest event ending 8, 9 and 9 cycles past its deadline on the RTL of commit b953271 | at most 126, and at most 121 for the split mode |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB | 1 LSB |
 | widths against double precision | `make test-prp` | worst error 1 LSB | 2 LSB |
 | seed weight `G` against `16 log2(A)` | `make test-sed-weight` | 0 mismatches with the formula over every A from 0 to 2^22 - 1; worst \|G/16 - log2 A\| 0.046024 at A = 2,260,991 | 0.06 |
