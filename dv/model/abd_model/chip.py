@@ -224,6 +224,7 @@ class Chip:
         self.event_count = 0
         self.lanes = [Lane() for _ in range(LANES)]
         self.reading = None
+        self.release_last = None    # last cycle of clu's release, shared by consecutive events
         self.flight = []
         self.stats = Stats()
         self.read_index = (None, None)
@@ -453,7 +454,8 @@ class Chip:
     def finish(self, event):
         cfg = event.cfg
         result = event.front.result()
-        clusters = cluster.cluster_event(result.tc_cycles, cfg)
+        clusters = cluster.cluster_event(result.tc_cycles, cfg, event.start, self.release_last)
+        self.release_last = clusters.released.last
         selection = output.select(clusters.sums, cfg)
 
         flags = result.flags

@@ -10,6 +10,8 @@ SEEDS_MAX = 128
 SEED_WINDOW = 32
 SEED_DELAY = 14
 Q_CAP = 40
+DEADLINE = 44           # K
+GROUP_SIZE = 4
 
 
 @dataclass
@@ -306,27 +308,110 @@ def release(tc_cycles, cfg=None, S=SEED_DELAY, Q=Q_CAP):
     return words, q_cap
 
 
-def release_stream(events):
-    """Release cycles of every stored word of consecutive events sharing one FIFO.
+@dataclass
+class EventRelease:
+    """Where every word of one event went, in absolute cycles."""
+    cycles: list        # per word: release cycle, None when not stored or discarded
+    discarded: list     # per word: stored and discarded by the deadline
+    budgets: list       # per word: (r - T_max - S) + B(r) on its release or discard cycle
+    first: int = None   # first release cycle r0, None when nothing was stored
+    discard: int = None  # cycle of the discard, None when every stored word was released
+    last: int = None    # last cycle the FIFO gave to this or an earlier event
+    handoff: int = None  # cycle of the last emulated hand-off, None without seeds or stored words
 
-    events: list of (start_cycle, words); a word's cycles are relative to start_cycle.
-    Returns one list per event with the absolute release cycle of each word (None if not stored).
+
+def group_rows(seeds):
+    """Row of the last seed of every group of four consecutive IDs."""
+    count = len(seeds)
+    return [seeds[min(GROUP_SIZE * i + GROUP_SIZE - 1, count - 1)][0]
+            for i in range((count + GROUP_SIZE - 1) // GROUP_SIZE)]
+
+
+def release_event(start, words, seeds, t_max, last=None, S=SEED_DELAY, K=DEADLINE):
+    """Release and discard of one event's words behind the previous events' releases.
+
+    last is the last cycle given to an earlier event, None when the FIFO has been idle since
+    reset. Cycles are absolute, with word 0 of the event read on cycle start.
+    """
+    tops = group_rows(seeds)
+    groups = len(tops)
+    final = start + t_max + S
+    result = EventRelease([None] * len(words), [False] * len(words), [None] * len(words),
+                          last=last)
+    floor = -1              # highest floor released before cycle now
+    pending_floor = None    # floor of the word released on cycle now
+    ended = False           # every cluster closed by the end of the release
+    handed = 0              # H(now)
+    now = None
+
+    def closed(cycle):
+        count = groups if ended else sum(1 for row in tops if row + 3 < floor)
+        # The last group waits for the final seed count
+        return count if cycle >= final else min(count, groups - 1)
+
+    def advance(to):
+        nonlocal now, handed, floor, pending_floor
+        while now < to:
+            if handed < closed(now):
+                handed += 1
+                result.handoff = now
+            if pending_floor is not None:
+                floor = max(floor, pending_floor)
+                pending_floor = None
+            now += 1
+
+    for index, word in enumerate(words):
+        if not word.stored:
+            continue
+        at = start + word.ready
+        if last is not None:
+            at = max(at, last + 1)
+        if now is None:
+            now = result.first = at
+        advance(at)
+        budget = at - final + groups - handed
+        result.budgets[index] = budget
+        last = at
+        if at >= final and budget > K:
+            result.discard = at
+            for later in range(index, len(words)):
+                result.discarded[later] = words[later].stored
+            break
+        result.cycles[index] = at
+        pending_floor = word.floor
+
+    result.last = last
+    if now is None or not groups:
+        return result
+    # Every cluster closes when the release ends; the hand-off runs on to the last group
+    advance(last + 1)
+    ended = True
+    while handed < groups:
+        advance(now + 1)
+    return result
+
+
+def release_events(events):
+    """EventRelease of consecutive events sharing one FIFO.
+
+    events: list of (start, words, seeds, t_max), with the words of release().
     """
     last = None
     result = []
-    for start, words in events:
-        cycles = []
-        for word in words:
-            if not word.stored:
-                cycles.append(None)
-                continue
-            at = start + word.ready
-            if last is not None:
-                at = max(at, last + 1)
-            cycles.append(at)
-            last = at
-        result.append(cycles)
+    for start, words, seeds, t_max in events:
+        released = release_event(start, words, seeds, t_max, last)
+        last = released.last
+        result.append(released)
     return result
+
+
+def release_stream(events):
+    """Release cycles of every word of consecutive events sharing one FIFO.
+
+    events: list of (start, words, seeds, t_max). Returns one list per event with the absolute
+    release cycle of each word, None when it was not stored or was discarded.
+    """
+    return [released.cycles for released in release_events(events)]
 
 
 # WHOLE EVENT
@@ -344,21 +429,27 @@ class EventClusters:
     sums: list
     unclustered: int
     total: int
+    released: EventRelease = None
 
 
-def cluster_event(tc_cycles, cfg):
+def cluster_event(tc_cycles, cfg, start=0, last=None):
+    """Clusters of one event whose word 0 is read on cycle start, behind an earlier release that
+    ended on cycle last (None when the FIFO is idle)."""
     # Cells of words that are not stored still fill the histogram
     cells = [cell for cycle in tc_cycles for cell in cycle.cells]
     smoothed = smooth(histogram(cells, cfg), cfg)
     seeds, seed_cap, window_cap = find_seeds(smoothed, cfg)
     weights = [split.seed_weight(int(smoothed[row, phi])) for row, phi in seeds]
     words, q_cap = release(tc_cycles, cfg)
+    t_max = tc_cycles[-1].k if tc_cycles else 0
+    released = release_event(start, words, seeds, t_max, last)
+    q_cap |= released.discard is not None
 
     ordered = []
     parts = []
-    for word in words:
+    for word, at in zip(words, released.cycles):
         ordered += word.cells
-        if word.stored:
+        if at is not None:
             parts += assign_parts(word.cells, word.pair, seeds, weights, cfg)
         else:
             parts += [[] for _ in word.cells]
@@ -368,4 +459,4 @@ def cluster_event(tc_cycles, cfg):
     unclustered = sum(cell.E for cell, cell_parts in zip(ordered, parts) if not cell_parts)
     total = sum(cell.E for cell in ordered)
     return EventClusters(seeds, seed_cap, window_cap, q_cap, words, ids, parts, weights, ordered,
-                         sums, unclustered, total)
+                         sums, unclustered, total, released)

@@ -156,11 +156,11 @@ def release_stream_order():
     events = []
     for index in range(6):
         cells = random_cells(rng, 500, cfg)
-        _, _, clusters = through_model(cells, cfg)
-        events.append((index * 54, clusters.words))
+        _, result, clusters = through_model(cells, cfg)
+        events.append((index * 54, clusters.words, clusters.seeds, result.t_max))
     cycles = [c for per_event in cluster.release_stream(events) for c in per_event if c is not None]
     assert all(b > a for a, b in zip(cycles, cycles[1:]))
-    for (start, words), per_event in zip(events, cluster.release_stream(events)):
+    for (start, words, _, _), per_event in zip(events, cluster.release_stream(events)):
         for word, at in zip(words, per_event):
             assert at is None or at >= start + word.ready
 

@@ -6,7 +6,7 @@ import random
 
 from abd_model import split
 from abd_model.cluster import (Cell, TcCycle, assign, assign_eight, assign_parts, close_cycles,
-                               nearest_two, release, release_stream, SEED_DELAY, SEEDS_MAX,
+                               nearest_two, release, release_events, SEED_DELAY, SEEDS_MAX,
                                SEED_WINDOW)
 from abd_model.config import LAYERS, ROWS, PHI_BINS
 
@@ -680,17 +680,22 @@ def expect(events, r2_banks, atten_banks=None):
     for event in events:
         words, q_cap = release(event.tc_cycles)
         per_event.append((words, q_cap))
-        stream.append((event.start, words))
-    cycles = release_stream(stream)
+        stream.append((event.start, words, event.seeds, event.t_max))
+    releases = release_events(stream)
 
     out_words = []
     out_ends = []
     previous_end = None
-    for event, (words, q_cap), released in zip(events, per_event, cycles):
-        sent = [c for c in released if c is not None]
+    for event, (words, q_cap), released in zip(events, per_event, releases):
+        sent = [c for c in released.cycles if c is not None]
         end = event.start + event.t_max + S
-        if sent:
+        if released.discard is not None:
+            # The end takes the place of the first discarded word
+            end = released.discard
+            q_cap = True
+        elif sent:
             end = max(end, sent[-1] + 1)
+        if sent:
             # A word never leaves before the previous event has ended
             assert previous_end is None or sent[0] >= previous_end, "three events in the FIFO"
         if previous_end is not None:
@@ -703,8 +708,9 @@ def expect(events, r2_banks, atten_banks=None):
             split_atten = (atten_banks or [split.default_atten()] * 2)[event.epoch]
         dropped = 0
         stored_cells = 0
-        for word, at in zip(words, released):
-            if not word.stored:
+        for word, at in zip(words, released.cycles):
+            # Cells not stored and cells discarded by the deadline count as dropped energy
+            if at is None:
                 dropped += sum(cell.E for cell in word.cells)
                 continue
             ids = assign(word.cells, word.pair, event.seeds, Bank)
