@@ -31,6 +31,7 @@ rtl/sed/abd_sed_weight.v
 rtl/sed/abd_sed_peak.v
 rtl/sed/abd_sed_rank.v
 rtl/sed/abd_sed.v
+rtl/clu/abd_clu_deadline.v
 rtl/clu/abd_clu_control.v
 rtl/clu/abd_clu_seeds.v
 rtl/clu/abd_clu_assign.v

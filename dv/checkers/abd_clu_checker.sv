@@ -15,6 +15,7 @@ module abd_clu_checker (
     input logic                                               s_sed_valid,
     input logic [15:0]                                        s_sed_seq,
     input logic [`ABD_SEED_WINDOW-1:0]                        s_sed_seed_valid,
+    input logic [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0]    s_sed_seed_pos,
     input logic [7:0]                                         s_sed_first_id,
     input logic [6:0]                                         s_sed_rows_done,
     input logic                                               s_sed_event_end,
@@ -30,6 +31,7 @@ module abd_clu_checker (
     input logic                                               send_valid,
     input logic [6:0]                                         send_address,
     input logic [15:0]                                        send_seq,
+    input logic                                               discard_valid,
     input logic                                               end_valid,
     input logic [15:0]                                        end_seq,
     input logic                                               s3_valid_reg,
@@ -256,31 +258,18 @@ module abd_clu_checker (
     (~m_clu_cell_shared & (second_nonzero | second_id_nonzero)) == '0);
 
   // FIFO WORDS BY TIME MODE
-  logic [7:0] fifo_time_words_reg;
-  logic [7:0] fifo_clear_words_reg;
-  logic       send_time;
+  // Kept by the scoreboard, which also removes the words that the deadline discards
+  int fifo_time_words;
+  int fifo_clear_words;
+  logic send_time;
 
   assign send_time = event_time[send_seq];
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      fifo_time_words_reg  <= '0;
-      fifo_clear_words_reg <= '0;
-    end else begin
-      fifo_time_words_reg <= fifo_time_words_reg + 8'(store_valid && arrival_time) -
-          8'(send_valid && send_time);
-      fifo_clear_words_reg <= fifo_clear_words_reg + 8'(store_valid && !arrival_time) -
-          8'(send_valid && !send_time);
-    end
-  end
-
-  send_has_word_of_its_mode :
-  assert property (@(posedge clk) disable iff (rst)
-    send_valid |-> (send_time ? fifo_time_words_reg : fifo_clear_words_reg) != '0);
 
   // SCOREBOARD STATE
   int fifo_seq[$];
   int fifo_row[$];
+  int fifo_floor[$];
+  bit fifo_time[$];
   int events_open[$];  // arrived and not yet ended, which holds a slot
   int events_to_end[$];  // arrived and not yet seen ending at the output
   int write_address;
@@ -296,6 +285,19 @@ module abd_clu_checker (
   int sed_rows_done[int];
   bit sed_done[int];
   bit ended[int];
+
+  // Release deadline reference: H of the event last seen releasing, from the floors of its words
+  // released before this cycle and the rows of its seeds
+  localparam int K = `ABD_CLU_DEADLINE;
+  int sb_cycle;
+  int done_at[int];  // T_max + S
+  int seed_row[int];  // keyed by seq * 128 + ID
+  bit discarded[int];
+  int deadline_seq;
+  int deadline_handed;
+  int deadline_floor;
+  int deadline_first_late;  // first release or discard after T_max + S
+  int deadline_discards;
 
   function automatic int cell_row(int c);
     return int'(s_unp_cell[c*`ABD_CELL_WIDTH+:`ABD_ROW_WIDTH]);
@@ -316,6 +318,31 @@ module abd_clu_checker (
     return count;
   endfunction
 
+  // Leading groups of four IDs whose seeds all lie below floor - 3; the last group, when partial,
+  // only once the seed count is final
+  function automatic int groups_closed(int seq, int floor, bit final_count);
+    int known;
+    int closed;
+    known = seed_count.exists(seq) ? seed_count[seq] : 0;
+    closed = 0;
+    while (4 * closed + 3 < known && seed_row[seq*128+4*closed+3] + 3 < floor) closed++;
+    if (final_count && 4 * closed < known && 4 * closed + 3 >= known &&
+        seed_row[seq*128+known-1] + 3 < floor) begin
+      closed++;
+    end
+    return closed;
+  endfunction
+
+  function automatic int groups_of(int seq);
+    return seed_count.exists(seq) ? (seed_count[seq] + 3) / 4 : 0;
+  endfunction
+
+  // Budget (r - T_max - S) + B(r) of a release or discard on this cycle, -1 before T_max + S
+  function automatic int deadline_budget(int seq);
+    if (!done_at.exists(seq) || sb_cycle < done_at[seq]) return -1;
+    return sb_cycle - done_at[seq] + groups_of(seq) - (seq == deadline_seq ? deadline_handed : 0);
+  endfunction
+
   // The scoreboard runs as a loop so that its bookkeeping can use blocking assignments
   initial begin
     forever begin
@@ -328,10 +355,23 @@ module abd_clu_checker (
     int row;
     int seq;
     int level;
+    int handed_next;
+
+    sb_cycle++;
 
     if (rst) begin
       fifo_seq.delete();
       fifo_row.delete();
+      fifo_floor.delete();
+      fifo_time.delete();
+      fifo_time_words = 0;
+      fifo_clear_words = 0;
+      done_at.delete();
+      seed_row.delete();
+      discarded.delete();
+      deadline_seq = -1;
+      deadline_handed = 0;
+      deadline_floor = -1;
       events_open.delete();
       events_to_end.delete();
       write_address = 0;
@@ -347,11 +387,55 @@ module abd_clu_checker (
       ended.delete();
     end else begin
 
+      // Release deadline of a word released or discarded on this cycle. H restarts at 0 on the
+      // first release of an event.
+      if (send_valid || discard_valid) begin
+        seq = int'(send_seq);
+        if (seq != deadline_seq) begin
+          deadline_seq = seq;
+          deadline_handed = 0;
+          deadline_floor = -1;
+          if (done_at.exists(seq) && sb_cycle > done_at[seq]) deadline_first_late++;
+        end
+        assert (!discarded.exists(seq))
+        else $error("clu released or discarded a word of event %0d after its discard", seq);
+        if (send_valid) begin
+          assert (deadline_budget(seq) <= K)
+          else $error("clu released a word of event %0d with budget %0d", seq,
+                      deadline_budget(seq));
+        end else begin
+          assert (deadline_budget(seq) > K)
+          else $error("clu discarded event %0d with budget %0d", seq, deadline_budget(seq));
+          assert (fifo_seq.size() > 0 && fifo_seq[0] == seq && int'(send_address) == read_address)
+          else $error("clu discarded event %0d, which is not at the FIFO head", seq);
+          discarded[seq] = 1'b1;
+          deadline_discards++;
+        end
+      end
+
+      // The design's H of the releasing event equals the reference
+      if (deadline_seq == int'(u_control.seq_reg[u_control.send_slot_reg]) &&
+          u_control.busy_reg[u_control.send_slot_reg] && !u_control.end_now) begin
+        assert (int'(u_control.u_deadline.handed) == deadline_handed)
+        else $error("clu hand-off H %0d of event %0d, expected %0d", u_control.u_deadline.handed,
+                    deadline_seq, deadline_handed);
+      end
+      if (deadline_seq >= 0) begin
+        handed_next = deadline_handed;
+        if (deadline_handed < groups_closed(deadline_seq, deadline_floor,
+                                            done_at.exists(deadline_seq) &&
+                                            sb_cycle >= done_at[deadline_seq])) begin
+          handed_next++;
+        end
+      end
+
       // Release of the head word, against levels and seeds known up to the previous cycle
       if (send_valid) begin
         assert (fifo_seq.size() > 0)
         else $error("clu FIFO underflow");
         if (fifo_seq.size() > 0) begin
+          assert ((send_time ? fifo_time_words : fifo_clear_words) != 0)
+          else $error("clu released event %0d with no word of its time mode stored", send_seq);
           assert (send_seq == 16'(fifo_seq[0]) && int'(send_address) == read_address)
           else $error("clu FIFO order: sent %0d at %0d, head is %0d at %0d", send_seq,
                       send_address, fifo_seq[0], read_address);
@@ -363,8 +447,26 @@ module abd_clu_checker (
                   (sed_rows_done.exists(fifo_seq[0]) && sed_rows_done[fifo_seq[0]] > fifo_row[0] + 3))
           else $error("sed late for event %0d: g %0d released before its seeds", fifo_seq[0],
                       fifo_row[0]);
+          if (fifo_time[0]) fifo_time_words--;
+          else fifo_clear_words--;
+          deadline_floor = fifo_floor[0] > deadline_floor ? fifo_floor[0] : deadline_floor;
           void'(fifo_seq.pop_front());
           void'(fifo_row.pop_front());
+          void'(fifo_floor.pop_front());
+          void'(fifo_time.pop_front());
+          read_address = (read_address + 1) % DEPTH;
+        end
+      end
+
+      // A discard removes every stored word of the event at once
+      if (discard_valid) begin
+        while (fifo_seq.size() > 0 && fifo_seq[0] == int'(send_seq)) begin
+          if (fifo_time[0]) fifo_time_words--;
+          else fifo_clear_words--;
+          void'(fifo_seq.pop_front());
+          void'(fifo_row.pop_front());
+          void'(fifo_floor.pop_front());
+          void'(fifo_time.pop_front());
           read_address = (read_address + 1) % DEPTH;
         end
       end
@@ -381,7 +483,10 @@ module abd_clu_checker (
           arrival_active = 1'b1;
           release_row = 0;
           delayed_level[seq] = 0;
+          done_at.delete(seq);
+          discarded.delete(seq);
         end
+        if (s_unp_tc_end) done_at[seq] = sb_cycle + S;
         if (s_unp_tc && s_unp_cell_valid != 0) begin
           for (int c = 0; c < CELLS; c++) begin
             if (!s_unp_cell_valid[c]) continue;
@@ -399,6 +504,10 @@ module abd_clu_checker (
         else $error("clu FIFO write address %0d, expected %0d", store_address, write_address);
         fifo_seq.push_back(int'(s_unp_seq));
         fifo_row.push_back(release_row);
+        fifo_floor.push_back(int'(s_unp_open_row));
+        fifo_time.push_back(arrival_time);
+        if (arrival_time) fifo_time_words++;
+        else fifo_clear_words++;
         write_address = (write_address + 1) % DEPTH;
         if (fifo_seq.size() > max_occupancy) max_occupancy = fifo_seq.size();
       end
@@ -428,6 +537,12 @@ module abd_clu_checker (
           else $error("sed first ID %0d, expected %0d", s_sed_first_id, seed_count[seq]);
           assert ((s_sed_seed_valid & (s_sed_seed_valid + 1'b1)) == 0)
           else $error("sed seed mask %08x is not a prefix", s_sed_seed_valid);
+          for (int lane = 0; lane < `ABD_SEED_WINDOW; lane++) begin
+            if (s_sed_seed_valid[lane]) begin
+              seed_row[seq*128+int'(s_sed_first_id)+lane] =
+                  int'(s_sed_seed_pos[lane*`ABD_SEED_POS_WIDTH+8+:`ABD_ROW_WIDTH]);
+            end
+          end
           seed_count[seq] = int'(s_sed_first_id) + ones(s_sed_seed_valid);
         end
         sed_rows_done[seq] = int'(s_sed_rows_done);
@@ -467,11 +582,45 @@ module abd_clu_checker (
         ended[int'(m_clu_event_seq)] = 1'b1;
         if (events_to_end.size() > 0) void'(events_to_end.pop_front());
       end
+
+      if (deadline_seq >= 0) deadline_handed = handed_next;
     end
   endtask
 
+  // RELEASE DEADLINE
+  // H of the send slot's event never passes C of the cycle before or G, and nothing is released or
+  // discarded in the same cycle
+  logic [7:0] deadline_count;
+  logic [5:0] deadline_groups;
+
+  assign deadline_count = u_control.seed_count[u_control.send_slot_reg*8+:8];
+  assign deadline_groups = 6'((int'(deadline_count) + 3) / 4);
+
+  hand_off_within_closed_groups :
+  assert property (@(posedge clk) disable iff (rst)
+    u_control.u_deadline.handed <= u_control.u_deadline.full_groups +
+        6'(u_control.u_deadline.tail_closed));
+
+  hand_off_within_groups :
+  assert property (@(posedge clk) disable iff (rst)
+    u_control.u_deadline.handed <= deadline_groups);
+
+  release_or_discard :
+  assert property (@(posedge clk) disable iff (rst) !(send_valid && discard_valid));
+
+  // A discard ends its event on that cycle, or on the next when the event before ends on it
+  discard_ends_event :
+  assert property (@(posedge clk) disable iff (rst)
+    discard_valid && !u_control.ending |-> end_valid && end_seq == send_seq);
+
+  discard_at_end_ends_event_next :
+  assert property (@(posedge clk) disable iff (rst)
+    discard_valid && u_control.ending |=> end_valid && end_seq == $past(send_seq));
+
   final begin
     $display("clu FIFO: worst occupancy %0d of %0d words", max_occupancy, DEPTH);
+    $display("clu deadline: %0d events discarded, %0d first released after T_max + S",
+             deadline_discards, deadline_first_late);
   end
 
   // COVER POINTS
@@ -498,11 +647,11 @@ module abd_clu_checker (
   // The first words of an event of the new time mode stored while words of the old mode wait
   cover_time_words_behind_clear_words :
   cover property (@(posedge clk) disable iff (rst)
-      store_valid && arrival_time && fifo_clear_words_reg != '0);
+      store_valid && arrival_time && fifo_clear_words != 0);
 
   cover_clear_words_behind_time_words :
   cover property (@(posedge clk) disable iff (rst)
-      store_valid && !arrival_time && fifo_time_words_reg != '0);
+      store_valid && !arrival_time && fifo_time_words != 0);
 
   cover_shared_cell :
   cover property (@(posedge clk) disable iff (rst) m_clu_valid && m_clu_cell_shared != '0);
@@ -519,6 +668,20 @@ module abd_clu_checker (
 
   cover_zero_energy_with_two_candidates :
   cover property (@(posedge clk) disable iff (rst) share_zero_energy != '0);
+
+  cover_deadline_discard :
+  cover property (@(posedge clk) disable iff (rst) discard_valid);
+
+  cover_deadline_discard_then_next_event :
+  cover property (@(posedge clk) disable iff (rst)
+      discard_valid ##1 send_valid && send_seq != $past(send_seq));
+
+  // The next event's first word discarded on the cycle on which the event before it ends
+  cover_deadline_discard_at_end :
+  cover property (@(posedge clk) disable iff (rst) discard_valid && u_control.ending);
+
+  cover_first_release_after_done :
+  cover property (@(posedge clk) disable iff (rst) deadline_first_late != 0);
 
   cover_two_events_stored :
   cover property (@(posedge clk) disable iff (rst)
@@ -543,6 +706,7 @@ bind abd_clu abd_clu_checker u_checker (
     .s_sed_valid(s_sed_valid),
     .s_sed_seq(s_sed_seq),
     .s_sed_seed_valid(s_sed_seed_valid),
+    .s_sed_seed_pos(s_sed_seed_pos),
     .s_sed_first_id(s_sed_first_id),
     .s_sed_rows_done(s_sed_rows_done),
     .s_sed_event_end(s_sed_event_end),
@@ -558,6 +722,7 @@ bind abd_clu abd_clu_checker u_checker (
     .send_valid(send_valid),
     .send_address(send_address),
     .send_seq(send_seq),
+    .discard_valid(u_control.discard),
     .end_valid(end_valid),
     .end_seq(end_seq),
     .s3_valid_reg(s3_valid_reg),

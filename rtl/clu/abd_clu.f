@@ -1,3 +1,4 @@
+rtl/clu/abd_clu_deadline.v
 rtl/clu/abd_clu_control.v
 rtl/clu/abd_clu_seeds.v
 rtl/clu/abd_clu_assign.v

@@ -107,6 +107,14 @@ module abd_clu #(
   wire                          send_slot;
   wire [    `ABD_SEQ_WIDTH-1:0] send_seq;
   wire                          send_epoch;
+  wire                          closed_valid;
+  wire                          closed_slot;
+  wire [                   7:0] closed_count;
+  wire [                  15:0] seed_count;
+  wire                          energy_write_valid;
+  wire [        ADDR_WIDTH-1:0] energy_write_address;
+  wire [      ENERGY_WIDTH+4:0] energy_write_data;
+  wire [      ENERGY_WIDTH+4:0] energy_read;
   wire                          end_valid;
   wire [    `ABD_SEQ_WIDTH-1:0] end_seq;
   wire [`ABD_EVENT_E_WIDTH-1:0] end_dropped_energy;
@@ -134,6 +142,14 @@ module abd_clu #(
       .send_slot(send_slot),
       .send_seq(send_seq),
       .send_epoch(send_epoch),
+      .closed_valid(closed_valid),
+      .closed_slot(closed_slot),
+      .closed_count(closed_count),
+      .seed_count(seed_count),
+      .energy_write_valid(energy_write_valid),
+      .energy_write_address(energy_write_address),
+      .energy_write_data(energy_write_data),
+      .energy_read(energy_read),
       .end_valid(end_valid),
       .end_seq(end_seq),
       .end_dropped_energy(end_dropped_energy),
@@ -205,6 +221,21 @@ module abd_clu #(
       .read_enable(send_valid && !rst),
       .read_address(send_address),
       .read_data(word_read)
+  );
+
+  // The word sums are written three cycles after the store, at least ten before the release
+  abd_ram_1r1w #(
+      .WIDTH(ENERGY_WIDTH + 5),
+      .DEPTH(`ABD_CLU_FIFO_DEPTH),
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_energy_ram (
+      .clk(clk),
+      .write_enable(energy_write_valid),
+      .write_address(energy_write_address),
+      .write_data(energy_write_data),
+      .read_enable(send_valid && !rst),
+      .read_address(send_address),
+      .read_data(energy_read)
   );
 
   // STAGE 1: WINDOW BASE AND RADII
@@ -288,6 +319,9 @@ module abd_clu #(
       .lookup_slot(s1_slot_reg),
       .lookup_seq(s1_seq_reg),
       .lookup_pair(s1_pair),
+      .lookup_floor(s1_floor),
+      .closed_count_reg(closed_count),
+      .slot_count(seed_count),
       .window_base_reg(window_base),
       .window_seed_valid_reg(window_seed_valid),
       .window_seed_pos_reg(window_seed_pos),
@@ -297,6 +331,7 @@ module abd_clu #(
   // STAGES 2 AND 3: WINDOW READ
   reg                            s2_valid_reg;
   reg                            s3_valid_reg;
+  reg                            s2_slot_reg;
   reg [      `ABD_SEQ_WIDTH-1:0] s2_seq_reg;
   reg [      `ABD_SEQ_WIDTH-1:0] s3_seq_reg;
   reg [               CELLS-1:0] s2_cell_valid_reg;
@@ -326,10 +361,15 @@ module abd_clu #(
     end
   end
 
+  // The deadline takes the closed seeds of a released word with the window base
+  assign closed_valid = s2_valid_reg;
+  assign closed_slot  = s2_slot_reg;
+
   always @(posedge clk) begin : window_stage_register
     integer c;
 
     s2_seq_reg <= s1_seq_reg;
+    s2_slot_reg <= s1_slot_reg;
     s2_cell_valid_reg <= s1_cell_valid;
     s2_position_reg <= s1_position;
     for (c = 0; c < CELLS; c = c + 1) s2_r2_reg[c*`ABD_R2_WIDTH+:`ABD_R2_WIDTH] <= s1_r2[c];

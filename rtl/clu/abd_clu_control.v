@@ -23,6 +23,14 @@ module abd_clu_control #(
     output wire                                         send_slot,
     output wire [                   `ABD_SEQ_WIDTH-1:0] send_seq,
     output wire                                         send_epoch,
+    input  wire                                         closed_valid,
+    input  wire                                         closed_slot,
+    input  wire [                                  7:0] closed_count,
+    input  wire [                                 15:0] seed_count,
+    output wire                                         energy_write_valid,
+    output wire [                                  6:0] energy_write_address,
+    output wire [                `ABD_ENERGY_WIDTH+4:0] energy_write_data,
+    input  wire [                `ABD_ENERGY_WIDTH+4:0] energy_read,
     output wire                                         end_valid,
     output wire [                   `ABD_SEQ_WIDTH-1:0] end_seq,
     output wire [               `ABD_EVENT_E_WIDTH-1:0] end_dropped_energy,
@@ -101,6 +109,14 @@ module abd_clu_control #(
   reg                          q_cap_next        [     0:SLOTS-1];
   reg [`ABD_EVENT_E_WIDTH-1:0] dropped_reg       [     0:SLOTS-1];
   reg [`ABD_EVENT_E_WIDTH-1:0] dropped_next      [     0:SLOTS-1];
+  reg                          discarded_reg     [     0:SLOTS-1];  // ended by the deadline
+  reg                          discarded_next    [     0:SLOTS-1];
+  reg [`ABD_EVENT_E_WIDTH-1:0] arrived_reg       [     0:SLOTS-1];  // energy of every word
+  reg [`ABD_EVENT_E_WIDTH-1:0] arrived_next      [     0:SLOTS-1];
+  reg [`ABD_EVENT_E_WIDTH-1:0] released_reg      [     0:SLOTS-1];  // energy of released words
+  reg [`ABD_EVENT_E_WIDTH-1:0] released_next     [     0:SLOTS-1];
+  reg [        ADDR_WIDTH-1:0] end_pointer_reg   [     0:SLOTS-1];  // after the last stored word
+  reg [        ADDR_WIDTH-1:0] end_pointer_next  [     0:SLOTS-1];
 
   // Stored words of the slot's event with g at most the index
   reg [       COUNT_WIDTH-1:0] stored_by_row_reg [0:SLOTS*ROWS-1];
@@ -137,10 +153,35 @@ module abd_clu_control #(
   wire                   ending = busy_reg[send_slot_reg] && level_reg[send_slot_reg] == LEVEL_DONE &&
       sent_reg[send_slot_reg] == stored[send_slot_reg];
   wire current_slot = ending ? !send_slot_reg : send_slot_reg;
-  wire send = busy_reg[current_slot] && sent_reg[current_slot] < releasable_reg[current_slot];
+  wire releasing = busy_reg[current_slot] && sent_reg[current_slot] < releasable_reg[current_slot];
+
+  // A word past the deadline is discarded with the rest of its event, which ends on that cycle.
+  // The next event's first word can be discarded on the cycle that the event before it ends, and
+  // it then ends on the cycle after.
+  wire block_current;
+  wire block_next;
+  wire blocked = ending ? block_next : block_current;
+  wire send = releasing && !blocked;
+  wire discard = releasing && blocked;
+  wire discard_ending = discard && !ending;
+  wire end_now = ending || discard_ending;
+
+  abd_clu_deadline u_deadline (
+      .clk(clk),
+      .rst(rst),
+      .slot_done({level_reg[1] == LEVEL_DONE, level_reg[0] == LEVEL_DONE}),
+      .slot_count(seed_count),
+      .send_slot(send_slot_reg),
+      .ending(end_now),
+      .word_valid(closed_valid),
+      .word_slot(closed_slot),
+      .word_closed(closed_count),
+      .block_current(block_current),
+      .block_next(block_next)
+  );
 
   always @* begin
-    send_slot_next   = current_slot;
+    send_slot_next   = discard_ending ? !send_slot_reg : current_slot;
     send_synced_next = send_synced_reg || new_event;
     if (new_event && !send_synced_reg) send_slot_next = arrival_slot;
   end
@@ -162,6 +203,7 @@ module abd_clu_control #(
       read_pointer_next = read_pointer_reg == ADDRESS_LAST ? {ADDR_WIDTH{1'b0}} :
           read_pointer_reg + 1'b1;
     end
+    if (discard) read_pointer_next = end_pointer_reg[current_slot];
   end
 
   // ROW LEVEL DELAY
@@ -192,15 +234,20 @@ module abd_clu_control #(
     end
   end
 
-  // DROPPED ENERGY
-  // The word sum takes three stages, and the event end follows the last drop by at least S cycles.
-  reg [     QUAD_WIDTH-1:0] quad_sum        [0:QUADS-1];
-  reg [     QUAD_WIDTH-1:0] quad_reg        [0:QUADS-1];
-  reg [     HALF_WIDTH-1:0] half_sum        [      0:1];
-  reg [     HALF_WIDTH-1:0] half_reg        [      0:1];
+  // WORD ENERGY
+  // The word sum takes three stages, and the event end follows the last word by at least S cycles.
+  // Stored words keep their sum in the energy RAM, so the energy of the words that the deadline
+  // discards is the event's word energy less that of its released words.
+  reg [     QUAD_WIDTH-1:0] quad_sum              [0:QUADS-1];
+  reg [     QUAD_WIDTH-1:0] quad_reg              [0:QUADS-1];
+  reg [     HALF_WIDTH-1:0] half_sum              [      0:1];
+  reg [     HALF_WIDTH-1:0] half_reg              [      0:1];
   reg [   WORD_E_WIDTH-1:0] word_energy_reg;
+  reg [                2:0] word_pipe_reg;
   reg [                2:0] drop_pipe_reg;
-  reg [                2:0] drop_slot_reg;
+  reg [                2:0] store_pipe_reg;
+  reg [                2:0] word_slot_reg;
+  reg [     ADDR_WIDTH-1:0] store_address_pipe_reg[      0:2];
   reg [`ABD_CELL_WIDTH-1:0] energy_word;
 
   always @* begin : energy_sum
@@ -227,9 +274,13 @@ module abd_clu_control #(
 
   always @(posedge clk) begin
     if (rst) begin
-      drop_pipe_reg <= 3'b000;
+      word_pipe_reg  <= 3'b000;
+      drop_pipe_reg  <= 3'b000;
+      store_pipe_reg <= 3'b000;
     end else begin
-      drop_pipe_reg <= {drop_pipe_reg[1:0], drop};
+      word_pipe_reg  <= {word_pipe_reg[1:0], word_present};
+      drop_pipe_reg  <= {drop_pipe_reg[1:0], drop};
+      store_pipe_reg <= {store_pipe_reg[1:0], store};
     end
   end
 
@@ -237,15 +288,41 @@ module abd_clu_control #(
     integer quad;
     integer half;
 
-    drop_slot_reg <= {drop_slot_reg[1:0], arrival_slot};
-    if (drop) begin
+    word_slot_reg <= {word_slot_reg[1:0], arrival_slot};
+    store_address_pipe_reg[0] <= write_pointer_reg;
+    store_address_pipe_reg[1] <= store_address_pipe_reg[0];
+    store_address_pipe_reg[2] <= store_address_pipe_reg[1];
+    if (word_present) begin
       for (quad = 0; quad < QUADS; quad = quad + 1) quad_reg[quad] <= quad_sum[quad];
     end
-    if (drop_pipe_reg[0]) begin
+    if (word_pipe_reg[0]) begin
       for (half = 0; half < 2; half = half + 1) half_reg[half] <= half_sum[half];
     end
-    if (drop_pipe_reg[1]) word_energy_reg <= {1'b0, half_reg[0]} + {1'b0, half_reg[1]};
+    if (word_pipe_reg[1]) word_energy_reg <= {1'b0, half_reg[0]} + {1'b0, half_reg[1]};
   end
+
+  // RELEASED ENERGY
+  // The energy RAM is read with the word RAM and gives the sum one cycle after the release
+  reg release_valid_reg;
+  reg release_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      release_valid_reg <= 1'b0;
+    end else begin
+      release_valid_reg <= send;
+    end
+  end
+
+  always @(posedge clk) begin
+    release_slot_reg <= current_slot;
+  end
+
+  // The word released on the cycle before an end is still in the energy RAM's read register
+  wire [WORD_E_WIDTH-1:0] release_energy = release_valid_reg && release_slot_reg == send_slot_reg ?
+      energy_read : {WORD_E_WIDTH{1'b0}};
+  wire [`ABD_EVENT_E_WIDTH-1:0] unreleased_energy = arrived_reg[send_slot_reg] -
+      released_reg[send_slot_reg] - {{(`ABD_EVENT_E_WIDTH - WORD_E_WIDTH) {1'b0}}, release_energy};
 
   // SLOT UPDATE
   always @* begin : slot_update
@@ -260,16 +337,34 @@ module abd_clu_control #(
       sent_next[slot] = sent_reg[slot];
       q_cap_next[slot] = q_cap_reg[slot];
       dropped_next[slot] = dropped_reg[slot];
+      discarded_next[slot] = discarded_reg[slot];
+      arrived_next[slot] = arrived_reg[slot];
+      released_next[slot] = released_reg[slot];
+      end_pointer_next[slot] = end_pointer_reg[slot];
 
-      if (ending && send_slot_reg == slot[0]) busy_next[slot] = 1'b0;
+      if (end_now && send_slot_reg == slot[0]) busy_next[slot] = 1'b0;
       if (send && current_slot == slot[0]) sent_next[slot] = sent_reg[slot] + 1'b1;
+      if (discard && current_slot == slot[0]) begin
+        sent_next[slot] = stored[slot];
+        q_cap_next[slot] = 1'b1;
+        discarded_next[slot] = 1'b1;
+      end
+      if (store && arrival_slot == slot[0]) end_pointer_next[slot] = write_pointer_next;
       if (level_out_valid && level_out_slot == slot[0]) begin
         level_next[slot] = level_pipe_reg[LEVEL_DELAY-1];
       end
       if (drop && arrival_slot == slot[0]) q_cap_next[slot] = 1'b1;
-      if (drop_pipe_reg[2] && drop_slot_reg[2] == slot[0]) begin
+      if (drop_pipe_reg[2] && word_slot_reg[2] == slot[0]) begin
         dropped_next[slot] = dropped_reg[slot] +
             {{(`ABD_EVENT_E_WIDTH - WORD_E_WIDTH) {1'b0}}, word_energy_reg};
+      end
+      if (word_pipe_reg[2] && word_slot_reg[2] == slot[0]) begin
+        arrived_next[slot] = arrived_reg[slot] +
+            {{(`ABD_EVENT_E_WIDTH - WORD_E_WIDTH) {1'b0}}, word_energy_reg};
+      end
+      if (release_valid_reg && release_slot_reg == slot[0]) begin
+        released_next[slot] = released_reg[slot] +
+            {{(`ABD_EVENT_E_WIDTH - WORD_E_WIDTH) {1'b0}}, energy_read};
       end
 
       // A new event takes its slot only after the event two before it has ended
@@ -281,6 +376,9 @@ module abd_clu_control #(
         sent_next[slot] = {COUNT_WIDTH{1'b0}};
         q_cap_next[slot] = 1'b0;
         dropped_next[slot] = {`ABD_EVENT_E_WIDTH{1'b0}};
+        discarded_next[slot] = 1'b0;
+        arrived_next[slot] = {`ABD_EVENT_E_WIDTH{1'b0}};
+        released_next[slot] = {`ABD_EVENT_E_WIDTH{1'b0}};
       end
 
       level_row = level_next[slot] > LEVEL_LAST ? ROW_LAST :
@@ -318,6 +416,10 @@ module abd_clu_control #(
         releasable_reg[slot] <= {COUNT_WIDTH{1'b0}};
         q_cap_reg[slot] <= 1'b0;
         dropped_reg[slot] <= {`ABD_EVENT_E_WIDTH{1'b0}};
+        discarded_reg[slot] <= 1'b0;
+        arrived_reg[slot] <= {`ABD_EVENT_E_WIDTH{1'b0}};
+        released_reg[slot] <= {`ABD_EVENT_E_WIDTH{1'b0}};
+        end_pointer_reg[slot] <= {ADDR_WIDTH{1'b0}};
         for (row = 0; row < ROWS; row = row + 1) begin
           stored_by_row_reg[slot*ROWS+row] <= {COUNT_WIDTH{1'b0}};
         end
@@ -335,6 +437,10 @@ module abd_clu_control #(
         releasable_reg[slot] <= releasable_next[slot];
         q_cap_reg[slot] <= q_cap_next[slot];
         dropped_reg[slot] <= dropped_next[slot];
+        discarded_reg[slot] <= discarded_next[slot];
+        arrived_reg[slot] <= arrived_next[slot];
+        released_reg[slot] <= released_next[slot];
+        end_pointer_reg[slot] <= end_pointer_next[slot];
         for (row = 0; row < ROWS; row = row + 1) begin
           stored_by_row_reg[slot*ROWS+row] <= stored_by_row_next[slot*ROWS+row];
         end
@@ -361,9 +467,13 @@ module abd_clu_control #(
   assign send_slot = current_slot;
   assign send_seq = seq_reg[current_slot];
   assign send_epoch = epoch_reg[current_slot];
-  assign end_valid = ending;
+  assign energy_write_valid = store_pipe_reg[2];
+  assign energy_write_address = store_address_pipe_reg[2];
+  assign energy_write_data = word_energy_reg;
+  assign end_valid = end_now;
   assign end_seq = seq_reg[send_slot_reg];
-  assign end_dropped_energy = dropped_reg[send_slot_reg];
-  assign end_q_cap = q_cap_reg[send_slot_reg];
+  assign end_dropped_energy = discard_ending || discarded_reg[send_slot_reg] ? unreleased_energy :
+      dropped_reg[send_slot_reg];
+  assign end_q_cap = q_cap_reg[send_slot_reg] || discard_ending;
 
 endmodule

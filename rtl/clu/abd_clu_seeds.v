@@ -17,6 +17,9 @@ module abd_clu_seeds #(
     input  wire                                          lookup_slot,
     input  wire [                    `ABD_SEQ_WIDTH-1:0] lookup_seq,
     input  wire [                    `ABD_ROW_WIDTH-1:0] lookup_pair,
+    input  wire [                                   6:0] lookup_floor,
+    output reg  [                                   7:0] closed_count_reg,
+    output wire [                                  15:0] slot_count,
     output reg  [                `ABD_SEED_ID_WIDTH-1:0] window_base_reg,
     output reg  [                       SEED_WINDOW-1:0] window_seed_valid_reg,
     output reg  [   SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0] window_seed_pos_reg,
@@ -35,6 +38,7 @@ module abd_clu_seeds #(
   localparam LANE_WIDTH = $clog2(WINDOW);
   localparam [ID_WIDTH-LANE_WIDTH-1:0] BLOCK_STEP = 1;
   localparam [`ABD_ROW_WIDTH-1:0] REACH = 3;  // seed rows c-3 to c+4 cover a word of rows c, c+1
+  localparam [6:0] CLOSE_MARGIN = 7'd3;  // a floor above the seed row plus this closes a cluster
 
   // SED CAPTURE
   reg                           sed_valid_reg;
@@ -271,6 +275,22 @@ module abd_clu_seeds #(
   wire [COUNT_WIDTH-1:0] lookup_base = prefix_set_reg[lookup_slot][lookup_index] ?
       {{(COUNT_WIDTH - ID_WIDTH) {1'b0}}, prefix_id_reg[{lookup_slot, lookup_index}]} :
       lookup_count;
+
+  // CLOSED SEEDS
+  // Seeds below row f - 3 are closed by a released word of floor f. They are final by the release,
+  // so the first ID of that row counts them.
+  wire [6:0] closed_row = lookup_floor >= CLOSE_MARGIN ? lookup_floor - CLOSE_MARGIN : 7'd0;
+  wire [ROW_INDEX_WIDTH-1:0] closed_index = closed_row[ROW_INDEX_WIDTH-1:0];
+  wire unused_closed_bits = &{1'b0, closed_row};
+  wire [COUNT_WIDTH-1:0] closed_base = prefix_set_reg[lookup_slot][closed_index] ?
+      {{(COUNT_WIDTH - ID_WIDTH) {1'b0}}, prefix_id_reg[{lookup_slot, closed_index}]} :
+      lookup_count;
+
+  always @(posedge clk) begin
+    closed_count_reg <= lookup_match ? closed_base : {COUNT_WIDTH{1'b0}};
+  end
+
+  assign slot_count = {count_reg[1], count_reg[0]};
 
   // The count is subtracted a stage later, so the word RAM output only meets the table read here
   reg base_slot_reg;
