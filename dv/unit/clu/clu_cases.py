@@ -6,8 +6,8 @@ import random
 
 from abd_model import split
 from abd_model.cluster import (Cell, TcCycle, assign, assign_eight, assign_parts, close_cycles,
-                               nearest_two, release, release_events, SEED_DELAY, SEEDS_MAX,
-                               SEED_WINDOW)
+                               nearest_two, release, release_events, DEADLINE, SEED_DELAY,
+                               SEEDS_MAX, SEED_WINDOW)
 from abd_model.config import LAYERS, ROWS, PHI_BINS
 
 
@@ -244,6 +244,79 @@ def directed_events(rng):
     events.append(build_event(rng, 6, row_schedule(rng, 20), [], 0))
     events.append(Event(6, 0, [], 0, [], "latest"))
     return events
+
+
+# RELEASE DEADLINE
+def stall_schedule(t_max, stall_row):
+    """Rows advancing one per word up to stall_row, where the event stays until its TC end."""
+    schedule = []
+    open_row = 0
+    for k in range(1, t_max + 1):
+        pair = open_row
+        after = min(open_row + 1, stall_row)
+        if k == t_max:
+            after = ROWS
+        schedule.append((open_row, after, pair))
+        open_row = min(after, ROWS - 1)
+    return schedule
+
+
+def band_seeds(first_row, rows):
+    """Four seeds in each of rows first_row onwards, the most that the window cap keeps."""
+    seeds = [(row, 20 + 40 * i) for row in range(first_row, first_row + rows) for i in range(4)]
+    assert cap_seeds(seeds) == seeds
+    return seeds
+
+
+def deadline_events(rng):
+    """Events whose release reaches the deadline, each followed by the event that it holds up.
+
+    0: P = 6, T_max = 9P - 2, full words in row 0 up to the Q cap and 128 seeds that no floor
+       closes, so the deadline discards the tail at j = 13.
+    1: a short event whose T_max + S passes while event 0 releases, so its first word goes on the
+       cycle after the discard.
+    2: the same at P = 12, the rows advancing to row 24 first, with the seeds above the floors.
+    3: an event whose first word goes on the cycle after the discard of event 2.
+    4: P = 6, full words in row 0 up to the Q cap and no seed, released whole within the deadline.
+    5: a short event with 128 seeds, past the deadline at its first word, which comes on the cycle
+       on which event 4 ends.
+    6: an ordinary event after it.
+    """
+    events = []
+    full = 9 * 6 - 2
+    events.append(build_event(rng, 6, stall_schedule(full, 0), band_seeds(0, 32), CELLS, epoch=0))
+    events.append(build_event(rng, 6, one_row_per_word(8), [(2, 40), (4, 90)], 6, epoch=1))
+    events.append(build_event(rng, 12, stall_schedule(9 * 12 - 2, 24), band_seeds(28, 32),
+                              lambda k, pair: CELLS if pair >= 24 else 3, epoch=0))
+    events.append(build_event(rng, 6, row_schedule(rng, full, advance=0.9), make_seeds(rng, 60),
+                              12, epoch=1))
+    events.append(build_event(rng, 6, stall_schedule(full, 0), [], CELLS, epoch=0))
+    events.append(build_event(rng, 6, one_row_per_word(10), band_seeds(8, 32), 4, epoch=1))
+    events.append(build_event(rng, 6, row_schedule(rng, full, advance=0.9), make_seeds(rng, 60),
+                              12, epoch=0))
+    return events
+
+
+def check_deadline(events, first):
+    """The deadline events reach what deadline_events() says, according to the model."""
+    stream = [(event.start, release(event.tc_cycles)[0], event.seeds, event.t_max)
+              for event in events]
+    releases = release_events(stream)[first:]
+    deadline = events[first:first + 7]
+
+    def done(index):
+        return deadline[index].start + deadline[index].t_max + S
+
+    for index in (0, 2):
+        words, q_cap = release(deadline[index].tc_cycles)
+        assert q_cap and deadline[index].t_max == 9 * deadline[index].p - 2
+        assert len(deadline[index].seeds) == SEEDS_MAX
+        assert releases[index].discard == done(index) + DEADLINE - SEEDS_MAX // 4 + 1
+        assert releases[index + 1].first == releases[index].discard + 1
+    assert releases[1].first > done(1)
+    assert releases[4].discard is None and releases[4].last > done(5) + DEADLINE - SEEDS_MAX // 4
+    assert releases[5].first == releases[5].discard == releases[4].last + 1
+    assert releases[6].discard is None
 
 
 def random_events(rng, count):
@@ -825,6 +898,8 @@ def main():
     # The main run, then a few events cut by a reset in mid-traffic, then events after the reset,
     # when both R2 banks are back at their reset value
     main_events = directed_events(rng) + random_events(rng, args.events)
+    deadline_first = len(main_events)
+    main_events += deadline_events(random.Random(args.seed * 7309 + 5))
     cut_events = random_events(rng, 4)
     after_events = random_events(rng, 4) + [stalled_event(rng)] + random_events(rng, 8)
 
@@ -947,6 +1022,7 @@ def main():
             not_before = last + 1
 
     check_directed(events, r2_banks)
+    check_deadline(main_events, deadline_first)
     assert all(event.t_max <= 9 * event.p - 2 for event in events)
     check_split(split_events, atten_banks)
     words, ends = expect(main_events + split_events + cut_events, r2_banks, atten_banks)

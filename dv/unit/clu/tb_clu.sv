@@ -482,7 +482,7 @@ module tb_clu;
     logic [31:0] dropped;
     logic q_cap;
     logic epoch;
-    logic [15:0] stored_cells;
+    logic [15:0] released_cells;
     logic [7:0] seeds;
 
     if (end_lines.size() == 0) begin
@@ -491,7 +491,7 @@ module tb_clu;
       return;
     end
     line = end_lines.pop_front();
-    {expected_cycle, seq, dropped, q_cap, epoch, stored_cells, seeds} = line;
+    {expected_cycle, seq, dropped, q_cap, epoch, released_cells, seeds} = line;
     if (seeds != 8'(event_seeds[int'(seq)]) || epoch != 1'(event_epoch[int'(seq)])) begin
       $display("FAIL event %0d: case tables disagree", seq);
       errors++;
@@ -503,10 +503,10 @@ module tb_clu;
                dropped, q_cap);
       errors++;
     end
-    // Every stored record has appeared exactly once
-    if (cells_seen[int'(seq)] != int'(stored_cells)) begin
-      $display("FAIL event %0d: %0d cells released, %0d stored", seq, cells_seen[int'(seq)],
-               stored_cells);
+    // Every record stored and not discarded has appeared exactly once
+    if (cells_seen[int'(seq)] != int'(released_cells)) begin
+      $display("FAIL event %0d: %0d cells released, expected %0d", seq, cells_seen[int'(seq)],
+               released_cells);
       errors++;
     end
     ends_checked++;
