@@ -276,7 +276,8 @@ def deadline_events(rng):
     1: a short event whose T_max + S passes while event 0 releases, so its first word goes on the
        cycle after the discard.
     2: the same at P = 12, the rows advancing to row 24 first, with the seeds above the floors.
-    3: an event whose first word goes on the cycle after the discard of event 2.
+    3: an event whose first word goes on the cycle after the discard of event 2. Its rows, like
+       those of event 6, advance one per word, so its first word is releasable before then.
     4: P = 6, full words in row 0 up to the Q cap and no seed, released whole within the deadline.
     5: a short event with 128 seeds, past the deadline at its first word, which comes on the cycle
        on which event 4 ends.
@@ -288,12 +289,10 @@ def deadline_events(rng):
     events.append(build_event(rng, 6, one_row_per_word(8), [(2, 40), (4, 90)], 6, epoch=1))
     events.append(build_event(rng, 12, stall_schedule(9 * 12 - 2, 24), band_seeds(28, 32),
                               lambda k, pair: CELLS if pair >= 24 else 3, epoch=0))
-    events.append(build_event(rng, 6, row_schedule(rng, full, advance=0.9), make_seeds(rng, 60),
-                              12, epoch=1))
+    events.append(build_event(rng, 6, one_row_per_word(full), make_seeds(rng, 60), 12, epoch=1))
     events.append(build_event(rng, 6, stall_schedule(full, 0), [], CELLS, epoch=0))
     events.append(build_event(rng, 6, one_row_per_word(10), band_seeds(8, 32), 4, epoch=1))
-    events.append(build_event(rng, 6, row_schedule(rng, full, advance=0.9), make_seeds(rng, 60),
-                              12, epoch=0))
+    events.append(build_event(rng, 6, one_row_per_word(full), make_seeds(rng, 60), 12, epoch=0))
     return events
 
 
