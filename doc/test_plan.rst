@@ -405,6 +405,22 @@ Clustering (clu)
    * - more than eight qualifying seeds, nearest kept
      - ``test-clu`` (directed)
      - none
+   * - release deadline K = 44: the word and every later stored word of its
+       event discarded, the Q cap flag set, and the next event's first word
+       on the following cycle
+     - ``test-clu`` (the Q cap at T_max = 9P - 2 at P = 6 and 12, a short
+       event discarded whole on its first release, and a short event released
+       after T_max + S), ``test-top-latency_p12``
+     - none
+   * - the model's release deadline against an emulation of ``H(t)`` written
+       from the text, on streams of 840 synthetic and 80 front-end events with
+       tail and transition gaps: every released word within the deadline, the
+       last hand-off by T_max + S + K + 1 (by 9P - 2 + S + K + 1 for an event
+       discarded whole on its first release), events without a discard as
+       without the deadline, the energy invariant with discards, and the
+       release carried across the chip's events
+     - ``test-model``
+     - none
 
 Accumulation, properties and trees (acc, prp, bdt)
 --------------------------------------------------

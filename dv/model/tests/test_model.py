@@ -165,6 +165,285 @@ def release_stream_order():
             assert at is None or at >= start + word.ready
 
 
+# RELEASE DEADLINE
+DEADLINE = cluster.DEADLINE
+DELAY = cluster.SEED_DELAY
+
+
+def old_release_stream(events):
+    """Release cycles of (start, words) events as they were before the deadline."""
+    last = None
+    result = []
+    for start, words in events:
+        cycles = []
+        for word in words:
+            at = None
+            if word.stored:
+                at = start + word.ready if last is None else max(start + word.ready, last + 1)
+                last = at
+            cycles.append(at)
+        result.append(cycles)
+    return result
+
+
+def old_parts(clusters, cfg):
+    parts = []
+    for word in clusters.words:
+        if word.stored:
+            parts += cluster.assign_parts(word.cells, word.pair, clusters.seeds, clusters.weights,
+                                          cfg)
+        else:
+            parts += [[] for _ in word.cells]
+    return parts
+
+
+def handed_off(seeds, released, first, final, until, ended=None):
+    """H(t) from the event's first release to until, with released as (cycle, floor) pairs.
+
+    Every cluster counts as closed after cycle ended, the end of the event's release.
+    """
+    groups = (len(seeds) + 3) // 4
+    handed = {first: 0}
+    ordered = sorted(released)
+    top = -1
+    taken = 0
+    for t in range(first, until):
+        while taken < len(ordered) and ordered[taken][0] < t:
+            top = max(top, ordered[taken][1])
+            taken += 1
+        closed = [(ended is not None and t > ended) or row + 3 < top for row, _ in seeds]
+        count = 0
+        while count < groups and all(closed[4 * count:4 * count + 4]):
+            count += 1
+        if t < final:
+            count = min(count, max(groups - 1, 0))
+        handed[t + 1] = handed[t] + (handed[t] < count)
+    return handed
+
+
+def check_release(events, releases):
+    """Checks a stream of (start, p, words, seeds, t_max) against the release rules.
+
+    Returns the events discarded whole on their first release cycle whose last hand-off comes
+    after T_max + S + K + 1, as (event index, hand-off - T_max - S).
+    """
+    late = []
+    last = None
+    for index, ((start, p, words, seeds, t_max), released) in enumerate(zip(events, releases)):
+        final = start + t_max + DELAY
+        groups = (len(seeds) + 3) // 4
+        stored = [i for i, word in enumerate(words) if word.stored]
+        if not stored:
+            assert released.first is None and released.last == last
+            assert not any(released.discarded) and released.cycles == [None] * len(words)
+            continue
+
+        # Arrival order, one per cycle, as soon as releasable
+        attempts = {}
+        for i in stored:
+            at = start + words[i].ready if last is None else max(start + words[i].ready, last + 1)
+            attempts[i] = at
+            last = at
+            if released.discard is not None and at == released.discard:
+                break
+        discarded = [i for i in stored if released.discarded[i]]
+        assert all(not released.discarded[i] for i, word in enumerate(words) if not word.stored)
+        if released.discard is None:
+            assert not discarded and len(attempts) == len(stored)
+        else:
+            assert discarded == stored[stored.index(max(attempts)):]
+            assert attempts[discarded[0]] == released.discard
+        for i in stored:
+            expected = None if released.discarded[i] else attempts[i]
+            assert released.cycles[i] == expected, (index, i, released.cycles[i], expected)
+        assert released.first == attempts[stored[0]] and released.last == last
+
+        # The rule on every release and on the discard
+        pairs = [(released.cycles[i], words[i].floor) for i in stored if not released.discarded[i]]
+        handed = handed_off(seeds, pairs, released.first, final, last + 1)
+        for i, at in attempts.items():
+            budget = at - final + groups - handed[at]
+            assert released.budgets[i] == budget
+            if released.discarded[i]:
+                assert at >= final and budget > DEADLINE
+            elif at >= final:
+                assert budget <= DEADLINE, (index, i, budget)
+
+        # Every group is handed off once the release has ended
+        if not groups:
+            assert released.handoff is None
+            continue
+        horizon = max(last, final) + groups + 2
+        handed = handed_off(seeds, pairs, released.first, final, horizon, ended=last)
+        done = min(t for t, h in handed.items() if h == groups)
+        assert released.handoff == done - 1
+        if released.handoff > final + DEADLINE + 1:
+            assert released.discard == released.first, (index, released.handoff - final)
+            late.append((index, released.handoff - final))
+        assert released.handoff <= start + 9 * p - 2 + DELAY + DEADLINE + 1
+    return late
+
+
+def stream_of(pool, rng, count):
+    """Events of the pool on consecutive slots, with tail and transition gaps now and then."""
+    events = []
+    start = rng.randrange(50)
+    for _ in range(count):
+        p, words, seeds, t_max = rng.choice(pool)
+        events.append((start, p, words, seeds, t_max))
+        start += 9 * p + rng.choice([0, 0, 0, 0, rng.randrange(1, p), 9 * rng.randrange(1, 20)])
+    return events
+
+
+def synthetic_event(rng, p, t_max, seed_count, fill, stall=None):
+    """Words of random cells on a legal row schedule, and random seeds in raster order."""
+    cycles = []
+    open_row = 0
+    for k in range(1, t_max + 1):
+        if stall is not None and open_row >= stall:
+            pair = after = open_row
+        else:
+            pair = min(open_row + rng.randrange(2), cluster.ROWS - 1)
+            after = rng.randint(open_row, min(pair + 1, cluster.ROWS - 1))
+        if k == t_max:
+            after = cluster.ROWS
+        rows = [pair] if pair == cluster.ROWS - 1 else [pair, pair + 1]
+        cells = [cluster.Cell(slot, rng.choice(rows), rng.randrange(cluster.PHI_BINS), 0, 0, 1,
+                              E=1) for slot in range(rng.randint(0, fill))]
+        cycles.append(cluster.TcCycle(k, open_row, after, pair, cells))
+        open_row = min(after, cluster.ROWS - 1)
+    seeds = []
+    for row, phi in sorted({(rng.randrange(cluster.ROWS), rng.randrange(cluster.PHI_BINS))
+                            for _ in range(seed_count)}):
+        in_window = sum(1 for other, _ in seeds if row - 7 <= other <= row)
+        if len(seeds) < cluster.SEEDS_MAX and in_window < cluster.SEED_WINDOW:
+            seeds.append((row, phi))
+    words, _ = cluster.release(cycles)
+    return p, words, seeds, t_max
+
+
+@check
+def deadline_on_synthetic_streams():
+    rng = random.Random(44)
+    pool = []
+    for _ in range(160):
+        p = rng.choice((6, 6, 8, 12, 24))
+        t_max = rng.choice((9 * p - 2, 9 * p - 2, rng.randrange(1, 12),
+                            rng.randrange(1, 9 * p - 1)))
+        pool.append(synthetic_event(rng, p, t_max, rng.choice((0, 20, 60, 200, 400)),
+                                    rng.choice((4, 16, 32, 32)),
+                                    rng.choice((None, None, rng.randrange(8, 64)))))
+    # Short events with many seeds, to follow a long residual
+    for t_max in (1, 2, 3, 5, 8):
+        pool.append(synthetic_event(rng, 6, t_max, 300, 32))
+    discards = late = 0
+    for _ in range(60):
+        events = stream_of(pool, rng, 14)
+        releases = cluster.release_events([(s, w, seeds, t) for s, _, w, seeds, t in events])
+        late += len(check_release(events, releases))
+        discards += sum(1 for released in releases if released.discard is not None)
+        if all(released.discard is None for released in releases):
+            assert [released.cycles for released in releases] == \
+                old_release_stream([(s, w) for s, _, w, _, _ in events])
+    print("     %d discards in 840 synthetic events, %d whole events discarded on their first "
+          "release with the last hand-off after T_max + S + K + 1" % (discards, late))
+    assert discards
+
+
+def front_end_pool(rng):
+    """Events of the designed kinds and random cells through the sender and front end."""
+    pool = []
+    kinds = [(6, {"kind": "dense_last_rows", "first_row": 0}), (12, {"kind": "dense_last_rows"}),
+             (12, {"kind": "dense_last_rows", "rows": 4}), (6, {"kind": "seed_rows", "first": 4}),
+             (12, {"kind": "seed_rows", "first": 36}), (6, {"kind": "many_maxima"}),
+             (6, {"kind": "full"}), (12, {"kind": "showers", "count": 30}),
+             (6, {"kind": "window_overflow"}), (6, {"kind": "empty"})]
+    for number, (p, spec) in enumerate(kinds):
+        cfg = Config.from_dict({"p": p})
+        cells = stimulus.make_event(dict(spec, seed=number), cfg).cells
+        pool.append((cfg, through_model(cells, cfg)[1]))
+    for _ in range(6):
+        cfg = Config.from_dict({"p": rng.choice((6, 12))})
+        cells = random_cells(rng, rng.randint(100, 16 * (9 * cfg.p - 2)), cfg)
+        while True:
+            try:
+                pool.append((cfg, through_model(cells, cfg)[1]))
+                break
+            except packet.SenderError:
+                cells = cells[:len(cells) // 2]
+    return pool
+
+
+@check
+def deadline_on_front_end_streams():
+    rng = random.Random(45)
+    pool = front_end_pool(rng)
+    discards = 0
+    for _ in range(8):
+        events = []
+        clustered = []
+        last = None
+        start = rng.randrange(50)
+        for _ in range(10):
+            cfg, result = rng.choice(pool)
+            clusters = cluster.cluster_event(result.tc_cycles, cfg, start, last)
+            last = clusters.released.last
+            events.append((start, cfg.p, clusters.words, clusters.seeds, result.t_max))
+            clustered.append((cfg, result, clusters))
+            start += 9 * cfg.p + rng.choice([0, 0, 0, rng.randrange(1, cfg.p)])
+        releases = cluster.release_events([(s, w, seeds, t) for s, _, w, seeds, t in events])
+        assert [r.cycles for r in releases] == [c.released.cycles for _, _, c in clustered]
+        check_release(events, releases)
+
+        for cfg, result, clusters in clustered:
+            released = clusters.released
+            assert sum(s.E for s in clusters.sums) + clusters.unclustered == clusters.total
+            assert clusters.total == result.total
+            offset = 0
+            for word, at in zip(clusters.words, released.cycles):
+                parts = clusters.parts[offset:offset + len(word.cells)]
+                assert at is not None or not any(parts)
+                offset += len(word.cells)
+            if released.discard is None:
+                # Unchanged from the release without the deadline
+                assert clusters.parts == old_parts(clusters, cfg)
+                assert clusters.q_cap == cluster.release(result.tc_cycles)[1]
+            else:
+                discards += 1
+                assert clusters.q_cap
+    print("     %d events discarded in 80 front-end events" % discards)
+    assert discards
+
+
+@check
+def deadline_directed():
+    # The Q cap with 32 seeds in the last four rows, never closed by a floor: three words go
+    cfg = Config.from_dict({"p": 12})
+    cells = stimulus.make_event({"kind": "dense_last_rows", "rows": 4, "seed": 143}, cfg).cells
+    _, result, alone = through_model(cells, cfg)
+    assert len(alone.seeds) == 32 and min(row for row, _ in alone.seeds) >= cfg.rows - 4
+    final = result.t_max + DELAY
+    released = alone.released
+    assert released.first == final and released.discard == final + DEADLINE - 8 + 1
+    assert sum(released.discarded) == 3 and alone.q_cap
+    assert released.handoff == final + DEADLINE + 1
+
+    # Behind it, a short event with many seeds starts after its T_max + S and goes whole
+    rng = random.Random(46)
+    _, words, seeds, t_max = synthetic_event(rng, 12, 2, 400, 32)
+    start = 9 * 12
+    behind = cluster.release_event(start, words, seeds, t_max, released.last)
+    assert behind.first == released.discard + 1 > start + t_max + DELAY
+    assert behind.discard == behind.first and all(behind.discarded[i] for i, word in
+                                                  enumerate(words) if word.stored)
+    assert behind.last == behind.first
+
+    # An event with early words behind the discard releases its first word on the next cycle
+    _, words, seeds, t_max = synthetic_event(rng, 12, 9 * 12 - 2, 10, 32)
+    following = cluster.release_event(start, words, seeds, t_max, released.last)
+    assert following.first == released.discard + 1 < start + t_max + DELAY
+
+
 @check
 def histogram_saturates():
     cfg = Config.from_dict({"prescale": {5: 255}, "gain": {0: 4095}})
@@ -320,6 +599,18 @@ def frames_on_schedule(model):
     assert all(a[1] < b[0] for a, b in zip(frames, frames[1:]))
 
 
+def stream_carried(model):
+    """The chip's events release as one stream, across tail and transition gaps."""
+    events = [event for event in model.events if event.clusters is not None]
+    releases = cluster.release_events([(event.start, event.clusters.words, event.clusters.seeds,
+                                        event.result.t_max) for event in events])
+    for event, released in zip(events, releases):
+        assert event.clusters.released == released
+        if released.discard is not None:
+            assert event.header.flags & frontend.FLAG_Q_CAP
+    return sum(1 for released in releases if released.discard is not None)
+
+
 @check
 def chip_smoke():
     scenario = stimulus.build(run.load_case("smoke"))
@@ -432,12 +723,22 @@ def vote_pending_at_failed_word0():
 def chip_mode_change():
     model = chip.run(stimulus.build(run.load_case("mode_change")).stimulus)
     frames_on_schedule(model)
+    stream_carried(model)
     # P 12 -> 6 and L 126 -> 120 with no tail gap in the old orbit of 1032:
     # 9 * (0 + g + 6) + 120 >= 9 * 12 + 126 gives g = 7 (Transition gap)
     assert [gap for _, _, gap, _ in model.orbits] == [0, 7, 0]
     assert not [r for r in model.apb_results if not r[3]]
     orbit1 = [e for e in model.events if e.orbit == 1]
     assert orbit1[0].bunch == 7 and orbit1[0].p == 6 and orbit1[-1].bunch + 6 <= 1032
+
+
+@check
+def chip_deadline_discards():
+    model = chip.run(stimulus.build(run.load_case("top_latency_p12")).stimulus)
+    frames_on_schedule(model)
+    assert stream_carried(model) == 3
+    assert model.stats.q_cap == sum(1 for event in model.events
+                                    if event.clusters is not None and event.clusters.q_cap)
 
 
 @check
@@ -449,6 +750,7 @@ def chip_orbit_wrap_and_fast_control():
     scenario = stimulus.build(case)
     model = chip.run(scenario.stimulus)
     frames_on_schedule(model)
+    stream_carried(model)
     orbit0 = [e for e in model.events if e.orbit == 0]
     assert orbit0[-1].bunch == (1024 // 7 - 1) * 7
     assert model.events[len(orbit0)].bunch == 0 and model.events[len(orbit0)].orbit == 1

@@ -745,6 +745,61 @@ def expect(events, r2_banks, atten_banks=None):
     return out_words, out_ends
 
 
+# RELEASE DEADLINE
+def capped_event(rng, p, extra_seeds):
+    """T_max = 9P - 2, stalled from mid-event on a row whose 32 seeds no floor closes, so the Q cap
+    fills the FIFO, the release runs from T_max + S and the deadline discards the last words."""
+    t_max = 9 * p - 2
+    ahead_to = min(58, t_max // 2 - 4)
+    band = [(row, 8 + 23 * index) for row in range(ahead_to - 3, ahead_to + 5)
+            for index in range(4)]
+    low = [(rng.randrange(max(1, ahead_to - 10)), rng.randrange(PHI_BINS))
+           for _ in range(extra_seeds)]
+    seeds = cap_seeds(low + band)
+    event = build_event(rng, p, dense_tail(t_max, ahead_to), seeds,
+                        lambda k, pair: CELLS if pair >= ahead_to else 4, epoch=p % 2)
+    event.gap = 40
+    return event
+
+
+def deadline_events(rng):
+    """Discards at P = 6 and 12, each followed at once by an event that the discard reaches.
+
+    The first is followed by a fast event whose first word goes on the cycle after the discard,
+    the second by a short event with many seeds, discarded whole on its first release after
+    T_max + S, and the third by a short event with few seeds, released after T_max + S.
+    """
+    events = []
+    events.append(capped_event(rng, 6, 60))
+    events.append(build_event(rng, 6, row_schedule(rng, 52, advance=0.9), make_seeds(rng, 40), 12,
+                              epoch=1))
+    events.append(capped_event(rng, 6, 90))
+    events.append(build_event(rng, 6, row_schedule(rng, 3, advance=1.0),
+                              make_seeds(rng, 120, 12), 32, epoch=0))
+    events.append(capped_event(rng, 12, 100))
+    events.append(build_event(rng, 6, row_schedule(rng, 4, advance=1.0), make_seeds(rng, 6, 8),
+                              16, epoch=1))
+    for event in events:
+        event.weights = [random_weight(rng) for _ in event.seeds]
+    return events
+
+
+def check_deadline(events, deadline):
+    """The deadline events reach what they claim, according to the model."""
+    releases = release_events([(event.start, release(event.tc_cycles)[0], event.seeds,
+                                event.t_max) for event in events])
+    by_event = dict(zip(map(id, events), releases))
+    capped = [by_event[id(event)] for event in deadline[0::2]]
+    behind = [by_event[id(event)] for event in deadline[1::2]]
+    assert all(released.discard is not None for released in capped)
+    assert behind[0].first == capped[0].discard + 1
+    short = deadline[3]
+    assert behind[1].first > short.start + short.t_max + S
+    assert behind[1].discard == behind[1].first
+    short = deadline[5]
+    assert behind[2].first > short.start + short.t_max + S and behind[2].discard is None
+
+
 def check_directed(events, r2_banks):
     """The directed events test what they claim, according to the model."""
     def ids_of(event, row, phi):
@@ -825,6 +880,7 @@ def main():
     # The main run, then a few events cut by a reset in mid-traffic, then events after the reset,
     # when both R2 banks are back at their reset value
     main_events = directed_events(rng) + random_events(rng, args.events)
+    deadline = deadline_events(random.Random(args.seed * 8111 + 29))
     cut_events = random_events(rng, 4)
     after_events = random_events(rng, 4) + [stalled_event(rng)] + random_events(rng, 8)
 
@@ -845,6 +901,7 @@ def main():
     weight_rng = random.Random(args.seed * 6151 + 11)
     for event in main_events + cut_events + after_events + time_events:
         event.weights = [random_weight(weight_rng) for _ in event.seeds]
+    main_events += deadline
     events = main_events + split_events + cut_events + after_events + time_events
 
     placed_count = [0]
@@ -947,6 +1004,7 @@ def main():
             not_before = last + 1
 
     check_directed(events, r2_banks)
+    check_deadline(main_events, deadline)
     assert all(event.t_max <= 9 * event.p - 2 for event in events)
     check_split(split_events, atten_banks)
     words, ends = expect(main_events + split_events + cut_events, r2_banks, atten_banks)
