@@ -313,11 +313,12 @@ class EventRelease:
     """Where every word of one event went, in absolute cycles."""
     cycles: list        # per word: release cycle, None when not stored or discarded
     discarded: list     # per word: stored and discarded by the deadline
-    budgets: list       # per word: (r - T_max - S) + B(r) on its release or discard cycle
-    first: int = None   # first release cycle r0, None when nothing was stored
+    budgets: list       # per word: (t - E) + B(t) on its release cycle, or on the discard cycle
+    first: int = None   # first release cycle r0, None when nothing was released
     discard: int = None  # cycle of the discard, None when every stored word was released
     last: int = None    # last cycle the FIFO gave to this or an earlier event
     handoff: int = None  # cycle of the last emulated hand-off, None without seeds or stored words
+    deadline_start: int = None  # E, 9P - 2 + S cycles after word 0
 
 
 def group_rows(seeds):
@@ -327,79 +328,91 @@ def group_rows(seeds):
             for i in range((count + GROUP_SIZE - 1) // GROUP_SIZE)]
 
 
-def release_event(start, words, seeds, t_max, last=None, S=SEED_DELAY, K=DEADLINE):
+def release_event(start, words, seeds, t_max, last=None, *, p, S=SEED_DELAY, K=DEADLINE):
     """Release and discard of one event's words behind the previous events' releases.
 
     last is the last cycle given to an earlier event, None when the FIFO has been idle since
-    reset. Cycles are absolute, with word 0 of the event read on cycle start.
+    reset. Cycles are absolute, with word 0 of the event read on cycle start, and p is the P of
+    the event's epoch.
     """
     tops = group_rows(seeds)
     groups = len(tops)
+    partial = len(seeds) % GROUP_SIZE != 0
     final = start + t_max + S
+    origin = start + 9 * p - 2 + S
     result = EventRelease([None] * len(words), [False] * len(words), [None] * len(words),
-                          last=last)
+                          last=last, deadline_start=origin)
+    stored = [index for index, word in enumerate(words) if word.stored]
+    if not stored:
+        return result
+
     floor = -1              # highest floor released before cycle now
-    pending_floor = None    # floor of the word released on cycle now
-    ended = False           # every cluster closed by the end of the release
+    ended = None            # cycle on which the release ended
     handed = 0              # H(now)
-    now = None
 
     def closed(cycle):
-        count = groups if ended else sum(1 for row in tops if row + 3 < floor)
-        # The last group waits for the final seed count
-        return count if cycle >= final else min(count, groups - 1)
+        if ended is not None and cycle > ended:
+            count = groups
+        else:
+            count = sum(1 for row in tops if row + 3 < floor)
+        # A short last group waits for the final seed count
+        return min(count, groups - 1) if partial and cycle < final else count
 
-    def advance(to):
-        nonlocal now, handed, floor, pending_floor
-        while now < to:
-            if handed < closed(now):
-                handed += 1
-                result.handoff = now
-            if pending_floor is not None:
-                floor = max(floor, pending_floor)
-                pending_floor = None
-            now += 1
+    def hand_off(cycle):
+        nonlocal handed
+        if handed < closed(cycle):
+            handed += 1
+            result.handoff = cycle
 
-    for index, word in enumerate(words):
-        if not word.stored:
-            continue
-        at = start + word.ready
-        if last is not None:
-            at = max(at, last + 1)
-        if now is None:
-            now = result.first = at
-        advance(at)
-        budget = at - final + groups - handed
-        result.budgets[index] = budget
-        last = at
-        if at >= final and budget > K:
-            result.discard = at
-            for later in range(index, len(words)):
-                result.discarded[later] = words[later].stored
+    now = start + words[stored[0]].ready
+    if last is not None:
+        now = max(now, last + 1)
+    now = min(now, origin)
+    position = 0
+    while position < len(stored):
+        index = stored[position]
+        budget = now - origin + groups - handed
+        # The deadline is tested on every cycle from E while a stored word waits
+        if now >= origin and budget > K:
+            result.discard = ended = now
+            result.budgets[index] = budget
+            for later in stored[position:]:
+                result.discarded[later] = True
+            last = now if last is None else max(last, now)
             break
-        result.cycles[index] = at
-        pending_floor = word.floor
+        due = start + words[index].ready <= now and (last is None or now > last)
+        if due:
+            result.cycles[index] = now
+            result.budgets[index] = budget
+            if result.first is None:
+                result.first = now
+            last = now
+            position += 1
+        if result.first is not None:
+            hand_off(now)
+        if due:
+            floor = max(floor, words[index].floor)
+        now += 1
+    else:
+        ended = last
 
+    # Every cluster closes when the release ends, and the hand-off runs on to the last group
     result.last = last
-    if now is None or not groups:
-        return result
-    # Every cluster closes when the release ends; the hand-off runs on to the last group
-    advance(last + 1)
-    ended = True
     while handed < groups:
-        advance(now + 1)
+        hand_off(now)
+        now += 1
     return result
 
 
 def release_events(events):
     """EventRelease of consecutive events sharing one FIFO.
 
-    events: list of (start, words, seeds, t_max), with the words of release().
+    events: list of (start, words, seeds, t_max, p), with the words of release().
     """
     last = None
     result = []
-    for start, words, seeds, t_max in events:
-        released = release_event(start, words, seeds, t_max, last)
+    for start, words, seeds, t_max, p in events:
+        released = release_event(start, words, seeds, t_max, last, p=p)
         last = released.last
         result.append(released)
     return result
@@ -408,7 +421,7 @@ def release_events(events):
 def release_stream(events):
     """Release cycles of every word of consecutive events sharing one FIFO.
 
-    events: list of (start, words, seeds, t_max). Returns one list per event with the absolute
+    events: list of (start, words, seeds, t_max, p). Returns one list per event with the absolute
     release cycle of each word, None when it was not stored or was discarded.
     """
     return [released.cycles for released in release_events(events)]
@@ -442,7 +455,7 @@ def cluster_event(tc_cycles, cfg, start=0, last=None):
     weights = [split.seed_weight(int(smoothed[row, phi])) for row, phi in seeds]
     words, q_cap = release(tc_cycles, cfg)
     t_max = tc_cycles[-1].k if tc_cycles else 0
-    released = release_event(start, words, seeds, t_max, last)
+    released = release_event(start, words, seeds, t_max, last, p=cfg.p)
     q_cap |= released.discard is not None
 
     ordered = []

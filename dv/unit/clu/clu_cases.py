@@ -6,8 +6,8 @@ import random
 
 from abd_model import split
 from abd_model.cluster import (Cell, TcCycle, assign, assign_eight, assign_parts, close_cycles,
-                               nearest_two, release, release_events, SEED_DELAY, SEEDS_MAX,
-                               SEED_WINDOW)
+                               nearest_two, release, release_events, DEADLINE, SEED_DELAY,
+                               SEEDS_MAX, SEED_WINDOW)
 from abd_model.config import LAYERS, ROWS, PHI_BINS
 
 
@@ -680,7 +680,7 @@ def expect(events, r2_banks, atten_banks=None):
     for event in events:
         words, q_cap = release(event.tc_cycles)
         per_event.append((words, q_cap))
-        stream.append((event.start, words, event.seeds, event.t_max))
+        stream.append((event.start, words, event.seeds, event.t_max, event.p))
     releases = release_events(stream)
 
     out_words = []
@@ -690,9 +690,11 @@ def expect(events, r2_banks, atten_banks=None):
         sent = [c for c in released.cycles if c is not None]
         end = event.start + event.t_max + S
         if released.discard is not None:
-            # The end takes the place of the first discarded word
+            # The end takes the place of the first discarded word. The previous event has ended
+            # by its own E + K + 1, before this event's E, so the two ends never meet.
             end = released.discard
             q_cap = True
+            assert previous_end is None or end > previous_end
         elif sent:
             end = max(end, sent[-1] + 1)
         if sent:
@@ -763,17 +765,22 @@ def capped_event(rng, p, extra_seeds):
 
 
 def deadline_events(rng):
-    """Discards at P = 6 and 12, each followed at once by an event that the discard reaches.
+    """Discards at P = 6 and 12, and the events that follow each discard at once.
 
-    The first is followed by a fast event whose first word goes on the cycle after the discard,
-    the second by a short event with many seeds, discarded whole on its first release after
-    T_max + S, and the third by a short event with few seeds, released after T_max + S.
+    A fast event takes the cycle after the first discard. The second capped event is followed
+    with no gap by a third, whose first words wait behind its residual and which is discarded
+    in turn, and then by a short event with many seeds. The last capped event, at P = 12, is
+    followed by a short event with few seeds. Both short events are released after their
+    T_max + S and before their E.
     """
     events = []
     events.append(capped_event(rng, 6, 60))
     events.append(build_event(rng, 6, row_schedule(rng, 52, advance=0.9), make_seeds(rng, 40), 12,
                               epoch=1))
     events.append(capped_event(rng, 6, 90))
+    behind = capped_event(rng, 6, 70)
+    behind.gap = 0
+    events.append(behind)
     events.append(build_event(rng, 6, row_schedule(rng, 3, advance=1.0),
                               make_seeds(rng, 120, 12), 32, epoch=0))
     events.append(capped_event(rng, 12, 100))
@@ -784,20 +791,50 @@ def deadline_events(rng):
     return events
 
 
+def deadline_idle(event, words, released, previous_last):
+    """Cycles from E on which a stored word of the event waits and none could be released.
+
+    There are none for P of 6 or more, because every word is releasable by T_max + S and the
+    previous event's release has ended by its own E + K, both before E.
+    """
+    stored = [(word, at) for word, at in zip(words, released.cycles) if word.stored]
+    end = released.discard if released.discard is not None else released.last
+    idle = []
+    for cycle in range(released.deadline_start, end + 1 if stored else 0):
+        waiting = [(word, at) for word, at in stored if at is None or at >= cycle]
+        if not waiting or waiting[0][1] == cycle:
+            continue
+        free = previous_last is None or previous_last < cycle
+        if cycle == released.discard and free and event.start + waiting[0][0].ready <= cycle:
+            continue
+        idle.append(cycle)
+    return idle
+
+
 def check_deadline(events, deadline):
     """The deadline events reach what they claim, according to the model."""
-    releases = release_events([(event.start, release(event.tc_cycles)[0], event.seeds,
-                                event.t_max) for event in events])
+    words = [release(event.tc_cycles)[0] for event in events]
+    releases = release_events([(event.start, event_words, event.seeds, event.t_max, event.p)
+                               for event, event_words in zip(events, words)])
+    previous_last = None
+    for event, event_words, released in zip(events, words, releases):
+        assert not deadline_idle(event, event_words, released, previous_last), event.seq
+        previous_last = released.last
+        if released.handoff is not None:
+            assert released.handoff <= released.deadline_start + DEADLINE + 1, event.seq
     by_event = dict(zip(map(id, events), releases))
-    capped = [by_event[id(event)] for event in deadline[0::2]]
-    behind = [by_event[id(event)] for event in deadline[1::2]]
-    assert all(released.discard is not None for released in capped)
-    assert behind[0].first == capped[0].discard + 1
-    short = deadline[3]
-    assert behind[1].first > short.start + short.t_max + S
-    assert behind[1].discard == behind[1].first
-    short = deadline[5]
-    assert behind[2].first > short.start + short.t_max + S and behind[2].discard is None
+    outcome = [by_event[id(event)] for event in deadline]
+    assert all(outcome[i].discard is not None for i in (0, 2, 3, 5))
+    assert all(outcome[i].discard is None for i in (1, 4, 6))
+    assert outcome[1].first == outcome[0].discard + 1
+    behind = deadline[3]
+    own = min(behind.start + word.ready for word in release(behind.tc_cycles)[0] if word.stored)
+    assert outcome[3].first == outcome[2].discard + 1 > own
+    for index in (4, 6):
+        short = deadline[index]
+        assert outcome[index].first == outcome[index - 1].discard + 1
+        assert short.start + short.t_max + S < outcome[index].first
+        assert outcome[index].last < outcome[index].deadline_start
 
 
 def check_directed(events, r2_banks):
