@@ -246,78 +246,6 @@ def directed_events(rng):
     return events
 
 
-# RELEASE DEADLINE
-def stall_schedule(t_max, stall_row):
-    """Rows advancing one per word up to stall_row, where the event stays until its TC end."""
-    schedule = []
-    open_row = 0
-    for k in range(1, t_max + 1):
-        pair = open_row
-        after = min(open_row + 1, stall_row)
-        if k == t_max:
-            after = ROWS
-        schedule.append((open_row, after, pair))
-        open_row = min(after, ROWS - 1)
-    return schedule
-
-
-def band_seeds(first_row, rows):
-    """Four seeds in each of rows first_row onwards, the most that the window cap keeps."""
-    seeds = [(row, 20 + 40 * i) for row in range(first_row, first_row + rows) for i in range(4)]
-    assert cap_seeds(seeds) == seeds
-    return seeds
-
-
-def deadline_events(rng):
-    """Events whose release reaches the deadline, each followed by the event that it holds up.
-
-    0: P = 6, T_max = 9P - 2, full words in row 0 up to the Q cap and 128 seeds that no floor
-       closes, so the deadline discards the tail at j = 13.
-    1: a short event whose T_max + S passes while event 0 releases, so its first word goes on the
-       cycle after the discard.
-    2: the same at P = 12, the rows advancing to row 24 first, with the seeds above the floors.
-    3: an event whose first word goes on the cycle after the discard of event 2. Its rows, like
-       those of event 6, advance one per word, so its first word is releasable before then.
-    4: P = 6, full words in row 0 up to the Q cap and no seed, released whole within the deadline.
-    5: a short event with 128 seeds, past the deadline at its first word, which comes on the cycle
-       on which event 4 ends.
-    6: an ordinary event after it.
-    """
-    events = []
-    full = 9 * 6 - 2
-    events.append(build_event(rng, 6, stall_schedule(full, 0), band_seeds(0, 32), CELLS, epoch=0))
-    events.append(build_event(rng, 6, one_row_per_word(8), [(2, 40), (4, 90)], 6, epoch=1))
-    events.append(build_event(rng, 12, stall_schedule(9 * 12 - 2, 24), band_seeds(28, 32),
-                              lambda k, pair: CELLS if pair >= 24 else 3, epoch=0))
-    events.append(build_event(rng, 6, one_row_per_word(full), make_seeds(rng, 60), 12, epoch=1))
-    events.append(build_event(rng, 6, stall_schedule(full, 0), [], CELLS, epoch=0))
-    events.append(build_event(rng, 6, one_row_per_word(10), band_seeds(8, 32), 4, epoch=1))
-    events.append(build_event(rng, 6, one_row_per_word(full), make_seeds(rng, 60), 12, epoch=0))
-    return events
-
-
-def check_deadline(events, first):
-    """The deadline events reach what deadline_events() says, according to the model."""
-    stream = [(event.start, release(event.tc_cycles)[0], event.seeds, event.t_max)
-              for event in events]
-    releases = release_events(stream)[first:]
-    deadline = events[first:first + 7]
-
-    def done(index):
-        return deadline[index].start + deadline[index].t_max + S
-
-    for index in (0, 2):
-        words, q_cap = release(deadline[index].tc_cycles)
-        assert q_cap and deadline[index].t_max == 9 * deadline[index].p - 2
-        assert len(deadline[index].seeds) == SEEDS_MAX
-        assert releases[index].discard == done(index) + DEADLINE - SEEDS_MAX // 4 + 1
-        assert releases[index + 1].first == releases[index].discard + 1
-    assert releases[1].first > done(1)
-    assert releases[4].discard is None and releases[4].last > done(5) + DEADLINE - SEEDS_MAX // 4
-    assert releases[5].first == releases[5].discard == releases[4].last + 1
-    assert releases[6].discard is None
-
-
 def random_events(rng, count):
     events = []
     for _ in range(count):
@@ -752,7 +680,7 @@ def expect(events, r2_banks, atten_banks=None):
     for event in events:
         words, q_cap = release(event.tc_cycles)
         per_event.append((words, q_cap))
-        stream.append((event.start, words, event.seeds, event.t_max))
+        stream.append((event.start, words, event.seeds, event.t_max, event.p))
     releases = release_events(stream)
 
     out_words = []
@@ -762,9 +690,11 @@ def expect(events, r2_banks, atten_banks=None):
         sent = [c for c in released.cycles if c is not None]
         end = event.start + event.t_max + S
         if released.discard is not None:
-            # The end takes the place of the first discarded word
+            # The end takes the place of the first discarded word. The previous event has ended
+            # by its own E + K + 1, before this event's E, so the two ends never meet.
             end = released.discard
             q_cap = True
+            assert previous_end is None or end > previous_end
         elif sent:
             end = max(end, sent[-1] + 1)
         if sent:
@@ -815,6 +745,96 @@ def expect(events, r2_banks, atten_banks=None):
                          "q_cap": int(q_cap), "epoch": event.epoch, "cells": stored_cells,
                          "seed_count": len(event.seeds)})
     return out_words, out_ends
+
+
+# RELEASE DEADLINE
+def capped_event(rng, p, extra_seeds):
+    """T_max = 9P - 2, stalled from mid-event on a row whose 32 seeds no floor closes, so the Q cap
+    fills the FIFO, the release runs from T_max + S and the deadline discards the last words."""
+    t_max = 9 * p - 2
+    ahead_to = min(58, t_max // 2 - 4)
+    band = [(row, 8 + 23 * index) for row in range(ahead_to - 3, ahead_to + 5)
+            for index in range(4)]
+    low = [(rng.randrange(max(1, ahead_to - 10)), rng.randrange(PHI_BINS))
+           for _ in range(extra_seeds)]
+    seeds = cap_seeds(low + band)
+    event = build_event(rng, p, dense_tail(t_max, ahead_to), seeds,
+                        lambda k, pair: CELLS if pair >= ahead_to else 4, epoch=p % 2)
+    event.gap = 40
+    return event
+
+
+def deadline_events(rng):
+    """Discards at P = 6 and 12, and the events that follow each discard at once.
+
+    A fast event takes the cycle after the first discard. The second capped event is followed
+    with no gap by a third, whose first words wait behind its residual and which is discarded
+    in turn, and then by a short event with many seeds. The last capped event, at P = 12, is
+    followed by a short event with few seeds. Both short events are released after their
+    T_max + S and before their E.
+    """
+    events = []
+    events.append(capped_event(rng, 6, 60))
+    events.append(build_event(rng, 6, row_schedule(rng, 52, advance=0.9), make_seeds(rng, 40), 12,
+                              epoch=1))
+    events.append(capped_event(rng, 6, 90))
+    behind = capped_event(rng, 6, 70)
+    behind.gap = 0
+    events.append(behind)
+    events.append(build_event(rng, 6, row_schedule(rng, 3, advance=1.0),
+                              make_seeds(rng, 120, 12), 32, epoch=0))
+    events.append(capped_event(rng, 12, 100))
+    events.append(build_event(rng, 6, row_schedule(rng, 4, advance=1.0), make_seeds(rng, 6, 8),
+                              16, epoch=1))
+    for event in events:
+        event.weights = [random_weight(rng) for _ in event.seeds]
+    return events
+
+
+def deadline_idle(event, words, released, previous_last):
+    """Cycles from E on which a stored word of the event waits and none could be released.
+
+    There are none for P of 6 or more, because every word is releasable by T_max + S and the
+    previous event's release has ended by its own E + K, both before E.
+    """
+    stored = [(word, at) for word, at in zip(words, released.cycles) if word.stored]
+    end = released.discard if released.discard is not None else released.last
+    idle = []
+    for cycle in range(released.deadline_start, end + 1 if stored else 0):
+        waiting = [(word, at) for word, at in stored if at is None or at >= cycle]
+        if not waiting or waiting[0][1] == cycle:
+            continue
+        free = previous_last is None or previous_last < cycle
+        if cycle == released.discard and free and event.start + waiting[0][0].ready <= cycle:
+            continue
+        idle.append(cycle)
+    return idle
+
+
+def check_deadline(events, deadline):
+    """The deadline events reach what they claim, according to the model."""
+    words = [release(event.tc_cycles)[0] for event in events]
+    releases = release_events([(event.start, event_words, event.seeds, event.t_max, event.p)
+                               for event, event_words in zip(events, words)])
+    previous_last = None
+    for event, event_words, released in zip(events, words, releases):
+        assert not deadline_idle(event, event_words, released, previous_last), event.seq
+        previous_last = released.last
+        if released.handoff is not None:
+            assert released.handoff <= released.deadline_start + DEADLINE + 1, event.seq
+    by_event = dict(zip(map(id, events), releases))
+    outcome = [by_event[id(event)] for event in deadline]
+    assert all(outcome[i].discard is not None for i in (0, 2, 3, 5))
+    assert all(outcome[i].discard is None for i in (1, 4, 6))
+    assert outcome[1].first == outcome[0].discard + 1
+    behind = deadline[3]
+    own = min(behind.start + word.ready for word in release(behind.tc_cycles)[0] if word.stored)
+    assert outcome[3].first == outcome[2].discard + 1 > own
+    for index in (4, 6):
+        short = deadline[index]
+        assert outcome[index].first == outcome[index - 1].discard + 1
+        assert short.start + short.t_max + S < outcome[index].first
+        assert outcome[index].last < outcome[index].deadline_start
 
 
 def check_directed(events, r2_banks):
@@ -897,8 +917,7 @@ def main():
     # The main run, then a few events cut by a reset in mid-traffic, then events after the reset,
     # when both R2 banks are back at their reset value
     main_events = directed_events(rng) + random_events(rng, args.events)
-    deadline_first = len(main_events)
-    main_events += deadline_events(random.Random(args.seed * 7309 + 5))
+    deadline = deadline_events(random.Random(args.seed * 8111 + 29))
     cut_events = random_events(rng, 4)
     after_events = random_events(rng, 4) + [stalled_event(rng)] + random_events(rng, 8)
 
@@ -919,6 +938,7 @@ def main():
     weight_rng = random.Random(args.seed * 6151 + 11)
     for event in main_events + cut_events + after_events + time_events:
         event.weights = [random_weight(weight_rng) for _ in event.seeds]
+    main_events += deadline
     events = main_events + split_events + cut_events + after_events + time_events
 
     placed_count = [0]
@@ -1021,7 +1041,7 @@ def main():
             not_before = last + 1
 
     check_directed(events, r2_banks)
-    check_deadline(main_events, deadline_first)
+    check_deadline(main_events, deadline)
     assert all(event.t_max <= 9 * event.p - 2 for event in events)
     check_split(split_events, atten_banks)
     words, ends = expect(main_events + split_events + cut_events, r2_banks, atten_banks)
