@@ -120,6 +120,9 @@ module abd_clu #(
   wire [`ABD_EVENT_E_WIDTH-1:0] end_dropped_energy;
   wire                          end_q_cap;
 
+  wire [`ABD_P_WIDTH-1:0] arrival_period = s_unp_epoch ? cfg_scalars1[`ABD_CS_P] :
+      cfg_scalars0[`ABD_CS_P];
+
   abd_clu_control #(
       .RECORDS_PER_CYCLE(RECORDS_PER_CYCLE),
       .ROWS(ROWS)
@@ -146,6 +149,7 @@ module abd_clu #(
       .closed_slot(closed_slot),
       .closed_count(closed_count),
       .seed_count(seed_count),
+      .arrival_period(arrival_period),
       .energy_write_valid(energy_write_valid),
       .energy_write_address(energy_write_address),
       .energy_write_data(energy_write_data),
@@ -632,7 +636,7 @@ module abd_clu #(
       .atten_bank1(atten_bank1)
   );
 
-  // clu reads only the time and split modes of the scalars, and time lane cells carry no ToA
+  // clu reads only P, the time and split modes of the scalars, and time lane cells carry no ToA
   wire unused_inputs = ^{cfg_scalars0, cfg_scalars1, s_unp_cell_toa[CELLS*TOA_WIDTH-1:TOA_WORD_WIDTH]};
 
 endmodule

@@ -27,6 +27,7 @@ module abd_clu_control #(
     input  wire                                         closed_slot,
     input  wire [                                  7:0] closed_count,
     input  wire [                                 15:0] seed_count,
+    input  wire [                     `ABD_P_WIDTH-1:0] arrival_period,
     output wire                                         energy_write_valid,
     output wire [                                  6:0] energy_write_address,
     output wire [                `ABD_ENERGY_WIDTH+4:0] energy_write_data,
@@ -109,8 +110,6 @@ module abd_clu_control #(
   reg                          q_cap_next        [     0:SLOTS-1];
   reg [`ABD_EVENT_E_WIDTH-1:0] dropped_reg       [     0:SLOTS-1];
   reg [`ABD_EVENT_E_WIDTH-1:0] dropped_next      [     0:SLOTS-1];
-  reg                          discarded_reg     [     0:SLOTS-1];  // ended by the deadline
-  reg                          discarded_next    [     0:SLOTS-1];
   reg [`ABD_EVENT_E_WIDTH-1:0] arrived_reg       [     0:SLOTS-1];  // energy of every word
   reg [`ABD_EVENT_E_WIDTH-1:0] arrived_next      [     0:SLOTS-1];
   reg [`ABD_EVENT_E_WIDTH-1:0] released_reg      [     0:SLOTS-1];  // energy of released words
@@ -155,20 +154,21 @@ module abd_clu_control #(
   wire current_slot = ending ? !send_slot_reg : send_slot_reg;
   wire releasing = busy_reg[current_slot] && sent_reg[current_slot] < releasable_reg[current_slot];
 
-  // A word past the deadline is discarded with the rest of its event, which ends on that cycle.
-  // The next event's first word can be discarded on the cycle that the event before it ends, and
-  // it then ends on the cycle after.
-  wire block_current;
-  wire block_next;
-  wire blocked = ending ? block_next : block_current;
-  wire send = releasing && !blocked;
-  wire discard = releasing && blocked;
-  wire discard_ending = discard && !ending;
-  wire end_now = ending || discard_ending;
+  // Past the deadline every stored word of the send slot's event not yet released is discarded,
+  // whether or not one would be released on this cycle, and the event ends. The other slot's event
+  // cannot be past its own E, which comes at least 9 cycles after the send slot's E + K + 1.
+  wire late;
+  wire unsent = busy_reg[send_slot_reg] && sent_reg[send_slot_reg] < stored[send_slot_reg];
+  wire discard = unsent && late;
+  wire send = releasing && !discard;
+  wire end_now = ending || discard;
 
   abd_clu_deadline u_deadline (
       .clk(clk),
       .rst(rst),
+      .arrival_start(new_event),
+      .arrival_slot(arrival_slot),
+      .arrival_period(arrival_period),
       .slot_done({level_reg[1] == LEVEL_DONE, level_reg[0] == LEVEL_DONE}),
       .slot_count(seed_count),
       .send_slot(send_slot_reg),
@@ -176,12 +176,11 @@ module abd_clu_control #(
       .word_valid(closed_valid),
       .word_slot(closed_slot),
       .word_closed(closed_count),
-      .block_current(block_current),
-      .block_next(block_next)
+      .late(late)
   );
 
   always @* begin
-    send_slot_next   = discard_ending ? !send_slot_reg : current_slot;
+    send_slot_next   = discard ? !send_slot_reg : current_slot;
     send_synced_next = send_synced_reg || new_event;
     if (new_event && !send_synced_reg) send_slot_next = arrival_slot;
   end
@@ -203,7 +202,7 @@ module abd_clu_control #(
       read_pointer_next = read_pointer_reg == ADDRESS_LAST ? {ADDR_WIDTH{1'b0}} :
           read_pointer_reg + 1'b1;
     end
-    if (discard) read_pointer_next = end_pointer_reg[current_slot];
+    if (discard) read_pointer_next = end_pointer_reg[send_slot_reg];
   end
 
   // ROW LEVEL DELAY
@@ -337,17 +336,15 @@ module abd_clu_control #(
       sent_next[slot] = sent_reg[slot];
       q_cap_next[slot] = q_cap_reg[slot];
       dropped_next[slot] = dropped_reg[slot];
-      discarded_next[slot] = discarded_reg[slot];
       arrived_next[slot] = arrived_reg[slot];
       released_next[slot] = released_reg[slot];
       end_pointer_next[slot] = end_pointer_reg[slot];
 
       if (end_now && send_slot_reg == slot[0]) busy_next[slot] = 1'b0;
       if (send && current_slot == slot[0]) sent_next[slot] = sent_reg[slot] + 1'b1;
-      if (discard && current_slot == slot[0]) begin
+      if (discard && send_slot_reg == slot[0]) begin
         sent_next[slot] = stored[slot];
         q_cap_next[slot] = 1'b1;
-        discarded_next[slot] = 1'b1;
       end
       if (store && arrival_slot == slot[0]) end_pointer_next[slot] = write_pointer_next;
       if (level_out_valid && level_out_slot == slot[0]) begin
@@ -376,7 +373,6 @@ module abd_clu_control #(
         sent_next[slot] = {COUNT_WIDTH{1'b0}};
         q_cap_next[slot] = 1'b0;
         dropped_next[slot] = {`ABD_EVENT_E_WIDTH{1'b0}};
-        discarded_next[slot] = 1'b0;
         arrived_next[slot] = {`ABD_EVENT_E_WIDTH{1'b0}};
         released_next[slot] = {`ABD_EVENT_E_WIDTH{1'b0}};
       end
@@ -416,7 +412,6 @@ module abd_clu_control #(
         releasable_reg[slot] <= {COUNT_WIDTH{1'b0}};
         q_cap_reg[slot] <= 1'b0;
         dropped_reg[slot] <= {`ABD_EVENT_E_WIDTH{1'b0}};
-        discarded_reg[slot] <= 1'b0;
         arrived_reg[slot] <= {`ABD_EVENT_E_WIDTH{1'b0}};
         released_reg[slot] <= {`ABD_EVENT_E_WIDTH{1'b0}};
         end_pointer_reg[slot] <= {ADDR_WIDTH{1'b0}};
@@ -437,7 +432,6 @@ module abd_clu_control #(
         releasable_reg[slot] <= releasable_next[slot];
         q_cap_reg[slot] <= q_cap_next[slot];
         dropped_reg[slot] <= dropped_next[slot];
-        discarded_reg[slot] <= discarded_next[slot];
         arrived_reg[slot] <= arrived_next[slot];
         released_reg[slot] <= released_next[slot];
         end_pointer_reg[slot] <= end_pointer_next[slot];
@@ -472,8 +466,7 @@ module abd_clu_control #(
   assign energy_write_data = word_energy_reg;
   assign end_valid = end_now;
   assign end_seq = seq_reg[send_slot_reg];
-  assign end_dropped_energy = discard_ending || discarded_reg[send_slot_reg] ? unreleased_energy :
-      dropped_reg[send_slot_reg];
-  assign end_q_cap = q_cap_reg[send_slot_reg] || discard_ending;
+  assign end_dropped_energy = discard ? unreleased_energy : dropped_reg[send_slot_reg];
+  assign end_q_cap = q_cap_reg[send_slot_reg] || discard;
 
 endmodule

@@ -1,52 +1,59 @@
-// Release deadline of the releasing event, from an emulation of acc's group hand-off.
+// Release deadline of the send slot's event, from an emulation of acc's group hand-off.
 `include "abd_ctp_defs.vh"
 
 module abd_clu_deadline (
-    input  wire        clk,
-    input  wire        rst,
-    input  wire [ 1:0] slot_done,      // level of the slot's event at LEVEL_DONE
-    input  wire [15:0] slot_count,     // seeds of the slot's event so far, slot 1 above
-    input  wire        send_slot,      // slot of the oldest event not yet ended
-    input  wire        ending,         // that event ends on this cycle
-    input  wire        word_valid,     // a word released two cycles ago
-    input  wire        word_slot,
-    input  wire [ 7:0] word_closed,    // seeds of its event below its floor minus 3
-    output wire        block_current,  // the send slot's event is past its deadline
-    output wire        block_next      // the other slot's event is past it at its first release
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    arrival_start,   // first word of an event
+    input  wire                    arrival_slot,
+    input  wire [`ABD_P_WIDTH-1:0] arrival_period,  // P of its epoch
+    input  wire [             1:0] slot_done,       // level of the slot's event at LEVEL_DONE
+    input  wire [            15:0] slot_count,      // seeds of each slot's event so far
+    input  wire                    send_slot,       // slot of the oldest event not yet ended
+    input  wire                    ending,          // that event ends on this cycle
+    input  wire                    word_valid,      // a word released two cycles ago
+    input  wire                    word_slot,
+    input  wire [             7:0] word_closed,     // seeds of its event below its floor minus 3
+    output wire                    late             // the send slot's event is past its deadline
 );
 
   localparam SLOTS = 2;
-  localparam DONE_WIDTH = 6;
+  localparam AGE_WIDTH = 10;
   localparam GROUP_WIDTH = 6;
   localparam DUE_WIDTH = 7;
-  localparam [DONE_WIDTH-1:0] DONE_MAX = {DONE_WIDTH{1'b1}};
+  localparam [AGE_WIDTH-1:0] AGE_MAX = 10'd63;
+  localparam [AGE_WIDTH-1:0] START_OFFSET = `ABD_SEED_DELAY - 3;  // 9P - 2 + S less the first cycle
   localparam [DUE_WIDTH-1:0] DEADLINE = `ABD_CLU_DEADLINE;
 
-  // CYCLES SINCE DONE AND GROUPS
-  // The count can still grow on the first cycle at LEVEL_DONE, and j + G takes it two cycles late.
-  // Both are final long before the test can fail, because j + G stays within K while j is below
-  // K - 31.
-  reg [ DONE_WIDTH-1:0] done_cycles_reg [0:SLOTS-1];  // j, saturating
-  reg [ DONE_WIDTH-1:0] done_cycles_next[0:SLOTS-1];
-  reg [GROUP_WIDTH-1:0] groups_reg      [0:SLOTS-1];  // G
-  reg [GROUP_WIDTH-1:0] groups_next     [0:SLOTS-1];
-  reg [  DUE_WIDTH-1:0] due_reg         [0:SLOTS-1];  // j + G
-  reg [  DUE_WIDTH-1:0] due_next        [0:SLOTS-1];
+  // CYCLES FROM E AND GROUPS
+  // The age is t - E, negative before E and saturating at 63, which is past every deadline. It is
+  // loaded on the first word with 1 - (9P - 2 + S), P being that of the event's epoch, whose bank
+  // holds it until the event has left.
+  // The count can still grow up to T_max + S - 1, and j + G takes it two cycles late. Both are
+  // final long before the test can fail, because G is at most 32, so j + G stays within K while j
+  // is below 13.
+  reg [  AGE_WIDTH-1:0] age_reg    [0:SLOTS-1];
+  reg [  AGE_WIDTH-1:0] age_next   [0:SLOTS-1];
+  reg [GROUP_WIDTH-1:0] groups_reg [0:SLOTS-1];  // G
+  reg [GROUP_WIDTH-1:0] groups_next[0:SLOTS-1];
+  reg [  DUE_WIDTH-1:0] due_reg    [0:SLOTS-1];  // j + G
+  reg [  DUE_WIDTH-1:0] due_next   [0:SLOTS-1];
+  reg                   final_reg  [0:SLOTS-1];  // at LEVEL_DONE on the cycle before
   reg [            7:0] count;
+
+  wire [AGE_WIDTH-1:0] period = {{(AGE_WIDTH - `ABD_P_WIDTH) {1'b0}}, arrival_period};
+  wire [AGE_WIDTH-1:0] start_age = {AGE_WIDTH{1'b0}} - ({period[AGE_WIDTH-4:0], 3'b000} + period +
+      START_OFFSET);
 
   always @* begin : slot_due
     integer slot;
 
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      done_cycles_next[slot] = {DONE_WIDTH{1'b0}};
-      if (slot_done[slot] && done_cycles_reg[slot] != DONE_MAX) begin
-        done_cycles_next[slot] = done_cycles_reg[slot] + 1'b1;
-      end else if (slot_done[slot]) begin
-        done_cycles_next[slot] = DONE_MAX;
-      end
+      age_next[slot] = age_reg[slot] == AGE_MAX ? AGE_MAX : age_reg[slot] + 1'b1;
+      if (arrival_start && arrival_slot == slot[0]) age_next[slot] = start_age;
       count = slot_count[slot*8+:8];
       groups_next[slot] = count[GROUP_WIDTH+1:2] + {{(GROUP_WIDTH - 1) {1'b0}}, count[1:0] != 2'd0};
-      due_next[slot] = {1'b0, done_cycles_next[slot]} + {1'b0, groups_reg[slot]};
+      due_next[slot] = {1'b0, age_next[slot][GROUP_WIDTH-1:0]} + {1'b0, groups_reg[slot]};
     end
   end
 
@@ -58,7 +65,7 @@ module abd_clu_deadline (
   reg [7:0] closed_reg;
   reg [7:0] closed_next;
 
-  wire current_final = slot_done[send_slot] && done_cycles_reg[send_slot] != {DONE_WIDTH{1'b0}};
+  wire current_final = slot_done[send_slot] && final_reg[send_slot];
   wire [7:0] current_count = slot_count[send_slot*8+:8];
   wire [7:0] closed = word_valid && word_slot == send_slot ? word_closed : closed_reg;
   wire [GROUP_WIDTH-1:0] full_groups = closed[GROUP_WIDTH+1:2];
@@ -76,13 +83,13 @@ module abd_clu_deadline (
   end
 
   // DEADLINE TEST
-  // j + G - H <= K, with H one more when a group is handed off before this cycle
+  // j + G - H > K from E, with H one more when a group is handed off before this cycle
+  wire current_started = !age_reg[send_slot][AGE_WIDTH-1];
   wire [DUE_WIDTH-1:0] current_due = due_reg[send_slot];
   wire [DUE_WIDTH-1:0] allowed = DEADLINE + {1'b0, handed_reg};
   wire current_in_time = current_due <= allowed || (hand_off && current_due == allowed + 1'b1);
 
-  assign block_current = slot_done[send_slot] && !current_in_time;
-  assign block_next = slot_done[!send_slot] && due_reg[!send_slot] > DEADLINE;
+  assign late = current_started && !current_in_time;
 
   // REGISTERS
   always @(posedge clk) begin : deadline_register
@@ -92,17 +99,19 @@ module abd_clu_deadline (
       handed_reg <= {GROUP_WIDTH{1'b0}};
       closed_reg <= 8'd0;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        done_cycles_reg[slot] <= {DONE_WIDTH{1'b0}};
+        age_reg[slot] <= AGE_MAX;
         groups_reg[slot] <= {GROUP_WIDTH{1'b0}};
         due_reg[slot] <= {DUE_WIDTH{1'b0}};
+        final_reg[slot] <= 1'b0;
       end
     end else begin
       handed_reg <= handed_next;
       closed_reg <= closed_next;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        done_cycles_reg[slot] <= done_cycles_next[slot];
+        age_reg[slot] <= age_next[slot];
         groups_reg[slot] <= groups_next[slot];
         due_reg[slot] <= due_next[slot];
+        final_reg[slot] <= slot_done[slot];
       end
     end
   end
