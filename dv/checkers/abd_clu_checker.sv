@@ -24,6 +24,7 @@ module abd_clu_checker (
     input logic                                               cfg_hit,
     input logic [1:0]                                         bank_time_mode,
     input logic [1:0]                                         bank_split_mode,
+    input logic [2*`ABD_P_WIDTH-1:0]                          bank_period,
     input logic                                               store_valid,
     input logic [6:0]                                         store_address,
     input logic                                               write_valid_reg,
@@ -286,18 +287,27 @@ module abd_clu_checker (
   bit sed_done[int];
   bit ended[int];
 
-  // Release deadline reference: H of the event last seen releasing, from the floors of its words
-  // released before this cycle and the rows of its seeds
+  // Release deadline reference: H of every event with stored words from its first release (or its
+  // discard) to E + K + 1, from the floors of its words released before this cycle and the rows of
+  // its seeds. Its clusters all close once its release has ended.
   localparam int K = `ABD_CLU_DEADLINE;
   int sb_cycle;
   int done_at[int];  // T_max + S
+  int start_at[int];  // E
   int seed_row[int];  // keyed by seq * 128 + ID
   bit discarded[int];
-  int deadline_seq;
-  int deadline_handed;
-  int deadline_floor;
+  int handed[int];  // H of this cycle
+  int released_floor[int];
+  bit released_any[int];
+  bit tc_ended[int];
+  bit waited[int];  // a word releasable while the event before still had words stored
+  int fifo_count[int];
+  int handoff_seqs[$];
   int deadline_first_late;  // first release or discard after T_max + S
   int deadline_discards;
+  int deadline_unreleasable;  // discards with no word releasable
+  int deadline_after_wait;  // discards of an event that waited behind the event before
+  int worst_handoff;  // latest last hand-off relative to E
 
   function automatic int cell_row(int c);
     return int'(s_unp_cell[c*`ABD_CELL_WIDTH+:`ABD_ROW_WIDTH]);
@@ -337,10 +347,26 @@ module abd_clu_checker (
     return seed_count.exists(seq) ? (seed_count[seq] + 3) / 4 : 0;
   endfunction
 
-  // Budget (r - T_max - S) + B(r) of a release or discard on this cycle, -1 before T_max + S
+  // Budget (t - E) + B(t) on this cycle
   function automatic int deadline_budget(int seq);
-    if (!done_at.exists(seq) || sb_cycle < done_at[seq]) return -1;
-    return sb_cycle - done_at[seq] + groups_of(seq) - (seq == deadline_seq ? deadline_handed : 0);
+    return sb_cycle - start_at[seq] + groups_of(seq) - (handed.exists(seq) ? handed[seq] : 0);
+  endfunction
+
+  function automatic bit holds_words(int seq);
+    return fifo_count.exists(seq) && fifo_count[seq] > 0;
+  endfunction
+
+  // C of this cycle. The last group, when partial, counts only from T_max + S.
+  function automatic int groups_ready(int seq);
+    int closed;
+    bit final_count;
+    final_count = done_at.exists(seq) && sb_cycle >= done_at[seq];
+    if (!holds_words(seq) && tc_ended.exists(seq)) begin
+      closed = groups_of(seq);
+      if (!final_count && seed_count.exists(seq) && seed_count[seq] % 4 != 0) closed--;
+      return closed;
+    end
+    return groups_closed(seq, released_floor[seq], final_count);
   endfunction
 
   // The scoreboard runs as a loop so that its bookkeeping can use blocking assignments
@@ -355,7 +381,8 @@ module abd_clu_checker (
     int row;
     int seq;
     int level;
-    int handed_next;
+    int period;
+    bit late;
 
     sb_cycle++;
 
@@ -369,9 +396,14 @@ module abd_clu_checker (
       done_at.delete();
       seed_row.delete();
       discarded.delete();
-      deadline_seq = -1;
-      deadline_handed = 0;
-      deadline_floor = -1;
+      start_at.delete();
+      handed.delete();
+      released_floor.delete();
+      released_any.delete();
+      tc_ended.delete();
+      waited.delete();
+      fifo_count.delete();
+      handoff_seqs.delete();
       events_open.delete();
       events_to_end.delete();
       write_address = 0;
@@ -387,46 +419,75 @@ module abd_clu_checker (
       ended.delete();
     end else begin
 
-      // Release deadline of a word released or discarded on this cycle. H restarts at 0 on the
-      // first release of an event.
+      // Release deadline. The oldest open event with words stored is discarded exactly on the
+      // first cycle from its E with (t - E) + B(t) > K. A later event never reaches its E while
+      // an earlier one is open.
+      if (events_open.size() > 0) begin
+        seq = events_open[0];
+        late = holds_words(seq) && sb_cycle >= start_at[seq] && deadline_budget(seq) > K;
+        assert (discard_valid == late)
+        else $error("clu %0s event %0d at t - E = %0d with budget %0d", discard_valid ?
+                    "discarded" : "kept", seq, sb_cycle - start_at[seq], deadline_budget(seq));
+      end
+      if (events_open.size() > 1) begin
+        seq = events_open[1];
+        assert (!holds_words(seq) || sb_cycle < start_at[seq])
+        else $error("clu event %0d passed its E while event %0d was open", seq, events_open[0]);
+      end
+      if (discard_valid) begin
+        seq = int'(send_seq);
+        assert (fifo_seq.size() > 0 && fifo_seq[0] == seq && int'(send_address) == read_address)
+        else $error("clu discarded event %0d, which is not at the FIFO head", seq);
+        discarded[seq] = 1'b1;
+        deadline_discards++;
+        if (!u_control.releasing) deadline_unreleasable++;
+        if (waited.exists(seq)) deadline_after_wait++;
+      end
       if (send_valid || discard_valid) begin
         seq = int'(send_seq);
-        if (seq != deadline_seq) begin
-          deadline_seq = seq;
-          deadline_handed = 0;
-          deadline_floor = -1;
-          if (done_at.exists(seq) && sb_cycle > done_at[seq]) deadline_first_late++;
+        if (!released_any.exists(seq) && done_at.exists(seq) && sb_cycle > done_at[seq]) begin
+          deadline_first_late++;
         end
-        assert (!discarded.exists(seq))
-        else $error("clu released or discarded a word of event %0d after its discard", seq);
         if (send_valid) begin
-          assert (deadline_budget(seq) <= K)
-          else $error("clu released a word of event %0d with budget %0d", seq,
-                      deadline_budget(seq));
-        end else begin
-          assert (deadline_budget(seq) > K)
-          else $error("clu discarded event %0d with budget %0d", seq, deadline_budget(seq));
-          assert (fifo_seq.size() > 0 && fifo_seq[0] == seq && int'(send_address) == read_address)
-          else $error("clu discarded event %0d, which is not at the FIFO head", seq);
-          discarded[seq] = 1'b1;
-          deadline_discards++;
+          assert (!discarded.exists(seq))
+          else $error("clu released a word of event %0d after its discard", seq);
+          released_any[seq] = 1'b1;
         end
       end
 
-      // The design's H of the releasing event equals the reference
-      if (deadline_seq == int'(u_control.seq_reg[u_control.send_slot_reg]) &&
-          u_control.busy_reg[u_control.send_slot_reg] && !u_control.end_now) begin
-        assert (int'(u_control.u_deadline.handed) == deadline_handed)
-        else $error("clu hand-off H %0d of event %0d, expected %0d", u_control.u_deadline.handed,
-                    deadline_seq, deadline_handed);
+      // Words of the other slot's event releasable while the send slot's event still holds words
+      if (u_control.unsent && u_control.busy_reg[!u_control.send_slot_reg] &&
+          u_control.sent_reg[!u_control.send_slot_reg] <
+          u_control.releasable_reg[!u_control.send_slot_reg]) begin
+        waited[int'(u_control.seq_reg[!u_control.send_slot_reg])] = 1'b1;
       end
-      if (deadline_seq >= 0) begin
-        handed_next = deadline_handed;
-        if (deadline_handed < groups_closed(deadline_seq, deadline_floor,
-                                            done_at.exists(deadline_seq) &&
-                                            sb_cycle >= done_at[deadline_seq])) begin
-          handed_next++;
+
+      // The design's H of the send slot's event equals the reference while it holds words
+      seq = int'(u_control.seq_reg[u_control.send_slot_reg]);
+      if (u_control.unsent) begin
+        assert (int'(u_control.u_deadline.handed) == (handed.exists(seq) ? handed[seq] : 0))
+        else $error("clu hand-off H %0d of event %0d, expected %0d", u_control.u_deadline.handed,
+                    seq, handed.exists(seq) ? handed[seq] : 0);
+      end
+
+      // H of the next cycle, and the last hand-off by E + K + 1
+      foreach (handoff_seqs[i]) begin
+        seq = handoff_seqs[i];
+        if (sb_cycle == start_at[seq] + K + 2) begin
+          assert (handed[seq] == groups_of(seq))
+          else $error("clu event %0d has %0d of %0d groups handed off at E + K + 2", seq,
+                      handed[seq], groups_of(seq));
         end
+        if (released_any.exists(seq) || discard_valid && seq == int'(send_seq) ||
+            discarded.exists(seq)) begin
+          if (handed[seq] < groups_ready(seq)) begin
+            handed[seq]++;
+            if (sb_cycle - start_at[seq] > worst_handoff) worst_handoff = sb_cycle - start_at[seq];
+          end
+        end
+      end
+      while (handoff_seqs.size() > 0 && sb_cycle >= start_at[handoff_seqs[0]] + K + 2) begin
+        void'(handoff_seqs.pop_front());
       end
 
       // Release of the head word, against levels and seeds known up to the previous cycle
@@ -449,7 +510,10 @@ module abd_clu_checker (
                       fifo_row[0]);
           if (fifo_time[0]) fifo_time_words--;
           else fifo_clear_words--;
-          deadline_floor = fifo_floor[0] > deadline_floor ? fifo_floor[0] : deadline_floor;
+          if (fifo_floor[0] > released_floor[fifo_seq[0]]) begin
+            released_floor[fifo_seq[0]] = fifo_floor[0];
+          end
+          fifo_count[fifo_seq[0]]--;
           void'(fifo_seq.pop_front());
           void'(fifo_row.pop_front());
           void'(fifo_floor.pop_front());
@@ -463,6 +527,7 @@ module abd_clu_checker (
         while (fifo_seq.size() > 0 && fifo_seq[0] == int'(send_seq)) begin
           if (fifo_time[0]) fifo_time_words--;
           else fifo_clear_words--;
+          fifo_count[fifo_seq[0]]--;
           void'(fifo_seq.pop_front());
           void'(fifo_row.pop_front());
           void'(fifo_floor.pop_front());
@@ -485,8 +550,13 @@ module abd_clu_checker (
           delayed_level[seq] = 0;
           done_at.delete(seq);
           discarded.delete(seq);
+          period = int'(bank_period[int'(s_unp_epoch)*`ABD_P_WIDTH+:`ABD_P_WIDTH]);
+          start_at[seq] = sb_cycle + 9 * period - 2 + S;
         end
-        if (s_unp_tc_end) done_at[seq] = sb_cycle + S;
+        if (s_unp_tc_end) begin
+          done_at[seq] = sb_cycle + S;
+          tc_ended[seq] = 1'b1;
+        end
         if (s_unp_tc && s_unp_cell_valid != 0) begin
           for (int c = 0; c < CELLS; c++) begin
             if (!s_unp_cell_valid[c]) continue;
@@ -503,6 +573,13 @@ module abd_clu_checker (
         assert (int'(store_address) == write_address)
         else $error("clu FIFO write address %0d, expected %0d", store_address, write_address);
         fifo_seq.push_back(int'(s_unp_seq));
+        if (!fifo_count.exists(int'(s_unp_seq))) begin
+          fifo_count[int'(s_unp_seq)] = 0;
+          handed[int'(s_unp_seq)] = 0;
+          released_floor[int'(s_unp_seq)] = -1;
+          handoff_seqs.push_back(int'(s_unp_seq));
+        end
+        fifo_count[int'(s_unp_seq)]++;
         fifo_row.push_back(release_row);
         fifo_floor.push_back(int'(s_unp_open_row));
         fifo_time.push_back(arrival_time);
@@ -583,7 +660,6 @@ module abd_clu_checker (
         if (events_to_end.size() > 0) void'(events_to_end.pop_front());
       end
 
-      if (deadline_seq >= 0) deadline_handed = handed_next;
     end
   endtask
 
@@ -608,19 +684,17 @@ module abd_clu_checker (
   release_or_discard :
   assert property (@(posedge clk) disable iff (rst) !(send_valid && discard_valid));
 
-  // A discard ends its event on that cycle, or on the next when the event before ends on it
+  // A discard ends its event on that cycle, which is never the end of the event before
   discard_ends_event :
   assert property (@(posedge clk) disable iff (rst)
-    discard_valid && !u_control.ending |-> end_valid && end_seq == send_seq);
-
-  discard_at_end_ends_event_next :
-  assert property (@(posedge clk) disable iff (rst)
-    discard_valid && u_control.ending |=> end_valid && end_seq == $past(send_seq));
+    discard_valid |-> end_valid && end_seq == send_seq && !u_control.ending);
 
   final begin
     $display("clu FIFO: worst occupancy %0d of %0d words", max_occupancy, DEPTH);
-    $display("clu deadline: %0d events discarded, %0d first released after T_max + S",
-             deadline_discards, deadline_first_late);
+    $display("clu deadline: %0d events discarded, %0d with no word releasable, %0d after a wait",
+             deadline_discards, deadline_unreleasable, deadline_after_wait);
+    $display("clu deadline: %0d first released after T_max + S, last hand-off at E + %0d",
+             deadline_first_late, worst_handoff);
   end
 
   // COVER POINTS
@@ -676,9 +750,13 @@ module abd_clu_checker (
   cover property (@(posedge clk) disable iff (rst)
       discard_valid ##1 send_valid && send_seq != $past(send_seq));
 
-  // The next event's first word discarded on the cycle on which the event before it ends
-  cover_deadline_discard_at_end :
-  cover property (@(posedge clk) disable iff (rst) discard_valid && u_control.ending);
+  // Only out of the legal range of P, where E comes before T_max + S
+  cover_deadline_discard_without_release :
+  cover property (@(posedge clk) disable iff (rst) discard_valid && !u_control.releasing);
+
+  // An event whose words waited behind the residual of the event before
+  cover_deadline_discard_after_wait :
+  cover property (@(posedge clk) disable iff (rst) deadline_after_wait != 0);
 
   cover_first_release_after_done :
   cover property (@(posedge clk) disable iff (rst) deadline_first_late != 0);
@@ -715,6 +793,7 @@ bind abd_clu abd_clu_checker u_checker (
     .cfg_hit(cfg_hit),
     .bank_time_mode({cfg_scalars1[`ABD_CS_TIME_MODE], cfg_scalars0[`ABD_CS_TIME_MODE]}),
     .bank_split_mode({cfg_scalars1[`ABD_CS_SPLIT_MODE], cfg_scalars0[`ABD_CS_SPLIT_MODE]}),
+    .bank_period({cfg_scalars1[`ABD_CS_P], cfg_scalars0[`ABD_CS_P]}),
     .store_valid(store_valid),
     .store_address(store_address),
     .write_valid_reg(write_valid_reg),
