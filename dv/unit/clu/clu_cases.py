@@ -28,7 +28,8 @@ SPLIT_LAYER = 18       # R2 of 18 in both banks
 # BUS LAYOUTS (most significant field first)
 UNP_FIELDS = [("valid", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
               ("open_row", 7), ("open_next", 7), ("pair", 6), ("cell_valid", 32),
-              ("cells", 32 * 54), ("time_mode", 2), ("split_mode", 2), ("toa", 32 * TOA_WIDTH)]
+              ("cells", 32 * 54), ("time_mode", 2), ("split_mode", 2), ("period", 5),
+              ("toa", 32 * TOA_WIDTH)]
 SED_FIELDS = [("valid", 1), ("seq", 16), ("seed_valid", 32), ("seed_pos", 32 * 14),
               ("seed_weight", 32 * 9), ("first_id", 8), ("rows_done", 7), ("event_end", 1), ("seed_count", 8),
               ("seed_cap", 1), ("window_cap", 1)]
@@ -70,6 +71,7 @@ def toa_bits(cells):
 class Event:
     def __init__(self, p, epoch, tc_cycles, t_max, seeds, sed_mode, gap=0, timed=False):
         self.p = p
+        self.period = p     # P of the epoch's bank as clu reads it on the event's words
         self.epoch = epoch
         self.tc_cycles = tc_cycles
         self.t_max = t_max
@@ -680,7 +682,7 @@ def expect(events, r2_banks, atten_banks=None):
     for event in events:
         words, q_cap = release(event.tc_cycles)
         per_event.append((words, q_cap))
-        stream.append((event.start, words, event.seeds, event.t_max, event.p))
+        stream.append((event.start, words, event.seeds, event.t_max, event.period))
     releases = release_events(stream)
 
     out_words = []
@@ -791,6 +793,42 @@ def deadline_events(rng):
     return events
 
 
+def early_deadline_event(rng):
+    """An event whose E comes before its words are releasable, so a discard finds none to release.
+
+    No legal stream does this, because T_max + S <= E. Here clu reads P = 4 on the words of a
+    packet of 9 x 6 words, which TM_PERIOD refuses, so E = 9 x 4 - 2 + S while T_max = 52. The
+    rows advance one per word to row 34 and stay there. Only the words of row 34 have cells, and
+    they wait for row 39 until T_max + S. The 128 seeds lie in rows 0 to 31, so their count is
+    final early and B stays at 32 without a release, and the discard comes at E + 13, five cycles
+    before T_max + S.
+    """
+    t_max = 9 * 6 - 2
+    stall = 34
+    seeds = [(row, 20 + 40 * i) for row in range(32) for i in range(4)]
+    assert cap_seeds(seeds) == seeds
+    schedule = [(min(k, stall), min(k + 1, stall), min(k, stall)) for k in range(t_max - 1)]
+    schedule.append((stall, ROWS, stall))
+    event = build_event(rng, 6, schedule, seeds, lambda k, pair: CELLS if pair >= stall else 0,
+                        epoch=1)
+    event.period = 4
+    event.gap = 40
+    event.weights = [random_weight(rng) for _ in event.seeds]
+    return event
+
+
+def check_early_deadline(events, event):
+    """The early event is discarded whole before T_max + S, its hand-off still ending by E + K + 1."""
+    words = [release(each.tc_cycles)[0] for each in events]
+    releases = release_events([(each.start, each_words, each.seeds, each.t_max, each.period)
+                               for each, each_words in zip(events, words)])
+    released = releases[events.index(event)]
+    ready = min(event.start + word.ready for word in words[events.index(event)] if word.stored)
+    assert released.first is None and released.discard is not None
+    assert released.deadline_start < released.discard < ready
+    assert released.handoff <= released.deadline_start + DEADLINE + 1
+
+
 def deadline_idle(event, words, released, previous_last):
     """Cycles from E on which a stored word of the event waits and none could be released.
 
@@ -814,11 +852,12 @@ def deadline_idle(event, words, released, previous_last):
 def check_deadline(events, deadline):
     """The deadline events reach what they claim, according to the model."""
     words = [release(event.tc_cycles)[0] for event in events]
-    releases = release_events([(event.start, event_words, event.seeds, event.t_max, event.p)
-                               for event, event_words in zip(events, words)])
+    releases = release_events([(event.start, event_words, event.seeds, event.t_max,
+                                event.period) for event, event_words in zip(events, words)])
     previous_last = None
     for event, event_words, released in zip(events, words, releases):
-        assert not deadline_idle(event, event_words, released, previous_last), event.seq
+        if event.period == event.p:
+            assert not deadline_idle(event, event_words, released, previous_last), event.seq
         previous_last = released.last
         if released.handoff is not None:
             assert released.handoff <= released.deadline_start + DEADLINE + 1, event.seq
@@ -878,7 +917,7 @@ def unp_cycles(event):
     by_word = {c.k: c for c in event.tc_cycles}
     open_row = 0
     for j in range(9 * event.p):
-        values = {"valid": 1, "seq": event.seq, "epoch": event.epoch,
+        values = {"valid": 1, "seq": event.seq, "epoch": event.epoch, "period": event.period,
                   "open_row": open_row, "open_next": open_row}
         if j in by_word:
             word = by_word[j]
@@ -938,7 +977,8 @@ def main():
     weight_rng = random.Random(args.seed * 6151 + 11)
     for event in main_events + cut_events + after_events + time_events:
         event.weights = [random_weight(weight_rng) for _ in event.seeds]
-    main_events += deadline
+    early = early_deadline_event(random.Random(args.seed * 5347 + 41))
+    main_events += deadline + [early]
     events = main_events + split_events + cut_events + after_events + time_events
 
     placed_count = [0]
@@ -1042,6 +1082,7 @@ def main():
 
     check_directed(events, r2_banks)
     check_deadline(main_events, deadline)
+    check_early_deadline(main_events, early)
     assert all(event.t_max <= 9 * event.p - 2 for event in events)
     check_split(split_events, atten_banks)
     words, ends = expect(main_events + split_events + cut_events, r2_banks, atten_banks)

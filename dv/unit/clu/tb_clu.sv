@@ -11,7 +11,7 @@ module tb_clu;
   localparam int WEIGHT_W = `ABD_SEED_WEIGHT_WIDTH;
   localparam int ENERGY_W = `ABD_ENERGY_WIDTH;
   localparam int ATTEN_ENTRIES = `ABD_SPLIT_ATTEN_ENTRIES;
-  localparam int UNP_W = 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + 32 + CELLS * CELL_W + 2 + 2 +
+  localparam int UNP_W = 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + 32 + CELLS * CELL_W + 2 + 2 + 5 +
       CELLS * TOA_W;
   localparam int SED_W = 1 + 16 + 32 + 32 * SEED_W + 32 * WEIGHT_W + 8 + 7 + 1 + 8 + 1 + 1;
   localparam int WORD_W = 32 + 16 + 7 + 32 + CELLS * CELL_W + 32 + CELLS * 7 + CELLS * TOA_W +
@@ -250,12 +250,14 @@ module tb_clu;
     s_sed_window_cap = 1'b0;
   endtask
 
-  // The other scalar fields change on every cycle, and clu must read only the time and split modes
+  // The other scalar fields change on every cycle, and clu must read only the time and split modes,
+  // and P, which holds the event's own value in the bank of its epoch only while its words arrive
   task automatic drive_cycle(int index);
     logic [1:0] time_mode;
     logic [1:0] split_mode;
+    logic [4:0] period;
     {s_unp_valid, s_unp_seq, s_unp_epoch, s_unp_tc, s_unp_tc_end, s_unp_open_row,
-     s_unp_open_next, s_unp_pair, s_unp_cell_valid, s_unp_cell, time_mode, split_mode,
+     s_unp_open_next, s_unp_pair, s_unp_cell_valid, s_unp_cell, time_mode, split_mode, period,
      s_unp_cell_toa} = unp_lines[index];
     cfg_scalars0 = CS_W'({5{32'(index) * 32'h9e3779b9}});
     cfg_scalars1 = ~cfg_scalars0;
@@ -263,6 +265,8 @@ module tb_clu;
     cfg_scalars1[`ABD_CS_TIME_MODE] = time_mode[1];
     cfg_scalars0[`ABD_CS_SPLIT_MODE] = split_mode[0];
     cfg_scalars1[`ABD_CS_SPLIT_MODE] = split_mode[1];
+    if (s_unp_valid && s_unp_epoch) cfg_scalars1[`ABD_CS_P] = period;
+    if (s_unp_valid && !s_unp_epoch) cfg_scalars0[`ABD_CS_P] = period;
     {s_sed_valid, s_sed_seq, s_sed_seed_valid, s_sed_seed_pos, s_sed_seed_weight, s_sed_first_id,
      s_sed_rows_done, s_sed_event_end, s_sed_seed_count, s_sed_seed_cap,
      s_sed_window_cap} = sed_lines[index];
