@@ -269,15 +269,21 @@ to ``m_clu`` are in ``abd_clu_output``.
      - 16-bit zero test, 7-bit add
 
 The release deadline is tested in ``abd_clu_deadline`` beside the release
-decision. Each event slot counts the cycles since its level reached
-``LEVEL_DONE`` and adds ``G`` from the seed count. ``H`` is counted for the
-releasing event from the closed IDs of its released words, which the first-ID
-table gives at row ``f - 3`` in the stage of the window base. The decision on
-cycle ``r`` therefore sees the words released up to ``r - 2``, which are all that
-``H(r)`` depends on. A discard moves the read pointer to the slot's end
-pointer, and the energy of the discarded words is the event's word energy less
-that of its released words, whose sums a third ``abd_ram_1r1w`` (96 x 21 bits)
-keeps beside the FIFO.
+decision. Each event slot counts ``t - E`` from the event's first word, loaded
+with ``9P - 2 + S`` from ``P`` of its epoch's bank, and adds ``G`` from the seed
+count. ``H`` is counted for the event of the send slot from the closed IDs of
+its released words, which the first-ID table gives at row ``f - 3`` in the stage
+of the window base. The decision on cycle ``t`` therefore sees the words
+released up to ``t - 2``, which are all that ``H(t)`` depends on. From ``E`` the
+test runs on every cycle on which the send slot's event holds stored words, so
+a discard does not wait for a releasable word. For ``P`` from 6 to 24 the other
+slot needs no test, because the event before ends by its own ``E + K + 1``, at
+least 9 cycles before the next event's ``E``. A discard therefore never falls
+on the end of the event before, and the event ends on the discard cycle.
+
+A discard moves the read pointer to the slot's end pointer, and the energy of
+the discarded words is the event's word energy less that of its released words,
+whose sums a third ``abd_ram_1r1w`` (96 x 21 bits) keeps beside the FIFO.
 
 The worst FIFO occupancy that ``make test-clu`` measures is 51 of 96 words.
 
