@@ -15,6 +15,7 @@ module abd_clu_checker (
     input logic                                               s_sed_valid,
     input logic [15:0]                                        s_sed_seq,
     input logic [`ABD_SEED_WINDOW-1:0]                        s_sed_seed_valid,
+    input logic [`ABD_SEED_WINDOW*`ABD_SEED_POS_WIDTH-1:0]    s_sed_seed_pos,
     input logic [7:0]                                         s_sed_first_id,
     input logic [6:0]                                         s_sed_rows_done,
     input logic                                               s_sed_event_end,
@@ -23,6 +24,7 @@ module abd_clu_checker (
     input logic                                               cfg_hit,
     input logic [1:0]                                         bank_time_mode,
     input logic [1:0]                                         bank_split_mode,
+    input logic [2*`ABD_P_WIDTH-1:0]                          bank_period,
     input logic                                               store_valid,
     input logic [6:0]                                         store_address,
     input logic                                               write_valid_reg,
@@ -30,6 +32,7 @@ module abd_clu_checker (
     input logic                                               send_valid,
     input logic [6:0]                                         send_address,
     input logic [15:0]                                        send_seq,
+    input logic                                               discard_valid,
     input logic                                               end_valid,
     input logic [15:0]                                        end_seq,
     input logic                                               s3_valid_reg,
@@ -256,31 +259,18 @@ module abd_clu_checker (
     (~m_clu_cell_shared & (second_nonzero | second_id_nonzero)) == '0);
 
   // FIFO WORDS BY TIME MODE
-  logic [7:0] fifo_time_words_reg;
-  logic [7:0] fifo_clear_words_reg;
-  logic       send_time;
+  // Kept by the scoreboard, which also removes the words that the deadline discards
+  int fifo_time_words;
+  int fifo_clear_words;
+  logic send_time;
 
   assign send_time = event_time[send_seq];
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      fifo_time_words_reg  <= '0;
-      fifo_clear_words_reg <= '0;
-    end else begin
-      fifo_time_words_reg <= fifo_time_words_reg + 8'(store_valid && arrival_time) -
-          8'(send_valid && send_time);
-      fifo_clear_words_reg <= fifo_clear_words_reg + 8'(store_valid && !arrival_time) -
-          8'(send_valid && !send_time);
-    end
-  end
-
-  send_has_word_of_its_mode :
-  assert property (@(posedge clk) disable iff (rst)
-    send_valid |-> (send_time ? fifo_time_words_reg : fifo_clear_words_reg) != '0);
 
   // SCOREBOARD STATE
   int fifo_seq[$];
   int fifo_row[$];
+  int fifo_floor[$];
+  bit fifo_time[$];
   int events_open[$];  // arrived and not yet ended, which holds a slot
   int events_to_end[$];  // arrived and not yet seen ending at the output
   int write_address;
@@ -296,6 +286,28 @@ module abd_clu_checker (
   int sed_rows_done[int];
   bit sed_done[int];
   bit ended[int];
+
+  // Release deadline reference: H of every event with stored words from its first release (or its
+  // discard) to E + K + 1, from the floors of its words released before this cycle and the rows of
+  // its seeds. Its clusters all close once its release has ended.
+  localparam int K = `ABD_CLU_DEADLINE;
+  int sb_cycle;
+  int done_at[int];  // T_max + S
+  int start_at[int];  // E
+  int seed_row[int];  // keyed by seq * 128 + ID
+  bit discarded[int];
+  int handed[int];  // H of this cycle
+  int released_floor[int];
+  bit released_any[int];
+  bit tc_ended[int];
+  bit waited[int];  // a word releasable while the event before still had words stored
+  int fifo_count[int];
+  int handoff_seqs[$];
+  int deadline_first_late;  // first release or discard after T_max + S
+  int deadline_discards;
+  int deadline_unreleasable;  // discards with no word releasable
+  int deadline_after_wait;  // discards of an event that waited behind the event before
+  int worst_handoff;  // latest last hand-off relative to E
 
   function automatic int cell_row(int c);
     return int'(s_unp_cell[c*`ABD_CELL_WIDTH+:`ABD_ROW_WIDTH]);
@@ -316,6 +328,47 @@ module abd_clu_checker (
     return count;
   endfunction
 
+  // Leading groups of four IDs whose seeds all lie below floor - 3; the last group, when partial,
+  // only once the seed count is final
+  function automatic int groups_closed(int seq, int floor, bit final_count);
+    int known;
+    int closed;
+    known = seed_count.exists(seq) ? seed_count[seq] : 0;
+    closed = 0;
+    while (4 * closed + 3 < known && seed_row[seq*128+4*closed+3] + 3 < floor) closed++;
+    if (final_count && 4 * closed < known && 4 * closed + 3 >= known &&
+        seed_row[seq*128+known-1] + 3 < floor) begin
+      closed++;
+    end
+    return closed;
+  endfunction
+
+  function automatic int groups_of(int seq);
+    return seed_count.exists(seq) ? (seed_count[seq] + 3) / 4 : 0;
+  endfunction
+
+  // Budget (t - E) + B(t) on this cycle
+  function automatic int deadline_budget(int seq);
+    return sb_cycle - start_at[seq] + groups_of(seq) - (handed.exists(seq) ? handed[seq] : 0);
+  endfunction
+
+  function automatic bit holds_words(int seq);
+    return fifo_count.exists(seq) && fifo_count[seq] > 0;
+  endfunction
+
+  // C of this cycle. The last group, when partial, counts only from T_max + S.
+  function automatic int groups_ready(int seq);
+    int closed;
+    bit final_count;
+    final_count = done_at.exists(seq) && sb_cycle >= done_at[seq];
+    if (!holds_words(seq) && tc_ended.exists(seq)) begin
+      closed = groups_of(seq);
+      if (!final_count && seed_count.exists(seq) && seed_count[seq] % 4 != 0) closed--;
+      return closed;
+    end
+    return groups_closed(seq, released_floor[seq], final_count);
+  endfunction
+
   // The scoreboard runs as a loop so that its bookkeeping can use blocking assignments
   initial begin
     forever begin
@@ -328,10 +381,29 @@ module abd_clu_checker (
     int row;
     int seq;
     int level;
+    int period;
+    bit late;
+
+    sb_cycle++;
 
     if (rst) begin
       fifo_seq.delete();
       fifo_row.delete();
+      fifo_floor.delete();
+      fifo_time.delete();
+      fifo_time_words = 0;
+      fifo_clear_words = 0;
+      done_at.delete();
+      seed_row.delete();
+      discarded.delete();
+      start_at.delete();
+      handed.delete();
+      released_floor.delete();
+      released_any.delete();
+      tc_ended.delete();
+      waited.delete();
+      fifo_count.delete();
+      handoff_seqs.delete();
       events_open.delete();
       events_to_end.delete();
       write_address = 0;
@@ -347,11 +419,84 @@ module abd_clu_checker (
       ended.delete();
     end else begin
 
+      // Release deadline. The oldest open event with words stored is discarded exactly on the
+      // first cycle from its E with (t - E) + B(t) > K. A later event never reaches its E while
+      // an earlier one is open.
+      if (events_open.size() > 0) begin
+        seq = events_open[0];
+        late = holds_words(seq) && sb_cycle >= start_at[seq] && deadline_budget(seq) > K;
+        assert (discard_valid == late)
+        else $error("clu %0s event %0d at t - E = %0d with budget %0d", discard_valid ?
+                    "discarded" : "kept", seq, sb_cycle - start_at[seq], deadline_budget(seq));
+      end
+      if (events_open.size() > 1) begin
+        seq = events_open[1];
+        assert (!holds_words(seq) || sb_cycle < start_at[seq])
+        else $error("clu event %0d passed its E while event %0d was open", seq, events_open[0]);
+      end
+      if (discard_valid) begin
+        seq = int'(send_seq);
+        assert (fifo_seq.size() > 0 && fifo_seq[0] == seq && int'(send_address) == read_address)
+        else $error("clu discarded event %0d, which is not at the FIFO head", seq);
+        discarded[seq] = 1'b1;
+        deadline_discards++;
+        if (!u_control.releasing) deadline_unreleasable++;
+        if (waited.exists(seq)) deadline_after_wait++;
+      end
+      if (send_valid || discard_valid) begin
+        seq = int'(send_seq);
+        if (!released_any.exists(seq) && done_at.exists(seq) && sb_cycle > done_at[seq]) begin
+          deadline_first_late++;
+        end
+        if (send_valid) begin
+          assert (!discarded.exists(seq))
+          else $error("clu released a word of event %0d after its discard", seq);
+          released_any[seq] = 1'b1;
+        end
+      end
+
+      // Words of the other slot's event releasable while the send slot's event still holds words
+      if (u_control.unsent && u_control.busy_reg[!u_control.send_slot_reg] &&
+          u_control.sent_reg[!u_control.send_slot_reg] <
+          u_control.releasable_reg[!u_control.send_slot_reg]) begin
+        waited[int'(u_control.seq_reg[!u_control.send_slot_reg])] = 1'b1;
+      end
+
+      // The design's H of the send slot's event equals the reference while it holds words
+      seq = int'(u_control.seq_reg[u_control.send_slot_reg]);
+      if (u_control.unsent) begin
+        assert (int'(u_control.u_deadline.handed) == (handed.exists(seq) ? handed[seq] : 0))
+        else $error("clu hand-off H %0d of event %0d, expected %0d", u_control.u_deadline.handed,
+                    seq, handed.exists(seq) ? handed[seq] : 0);
+      end
+
+      // H of the next cycle, and the last hand-off by E + K + 1
+      foreach (handoff_seqs[i]) begin
+        seq = handoff_seqs[i];
+        if (sb_cycle == start_at[seq] + K + 2) begin
+          assert (handed[seq] == groups_of(seq))
+          else $error("clu event %0d has %0d of %0d groups handed off at E + K + 2", seq,
+                      handed[seq], groups_of(seq));
+        end
+        if (released_any.exists(seq) || discard_valid && seq == int'(send_seq) ||
+            discarded.exists(seq)) begin
+          if (handed[seq] < groups_ready(seq)) begin
+            handed[seq]++;
+            if (sb_cycle - start_at[seq] > worst_handoff) worst_handoff = sb_cycle - start_at[seq];
+          end
+        end
+      end
+      while (handoff_seqs.size() > 0 && sb_cycle >= start_at[handoff_seqs[0]] + K + 2) begin
+        void'(handoff_seqs.pop_front());
+      end
+
       // Release of the head word, against levels and seeds known up to the previous cycle
       if (send_valid) begin
         assert (fifo_seq.size() > 0)
         else $error("clu FIFO underflow");
         if (fifo_seq.size() > 0) begin
+          assert ((send_time ? fifo_time_words : fifo_clear_words) != 0)
+          else $error("clu released event %0d with no word of its time mode stored", send_seq);
           assert (send_seq == 16'(fifo_seq[0]) && int'(send_address) == read_address)
           else $error("clu FIFO order: sent %0d at %0d, head is %0d at %0d", send_seq,
                       send_address, fifo_seq[0], read_address);
@@ -363,8 +508,30 @@ module abd_clu_checker (
                   (sed_rows_done.exists(fifo_seq[0]) && sed_rows_done[fifo_seq[0]] > fifo_row[0] + 3))
           else $error("sed late for event %0d: g %0d released before its seeds", fifo_seq[0],
                       fifo_row[0]);
+          if (fifo_time[0]) fifo_time_words--;
+          else fifo_clear_words--;
+          if (fifo_floor[0] > released_floor[fifo_seq[0]]) begin
+            released_floor[fifo_seq[0]] = fifo_floor[0];
+          end
+          fifo_count[fifo_seq[0]]--;
           void'(fifo_seq.pop_front());
           void'(fifo_row.pop_front());
+          void'(fifo_floor.pop_front());
+          void'(fifo_time.pop_front());
+          read_address = (read_address + 1) % DEPTH;
+        end
+      end
+
+      // A discard removes every stored word of the event at once
+      if (discard_valid) begin
+        while (fifo_seq.size() > 0 && fifo_seq[0] == int'(send_seq)) begin
+          if (fifo_time[0]) fifo_time_words--;
+          else fifo_clear_words--;
+          fifo_count[fifo_seq[0]]--;
+          void'(fifo_seq.pop_front());
+          void'(fifo_row.pop_front());
+          void'(fifo_floor.pop_front());
+          void'(fifo_time.pop_front());
           read_address = (read_address + 1) % DEPTH;
         end
       end
@@ -381,6 +548,14 @@ module abd_clu_checker (
           arrival_active = 1'b1;
           release_row = 0;
           delayed_level[seq] = 0;
+          done_at.delete(seq);
+          discarded.delete(seq);
+          period = int'(bank_period[int'(s_unp_epoch)*`ABD_P_WIDTH+:`ABD_P_WIDTH]);
+          start_at[seq] = sb_cycle + 9 * period - 2 + S;
+        end
+        if (s_unp_tc_end) begin
+          done_at[seq] = sb_cycle + S;
+          tc_ended[seq] = 1'b1;
         end
         if (s_unp_tc && s_unp_cell_valid != 0) begin
           for (int c = 0; c < CELLS; c++) begin
@@ -398,7 +573,18 @@ module abd_clu_checker (
         assert (int'(store_address) == write_address)
         else $error("clu FIFO write address %0d, expected %0d", store_address, write_address);
         fifo_seq.push_back(int'(s_unp_seq));
+        if (!fifo_count.exists(int'(s_unp_seq))) begin
+          fifo_count[int'(s_unp_seq)] = 0;
+          handed[int'(s_unp_seq)] = 0;
+          released_floor[int'(s_unp_seq)] = -1;
+          handoff_seqs.push_back(int'(s_unp_seq));
+        end
+        fifo_count[int'(s_unp_seq)]++;
         fifo_row.push_back(release_row);
+        fifo_floor.push_back(int'(s_unp_open_row));
+        fifo_time.push_back(arrival_time);
+        if (arrival_time) fifo_time_words++;
+        else fifo_clear_words++;
         write_address = (write_address + 1) % DEPTH;
         if (fifo_seq.size() > max_occupancy) max_occupancy = fifo_seq.size();
       end
@@ -428,6 +614,12 @@ module abd_clu_checker (
           else $error("sed first ID %0d, expected %0d", s_sed_first_id, seed_count[seq]);
           assert ((s_sed_seed_valid & (s_sed_seed_valid + 1'b1)) == 0)
           else $error("sed seed mask %08x is not a prefix", s_sed_seed_valid);
+          for (int lane = 0; lane < `ABD_SEED_WINDOW; lane++) begin
+            if (s_sed_seed_valid[lane]) begin
+              seed_row[seq*128+int'(s_sed_first_id)+lane] =
+                  int'(s_sed_seed_pos[lane*`ABD_SEED_POS_WIDTH+8+:`ABD_ROW_WIDTH]);
+            end
+          end
           seed_count[seq] = int'(s_sed_first_id) + ones(s_sed_seed_valid);
         end
         sed_rows_done[seq] = int'(s_sed_rows_done);
@@ -467,11 +659,42 @@ module abd_clu_checker (
         ended[int'(m_clu_event_seq)] = 1'b1;
         if (events_to_end.size() > 0) void'(events_to_end.pop_front());
       end
+
     end
   endtask
 
+  // RELEASE DEADLINE
+  // H of the send slot's event never passes C of the cycle before or G, and nothing is released or
+  // discarded in the same cycle
+  logic [7:0] deadline_count;
+  logic [5:0] deadline_groups;
+
+  assign deadline_count = u_control.seed_count[u_control.send_slot_reg*8+:8];
+  assign deadline_groups = 6'((int'(deadline_count) + 3) / 4);
+
+  hand_off_within_closed_groups :
+  assert property (@(posedge clk) disable iff (rst)
+    u_control.u_deadline.handed <= u_control.u_deadline.full_groups +
+        6'(u_control.u_deadline.tail_closed));
+
+  hand_off_within_groups :
+  assert property (@(posedge clk) disable iff (rst)
+    u_control.u_deadline.handed <= deadline_groups);
+
+  release_or_discard :
+  assert property (@(posedge clk) disable iff (rst) !(send_valid && discard_valid));
+
+  // A discard ends its event on that cycle, which is never the end of the event before
+  discard_ends_event :
+  assert property (@(posedge clk) disable iff (rst)
+    discard_valid |-> end_valid && end_seq == send_seq && !u_control.ending);
+
   final begin
     $display("clu FIFO: worst occupancy %0d of %0d words", max_occupancy, DEPTH);
+    $display("clu deadline: %0d events discarded, %0d with no word releasable, %0d after a wait",
+             deadline_discards, deadline_unreleasable, deadline_after_wait);
+    $display("clu deadline: %0d first released after T_max + S, last hand-off at E + %0d",
+             deadline_first_late, worst_handoff);
   end
 
   // COVER POINTS
@@ -498,11 +721,11 @@ module abd_clu_checker (
   // The first words of an event of the new time mode stored while words of the old mode wait
   cover_time_words_behind_clear_words :
   cover property (@(posedge clk) disable iff (rst)
-      store_valid && arrival_time && fifo_clear_words_reg != '0);
+      store_valid && arrival_time && fifo_clear_words != 0);
 
   cover_clear_words_behind_time_words :
   cover property (@(posedge clk) disable iff (rst)
-      store_valid && !arrival_time && fifo_time_words_reg != '0);
+      store_valid && !arrival_time && fifo_time_words != 0);
 
   cover_shared_cell :
   cover property (@(posedge clk) disable iff (rst) m_clu_valid && m_clu_cell_shared != '0);
@@ -519,6 +742,24 @@ module abd_clu_checker (
 
   cover_zero_energy_with_two_candidates :
   cover property (@(posedge clk) disable iff (rst) share_zero_energy != '0);
+
+  cover_deadline_discard :
+  cover property (@(posedge clk) disable iff (rst) discard_valid);
+
+  cover_deadline_discard_then_next_event :
+  cover property (@(posedge clk) disable iff (rst)
+      discard_valid ##1 send_valid && send_seq != $past(send_seq));
+
+  // Only out of the legal range of P, where E comes before T_max + S
+  cover_deadline_discard_without_release :
+  cover property (@(posedge clk) disable iff (rst) discard_valid && !u_control.releasing);
+
+  // An event whose words waited behind the residual of the event before
+  cover_deadline_discard_after_wait :
+  cover property (@(posedge clk) disable iff (rst) deadline_after_wait != 0);
+
+  cover_first_release_after_done :
+  cover property (@(posedge clk) disable iff (rst) deadline_first_late != 0);
 
   cover_two_events_stored :
   cover property (@(posedge clk) disable iff (rst)
@@ -543,6 +784,7 @@ bind abd_clu abd_clu_checker u_checker (
     .s_sed_valid(s_sed_valid),
     .s_sed_seq(s_sed_seq),
     .s_sed_seed_valid(s_sed_seed_valid),
+    .s_sed_seed_pos(s_sed_seed_pos),
     .s_sed_first_id(s_sed_first_id),
     .s_sed_rows_done(s_sed_rows_done),
     .s_sed_event_end(s_sed_event_end),
@@ -551,6 +793,7 @@ bind abd_clu abd_clu_checker u_checker (
     .cfg_hit(cfg_hit),
     .bank_time_mode({cfg_scalars1[`ABD_CS_TIME_MODE], cfg_scalars0[`ABD_CS_TIME_MODE]}),
     .bank_split_mode({cfg_scalars1[`ABD_CS_SPLIT_MODE], cfg_scalars0[`ABD_CS_SPLIT_MODE]}),
+    .bank_period({cfg_scalars1[`ABD_CS_P], cfg_scalars0[`ABD_CS_P]}),
     .store_valid(store_valid),
     .store_address(store_address),
     .write_valid_reg(write_valid_reg),
@@ -558,6 +801,7 @@ bind abd_clu abd_clu_checker u_checker (
     .send_valid(send_valid),
     .send_address(send_address),
     .send_seq(send_seq),
+    .discard_valid(u_control.discard),
     .end_valid(end_valid),
     .end_seq(end_seq),
     .s3_valid_reg(s3_valid_reg),

@@ -10,6 +10,8 @@ SEEDS_MAX = 128
 SEED_WINDOW = 32
 SEED_DELAY = 14
 Q_CAP = 40
+DEADLINE = 44           # K
+GROUP_SIZE = 4
 
 
 @dataclass
@@ -306,27 +308,123 @@ def release(tc_cycles, cfg=None, S=SEED_DELAY, Q=Q_CAP):
     return words, q_cap
 
 
-def release_stream(events):
-    """Release cycles of every stored word of consecutive events sharing one FIFO.
+@dataclass
+class EventRelease:
+    """Where every word of one event went, in absolute cycles."""
+    cycles: list        # per word: release cycle, None when not stored or discarded
+    discarded: list     # per word: stored and discarded by the deadline
+    budgets: list       # per word: (t - E) + B(t) on its release cycle, or on the discard cycle
+    first: int = None   # first release cycle r0, None when nothing was released
+    discard: int = None  # cycle of the discard, None when every stored word was released
+    last: int = None    # last cycle the FIFO gave to this or an earlier event
+    handoff: int = None  # cycle of the last emulated hand-off, None without seeds or stored words
+    deadline_start: int = None  # E, 9P - 2 + S cycles after word 0
 
-    events: list of (start_cycle, words); a word's cycles are relative to start_cycle.
-    Returns one list per event with the absolute release cycle of each word (None if not stored).
+
+def group_rows(seeds):
+    """Row of the last seed of every group of four consecutive IDs."""
+    count = len(seeds)
+    return [seeds[min(GROUP_SIZE * i + GROUP_SIZE - 1, count - 1)][0]
+            for i in range((count + GROUP_SIZE - 1) // GROUP_SIZE)]
+
+
+def release_event(start, words, seeds, t_max, last=None, *, p, S=SEED_DELAY, K=DEADLINE):
+    """Release and discard of one event's words behind the previous events' releases.
+
+    last is the last cycle given to an earlier event, None when the FIFO has been idle since
+    reset. Cycles are absolute, with word 0 of the event read on cycle start, and p is the P of
+    the event's epoch.
+    """
+    tops = group_rows(seeds)
+    groups = len(tops)
+    partial = len(seeds) % GROUP_SIZE != 0
+    final = start + t_max + S
+    origin = start + 9 * p - 2 + S
+    result = EventRelease([None] * len(words), [False] * len(words), [None] * len(words),
+                          last=last, deadline_start=origin)
+    stored = [index for index, word in enumerate(words) if word.stored]
+    if not stored:
+        return result
+
+    floor = -1              # highest floor released before cycle now
+    ended = None            # cycle on which the release ended
+    handed = 0              # H(now)
+
+    def closed(cycle):
+        if ended is not None and cycle > ended:
+            count = groups
+        else:
+            count = sum(1 for row in tops if row + 3 < floor)
+        # A short last group waits for the final seed count
+        return min(count, groups - 1) if partial and cycle < final else count
+
+    def hand_off(cycle):
+        nonlocal handed
+        if handed < closed(cycle):
+            handed += 1
+            result.handoff = cycle
+
+    now = start + words[stored[0]].ready
+    if last is not None:
+        now = max(now, last + 1)
+    now = min(now, origin)
+    position = 0
+    while position < len(stored):
+        index = stored[position]
+        budget = now - origin + groups - handed
+        # The deadline is tested on every cycle from E while a stored word waits
+        if now >= origin and budget > K:
+            result.discard = ended = now
+            result.budgets[index] = budget
+            for later in stored[position:]:
+                result.discarded[later] = True
+            last = now if last is None else max(last, now)
+            break
+        due = start + words[index].ready <= now and (last is None or now > last)
+        if due:
+            result.cycles[index] = now
+            result.budgets[index] = budget
+            if result.first is None:
+                result.first = now
+            last = now
+            position += 1
+        if result.first is not None:
+            hand_off(now)
+        if due:
+            floor = max(floor, words[index].floor)
+        now += 1
+    else:
+        ended = last
+
+    # Every cluster closes when the release ends, and the hand-off runs on to the last group
+    result.last = last
+    while handed < groups:
+        hand_off(now)
+        now += 1
+    return result
+
+
+def release_events(events):
+    """EventRelease of consecutive events sharing one FIFO.
+
+    events: list of (start, words, seeds, t_max, p), with the words of release().
     """
     last = None
     result = []
-    for start, words in events:
-        cycles = []
-        for word in words:
-            if not word.stored:
-                cycles.append(None)
-                continue
-            at = start + word.ready
-            if last is not None:
-                at = max(at, last + 1)
-            cycles.append(at)
-            last = at
-        result.append(cycles)
+    for start, words, seeds, t_max, p in events:
+        released = release_event(start, words, seeds, t_max, last, p=p)
+        last = released.last
+        result.append(released)
     return result
+
+
+def release_stream(events):
+    """Release cycles of every word of consecutive events sharing one FIFO.
+
+    events: list of (start, words, seeds, t_max, p). Returns one list per event with the absolute
+    release cycle of each word, None when it was not stored or was discarded.
+    """
+    return [released.cycles for released in release_events(events)]
 
 
 # WHOLE EVENT
@@ -344,21 +442,27 @@ class EventClusters:
     sums: list
     unclustered: int
     total: int
+    released: EventRelease = None
 
 
-def cluster_event(tc_cycles, cfg):
+def cluster_event(tc_cycles, cfg, start=0, last=None):
+    """Clusters of one event whose word 0 is read on cycle start, behind an earlier release that
+    ended on cycle last (None when the FIFO is idle)."""
     # Cells of words that are not stored still fill the histogram
     cells = [cell for cycle in tc_cycles for cell in cycle.cells]
     smoothed = smooth(histogram(cells, cfg), cfg)
     seeds, seed_cap, window_cap = find_seeds(smoothed, cfg)
     weights = [split.seed_weight(int(smoothed[row, phi])) for row, phi in seeds]
     words, q_cap = release(tc_cycles, cfg)
+    t_max = tc_cycles[-1].k if tc_cycles else 0
+    released = release_event(start, words, seeds, t_max, last, p=cfg.p)
+    q_cap |= released.discard is not None
 
     ordered = []
     parts = []
-    for word in words:
+    for word, at in zip(words, released.cycles):
         ordered += word.cells
-        if word.stored:
+        if at is not None:
             parts += assign_parts(word.cells, word.pair, seeds, weights, cfg)
         else:
             parts += [[] for _ in word.cells]
@@ -368,4 +472,4 @@ def cluster_event(tc_cycles, cfg):
     unclustered = sum(cell.E for cell, cell_parts in zip(ordered, parts) if not cell_parts)
     total = sum(cell.E for cell in ordered)
     return EventClusters(seeds, seed_cap, window_cap, q_cap, words, ids, parts, weights, ordered,
-                         sums, unclustered, total)
+                         sums, unclustered, total, released)

@@ -6,8 +6,8 @@ import random
 
 from abd_model import split
 from abd_model.cluster import (Cell, TcCycle, assign, assign_eight, assign_parts, close_cycles,
-                               nearest_two, release, release_stream, SEED_DELAY, SEEDS_MAX,
-                               SEED_WINDOW)
+                               nearest_two, release, release_events, DEADLINE, SEED_DELAY,
+                               SEEDS_MAX, SEED_WINDOW)
 from abd_model.config import LAYERS, ROWS, PHI_BINS
 
 
@@ -28,7 +28,8 @@ SPLIT_LAYER = 18       # R2 of 18 in both banks
 # BUS LAYOUTS (most significant field first)
 UNP_FIELDS = [("valid", 1), ("seq", 16), ("epoch", 1), ("tc", 1), ("tc_end", 1),
               ("open_row", 7), ("open_next", 7), ("pair", 6), ("cell_valid", 32),
-              ("cells", 32 * 54), ("time_mode", 2), ("split_mode", 2), ("toa", 32 * TOA_WIDTH)]
+              ("cells", 32 * 54), ("time_mode", 2), ("split_mode", 2), ("period", 5),
+              ("toa", 32 * TOA_WIDTH)]
 SED_FIELDS = [("valid", 1), ("seq", 16), ("seed_valid", 32), ("seed_pos", 32 * 14),
               ("seed_weight", 32 * 9), ("first_id", 8), ("rows_done", 7), ("event_end", 1), ("seed_count", 8),
               ("seed_cap", 1), ("window_cap", 1)]
@@ -70,6 +71,7 @@ def toa_bits(cells):
 class Event:
     def __init__(self, p, epoch, tc_cycles, t_max, seeds, sed_mode, gap=0, timed=False):
         self.p = p
+        self.period = p     # P of the epoch's bank as clu reads it on the event's words
         self.epoch = epoch
         self.tc_cycles = tc_cycles
         self.t_max = t_max
@@ -680,17 +682,24 @@ def expect(events, r2_banks, atten_banks=None):
     for event in events:
         words, q_cap = release(event.tc_cycles)
         per_event.append((words, q_cap))
-        stream.append((event.start, words))
-    cycles = release_stream(stream)
+        stream.append((event.start, words, event.seeds, event.t_max, event.period))
+    releases = release_events(stream)
 
     out_words = []
     out_ends = []
     previous_end = None
-    for event, (words, q_cap), released in zip(events, per_event, cycles):
-        sent = [c for c in released if c is not None]
+    for event, (words, q_cap), released in zip(events, per_event, releases):
+        sent = [c for c in released.cycles if c is not None]
         end = event.start + event.t_max + S
-        if sent:
+        if released.discard is not None:
+            # The end takes the place of the first discarded word. The previous event has ended
+            # by its own E + K + 1, before this event's E, so the two ends never meet.
+            end = released.discard
+            q_cap = True
+            assert previous_end is None or end > previous_end
+        elif sent:
             end = max(end, sent[-1] + 1)
+        if sent:
             # A word never leaves before the previous event has ended
             assert previous_end is None or sent[0] >= previous_end, "three events in the FIFO"
         if previous_end is not None:
@@ -703,8 +712,9 @@ def expect(events, r2_banks, atten_banks=None):
             split_atten = (atten_banks or [split.default_atten()] * 2)[event.epoch]
         dropped = 0
         stored_cells = 0
-        for word, at in zip(words, released):
-            if not word.stored:
+        for word, at in zip(words, released.cycles):
+            # Cells not stored and cells discarded by the deadline count as dropped energy
+            if at is None:
                 dropped += sum(cell.E for cell in word.cells)
                 continue
             ids = assign(word.cells, word.pair, event.seeds, Bank)
@@ -737,6 +747,133 @@ def expect(events, r2_banks, atten_banks=None):
                          "q_cap": int(q_cap), "epoch": event.epoch, "cells": stored_cells,
                          "seed_count": len(event.seeds)})
     return out_words, out_ends
+
+
+# RELEASE DEADLINE
+def capped_event(rng, p, extra_seeds):
+    """T_max = 9P - 2, stalled from mid-event on a row whose 32 seeds no floor closes, so the Q cap
+    fills the FIFO, the release runs from T_max + S and the deadline discards the last words."""
+    t_max = 9 * p - 2
+    ahead_to = min(58, t_max // 2 - 4)
+    band = [(row, 8 + 23 * index) for row in range(ahead_to - 3, ahead_to + 5)
+            for index in range(4)]
+    low = [(rng.randrange(max(1, ahead_to - 10)), rng.randrange(PHI_BINS))
+           for _ in range(extra_seeds)]
+    seeds = cap_seeds(low + band)
+    event = build_event(rng, p, dense_tail(t_max, ahead_to), seeds,
+                        lambda k, pair: CELLS if pair >= ahead_to else 4, epoch=p % 2)
+    event.gap = 40
+    return event
+
+
+def deadline_events(rng):
+    """Discards at P = 6 and 12, and the events that follow each discard at once.
+
+    A fast event takes the cycle after the first discard. The second capped event is followed
+    with no gap by a third, whose first words wait behind its residual and which is discarded
+    in turn, and then by a short event with many seeds. The last capped event, at P = 12, is
+    followed by a short event with few seeds. Both short events are released after their
+    T_max + S and before their E.
+    """
+    events = []
+    events.append(capped_event(rng, 6, 60))
+    events.append(build_event(rng, 6, row_schedule(rng, 52, advance=0.9), make_seeds(rng, 40), 12,
+                              epoch=1))
+    events.append(capped_event(rng, 6, 90))
+    behind = capped_event(rng, 6, 70)
+    behind.gap = 0
+    events.append(behind)
+    events.append(build_event(rng, 6, row_schedule(rng, 3, advance=1.0),
+                              make_seeds(rng, 120, 12), 32, epoch=0))
+    events.append(capped_event(rng, 12, 100))
+    events.append(build_event(rng, 6, row_schedule(rng, 4, advance=1.0), make_seeds(rng, 6, 8),
+                              16, epoch=1))
+    for event in events:
+        event.weights = [random_weight(rng) for _ in event.seeds]
+    return events
+
+
+def early_deadline_event(rng):
+    """An event whose E comes before its words are releasable, so a discard finds none to release.
+
+    No legal stream does this, because T_max + S <= E. Here clu reads P = 4 on the words of a
+    packet of 9 x 6 words, which TM_PERIOD refuses, so E = 9 x 4 - 2 + S while T_max = 52. The
+    rows advance one per word to row 34 and stay there. Only the words of row 34 have cells, and
+    they wait for row 39 until T_max + S. The 128 seeds lie in rows 0 to 31, so their count is
+    final early and B stays at 32 without a release, and the discard comes at E + 13, five cycles
+    before T_max + S.
+    """
+    t_max = 9 * 6 - 2
+    stall = 34
+    seeds = [(row, 20 + 40 * i) for row in range(32) for i in range(4)]
+    assert cap_seeds(seeds) == seeds
+    schedule = [(min(k, stall), min(k + 1, stall), min(k, stall)) for k in range(t_max - 1)]
+    schedule.append((stall, ROWS, stall))
+    event = build_event(rng, 6, schedule, seeds, lambda k, pair: CELLS if pair >= stall else 0,
+                        epoch=1)
+    event.period = 4
+    event.gap = 40
+    event.weights = [random_weight(rng) for _ in event.seeds]
+    return event
+
+
+def check_early_deadline(events, event):
+    """The early event is discarded whole before T_max + S, its hand-off still ending by E + K + 1."""
+    words = [release(each.tc_cycles)[0] for each in events]
+    releases = release_events([(each.start, each_words, each.seeds, each.t_max, each.period)
+                               for each, each_words in zip(events, words)])
+    released = releases[events.index(event)]
+    ready = min(event.start + word.ready for word in words[events.index(event)] if word.stored)
+    assert released.first is None and released.discard is not None
+    assert released.deadline_start < released.discard < ready
+    assert released.handoff <= released.deadline_start + DEADLINE + 1
+
+
+def deadline_idle(event, words, released, previous_last):
+    """Cycles from E on which a stored word of the event waits and none could be released.
+
+    There are none for P of 6 or more, because every word is releasable by T_max + S and the
+    previous event's release has ended by its own E + K, both before E.
+    """
+    stored = [(word, at) for word, at in zip(words, released.cycles) if word.stored]
+    end = released.discard if released.discard is not None else released.last
+    idle = []
+    for cycle in range(released.deadline_start, end + 1 if stored else 0):
+        waiting = [(word, at) for word, at in stored if at is None or at >= cycle]
+        if not waiting or waiting[0][1] == cycle:
+            continue
+        free = previous_last is None or previous_last < cycle
+        if cycle == released.discard and free and event.start + waiting[0][0].ready <= cycle:
+            continue
+        idle.append(cycle)
+    return idle
+
+
+def check_deadline(events, deadline):
+    """The deadline events reach what they claim, according to the model."""
+    words = [release(event.tc_cycles)[0] for event in events]
+    releases = release_events([(event.start, event_words, event.seeds, event.t_max,
+                                event.period) for event, event_words in zip(events, words)])
+    previous_last = None
+    for event, event_words, released in zip(events, words, releases):
+        if event.period == event.p:
+            assert not deadline_idle(event, event_words, released, previous_last), event.seq
+        previous_last = released.last
+        if released.handoff is not None:
+            assert released.handoff <= released.deadline_start + DEADLINE + 1, event.seq
+    by_event = dict(zip(map(id, events), releases))
+    outcome = [by_event[id(event)] for event in deadline]
+    assert all(outcome[i].discard is not None for i in (0, 2, 3, 5))
+    assert all(outcome[i].discard is None for i in (1, 4, 6))
+    assert outcome[1].first == outcome[0].discard + 1
+    behind = deadline[3]
+    own = min(behind.start + word.ready for word in release(behind.tc_cycles)[0] if word.stored)
+    assert outcome[3].first == outcome[2].discard + 1 > own
+    for index in (4, 6):
+        short = deadline[index]
+        assert outcome[index].first == outcome[index - 1].discard + 1
+        assert short.start + short.t_max + S < outcome[index].first
+        assert outcome[index].last < outcome[index].deadline_start
 
 
 def check_directed(events, r2_banks):
@@ -780,7 +917,7 @@ def unp_cycles(event):
     by_word = {c.k: c for c in event.tc_cycles}
     open_row = 0
     for j in range(9 * event.p):
-        values = {"valid": 1, "seq": event.seq, "epoch": event.epoch,
+        values = {"valid": 1, "seq": event.seq, "epoch": event.epoch, "period": event.period,
                   "open_row": open_row, "open_next": open_row}
         if j in by_word:
             word = by_word[j]
@@ -819,6 +956,7 @@ def main():
     # The main run, then a few events cut by a reset in mid-traffic, then events after the reset,
     # when both R2 banks are back at their reset value
     main_events = directed_events(rng) + random_events(rng, args.events)
+    deadline = deadline_events(random.Random(args.seed * 8111 + 29))
     cut_events = random_events(rng, 4)
     after_events = random_events(rng, 4) + [stalled_event(rng)] + random_events(rng, 8)
 
@@ -839,6 +977,8 @@ def main():
     weight_rng = random.Random(args.seed * 6151 + 11)
     for event in main_events + cut_events + after_events + time_events:
         event.weights = [random_weight(weight_rng) for _ in event.seeds]
+    early = early_deadline_event(random.Random(args.seed * 5347 + 41))
+    main_events += deadline + [early]
     events = main_events + split_events + cut_events + after_events + time_events
 
     placed_count = [0]
@@ -941,6 +1081,8 @@ def main():
             not_before = last + 1
 
     check_directed(events, r2_banks)
+    check_deadline(main_events, deadline)
+    check_early_deadline(main_events, early)
     assert all(event.t_max <= 9 * event.p - 2 for event in events)
     check_split(split_events, atten_banks)
     words, ends = expect(main_events + split_events + cut_events, r2_banks, atten_banks)

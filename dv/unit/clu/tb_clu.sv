@@ -11,7 +11,7 @@ module tb_clu;
   localparam int WEIGHT_W = `ABD_SEED_WEIGHT_WIDTH;
   localparam int ENERGY_W = `ABD_ENERGY_WIDTH;
   localparam int ATTEN_ENTRIES = `ABD_SPLIT_ATTEN_ENTRIES;
-  localparam int UNP_W = 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + 32 + CELLS * CELL_W + 2 + 2 +
+  localparam int UNP_W = 1 + 16 + 1 + 1 + 1 + 7 + 7 + 6 + 32 + CELLS * CELL_W + 2 + 2 + 5 +
       CELLS * TOA_W;
   localparam int SED_W = 1 + 16 + 32 + 32 * SEED_W + 32 * WEIGHT_W + 8 + 7 + 1 + 8 + 1 + 1;
   localparam int WORD_W = 32 + 16 + 7 + 32 + CELLS * CELL_W + 32 + CELLS * 7 + CELLS * TOA_W +
@@ -250,12 +250,14 @@ module tb_clu;
     s_sed_window_cap = 1'b0;
   endtask
 
-  // The other scalar fields change on every cycle, and clu must read only the time and split modes
+  // The other scalar fields change on every cycle, and clu must read only the time and split modes,
+  // and P, which holds the event's own value in the bank of its epoch only while its words arrive
   task automatic drive_cycle(int index);
     logic [1:0] time_mode;
     logic [1:0] split_mode;
+    logic [4:0] period;
     {s_unp_valid, s_unp_seq, s_unp_epoch, s_unp_tc, s_unp_tc_end, s_unp_open_row,
-     s_unp_open_next, s_unp_pair, s_unp_cell_valid, s_unp_cell, time_mode, split_mode,
+     s_unp_open_next, s_unp_pair, s_unp_cell_valid, s_unp_cell, time_mode, split_mode, period,
      s_unp_cell_toa} = unp_lines[index];
     cfg_scalars0 = CS_W'({5{32'(index) * 32'h9e3779b9}});
     cfg_scalars1 = ~cfg_scalars0;
@@ -263,6 +265,8 @@ module tb_clu;
     cfg_scalars1[`ABD_CS_TIME_MODE] = time_mode[1];
     cfg_scalars0[`ABD_CS_SPLIT_MODE] = split_mode[0];
     cfg_scalars1[`ABD_CS_SPLIT_MODE] = split_mode[1];
+    if (s_unp_valid && s_unp_epoch) cfg_scalars1[`ABD_CS_P] = period;
+    if (s_unp_valid && !s_unp_epoch) cfg_scalars0[`ABD_CS_P] = period;
     {s_sed_valid, s_sed_seq, s_sed_seed_valid, s_sed_seed_pos, s_sed_seed_weight, s_sed_first_id,
      s_sed_rows_done, s_sed_event_end, s_sed_seed_count, s_sed_seed_cap,
      s_sed_window_cap} = sed_lines[index];
@@ -482,7 +486,7 @@ module tb_clu;
     logic [31:0] dropped;
     logic q_cap;
     logic epoch;
-    logic [15:0] stored_cells;
+    logic [15:0] released_cells;
     logic [7:0] seeds;
 
     if (end_lines.size() == 0) begin
@@ -491,7 +495,7 @@ module tb_clu;
       return;
     end
     line = end_lines.pop_front();
-    {expected_cycle, seq, dropped, q_cap, epoch, stored_cells, seeds} = line;
+    {expected_cycle, seq, dropped, q_cap, epoch, released_cells, seeds} = line;
     if (seeds != 8'(event_seeds[int'(seq)]) || epoch != 1'(event_epoch[int'(seq)])) begin
       $display("FAIL event %0d: case tables disagree", seq);
       errors++;
@@ -503,10 +507,10 @@ module tb_clu;
                dropped, q_cap);
       errors++;
     end
-    // Every stored record has appeared exactly once
-    if (cells_seen[int'(seq)] != int'(stored_cells)) begin
-      $display("FAIL event %0d: %0d cells released, %0d stored", seq, cells_seen[int'(seq)],
-               stored_cells);
+    // Every record stored and not discarded has appeared exactly once
+    if (cells_seen[int'(seq)] != int'(released_cells)) begin
+      $display("FAIL event %0d: %0d cells released, expected %0d", seq, cells_seen[int'(seq)],
+               released_cells);
       errors++;
     end
     ends_checked++;
