@@ -157,10 +157,10 @@ def release_stream_order():
     for index in range(6):
         cells = random_cells(rng, 500, cfg)
         _, result, clusters = through_model(cells, cfg)
-        events.append((index * 54, clusters.words, clusters.seeds, result.t_max))
+        events.append((index * 54, clusters.words, clusters.seeds, result.t_max, cfg.p))
     cycles = [c for per_event in cluster.release_stream(events) for c in per_event if c is not None]
     assert all(b > a for a, b in zip(cycles, cycles[1:]))
-    for (start, words, _, _), per_event in zip(events, cluster.release_stream(events)):
+    for (start, words, _, _, _), per_event in zip(events, cluster.release_stream(events)):
         for word, at in zip(words, per_event):
             assert at is None or at >= start + word.ready
 
@@ -197,91 +197,144 @@ def old_parts(clusters, cfg):
     return parts
 
 
-def handed_off(seeds, released, first, final, until, ended=None):
-    """H(t) from the event's first release to until, with released as (cycle, floor) pairs.
+class Reference:
+    """One event of reference_stream, with H(t) and the deadline test over every cycle."""
 
-    Every cluster counts as closed after cycle ended, the end of the event's release.
-    """
-    groups = (len(seeds) + 3) // 4
-    handed = {first: 0}
-    ordered = sorted(released)
-    top = -1
-    taken = 0
-    for t in range(first, until):
-        while taken < len(ordered) and ordered[taken][0] < t:
-            top = max(top, ordered[taken][1])
-            taken += 1
-        closed = [(ended is not None and t > ended) or row + 3 < top for row, _ in seeds]
+    def __init__(self, start, p, words, seeds, t_max):
+        self.start = start
+        self.words = words
+        self.seeds = seeds
+        self.origin = start + 9 * p - 2 + DELAY
+        self.final = start + t_max + DELAY
+        self.groups = (len(seeds) + 3) // 4
+        self.stored = [i for i, word in enumerate(words) if word.stored]
+        self.cycles = [None] * len(words)
+        self.discarded = [False] * len(words)
+        self.budgets = [None] * len(words)
+        self.released = []          # (cycle, floor)
+        self.first = self.discard = self.ended = self.handoff = None
+        self.handed = 0
+        self.largest = None         # largest (t - E) + B(t) on the cycles tested
+        self.tested = 0
+
+    def waiting(self):
+        return [i for i in self.stored if self.cycles[i] is None and not self.discarded[i]]
+
+    def budget(self, cycle):
+        return (cycle - self.origin) + self.groups - self.handed
+
+    def closed_groups(self, cycle):
+        def closed(row):
+            if self.ended is not None and self.ended < cycle:
+                return True
+            return any(at < cycle and floor > row + 3 for at, floor in self.released)
         count = 0
-        while count < groups and all(closed[4 * count:4 * count + 4]):
+        while count < self.groups:
+            members = self.seeds[4 * count:4 * count + 4]
+            if len(members) < 4 and cycle < self.final:
+                break
+            if not all(closed(row) for row, _ in members):
+                break
             count += 1
-        if t < final:
-            count = min(count, max(groups - 1, 0))
-        handed[t + 1] = handed[t] + (handed[t] < count)
-    return handed
+        return count
+
+    def hand_off(self, cycle):
+        begun = [at for at in (self.first, self.discard) if at is not None]
+        if begun and cycle >= min(begun) and self.handed < self.closed_groups(cycle):
+            self.handed += 1
+            self.handoff = cycle
+
+
+def reference_stream(events):
+    """Release, discard and hand-off of (start, p, words, seeds, t_max) events sharing the FIFO,
+    cycle by cycle over the whole stream, as the text gives them."""
+    state = [Reference(*event) for event in events]
+    order = [(number, i) for number, event in enumerate(state) for i in event.stored]
+    cycle = min([event.start for event in state] + [0])
+    while order or any(event.stored and event.handed < event.groups for event in state):
+        # The deadline, on every cycle from E while a stored word waits
+        stopped = None
+        for number, event in enumerate(state):
+            waiting = event.waiting()
+            if not waiting or cycle < event.origin:
+                continue
+            budget = event.budget(cycle)
+            event.tested += 1
+            event.largest = budget if event.largest is None else max(event.largest, budget)
+            if budget > DEADLINE:
+                event.discard = event.ended = cycle
+                event.budgets[waiting[0]] = budget
+                for i in waiting:
+                    event.discarded[i] = True
+                stopped = number if stopped is None else min(stopped, number)
+        order = [(number, i) for number, i in order if not state[number].discarded[i]]
+
+        # One word from the head, never from an event after one discarded on this cycle
+        if order:
+            number, i = order[0]
+            event = state[number]
+            if (stopped is None or number <= stopped) and event.start + event.words[i].ready <= cycle:
+                event.cycles[i] = cycle
+                event.budgets[i] = event.budget(cycle)
+                event.first = cycle if event.first is None else event.first
+                event.released.append((cycle, event.words[i].floor))
+                order.pop(0)
+                if not event.waiting():
+                    event.ended = cycle
+
+        for event in state:
+            event.hand_off(cycle)
+        cycle += 1
+    return state
 
 
 def check_release(events, releases):
-    """Checks a stream of (start, p, words, seeds, t_max) against the release rules.
+    """Checks a stream of (start, p, words, seeds, t_max) against reference_stream.
 
-    Returns the events discarded whole on their first release cycle whose last hand-off comes
-    after T_max + S + K + 1, as (event index, hand-off - T_max - S).
+    Returns the discards, the discards whose next event released its first word on the cycle
+    after, and the cycles from E on which a stored word waited and none was released.
     """
-    late = []
+    reference = reference_stream(events)
+    discards = following = idle = 0
     last = None
-    for index, ((start, p, words, seeds, t_max), released) in enumerate(zip(events, releases)):
-        final = start + t_max + DELAY
-        groups = (len(seeds) + 3) // 4
-        stored = [i for i, word in enumerate(words) if word.stored]
-        if not stored:
-            assert released.first is None and released.last == last
-            assert not any(released.discarded) and released.cycles == [None] * len(words)
+    for index, (event, released, expected) in enumerate(zip(events, releases, reference)):
+        start, p, words, seeds, t_max = event
+        where = (index, start, p, t_max)
+        assert released.deadline_start == expected.origin == start + 9 * p - 2 + DELAY
+        assert released.cycles == expected.cycles, where
+        assert released.discarded == expected.discarded, where
+        assert released.budgets == expected.budgets, where
+        assert released.first == expected.first and released.discard == expected.discard, where
+        assert released.handoff == expected.handoff, where
+        if not expected.stored:
+            assert released.last == last
             continue
 
-        # Arrival order, one per cycle, as soon as releasable
-        attempts = {}
-        for i in stored:
-            at = start + words[i].ready if last is None else max(start + words[i].ready, last + 1)
-            attempts[i] = at
-            last = at
-            if released.discard is not None and at == released.discard:
-                break
-        discarded = [i for i in stored if released.discarded[i]]
-        assert all(not released.discarded[i] for i, word in enumerate(words) if not word.stored)
-        if released.discard is None:
-            assert not discarded and len(attempts) == len(stored)
+        # The rule on every cycle tested, the discard exactly past K, and the bound
+        if expected.discard is None:
+            assert expected.largest is None or expected.largest <= DEADLINE
         else:
-            assert discarded == stored[stored.index(max(attempts)):]
-            assert attempts[discarded[0]] == released.discard
-        for i in stored:
-            expected = None if released.discarded[i] else attempts[i]
-            assert released.cycles[i] == expected, (index, i, released.cycles[i], expected)
-        assert released.first == attempts[stored[0]] and released.last == last
+            head = expected.discarded.index(True)
+            assert expected.largest == DEADLINE + 1 == expected.budgets[head]
+            discards += 1
+            following += index + 1 < len(events) and \
+                releases[index + 1].first == expected.discard + 1
+        if expected.groups:
+            assert expected.handed == expected.groups
+            assert expected.handoff <= expected.origin + DEADLINE + 1, where
 
-        # The rule on every release and on the discard
-        pairs = [(released.cycles[i], words[i].floor) for i in stored if not released.discarded[i]]
-        handed = handed_off(seeds, pairs, released.first, final, last + 1)
-        for i, at in attempts.items():
-            budget = at - final + groups - handed[at]
-            assert released.budgets[i] == budget
-            if released.discarded[i]:
-                assert at >= final and budget > DEADLINE
-            elif at >= final:
-                assert budget <= DEADLINE, (index, i, budget)
-
-        # Every group is handed off once the release has ended
-        if not groups:
-            assert released.handoff is None
-            continue
-        horizon = max(last, final) + groups + 2
-        handed = handed_off(seeds, pairs, released.first, final, horizon, ended=last)
-        done = min(t for t, h in handed.items() if h == groups)
-        assert released.handoff == done - 1
-        if released.handoff > final + DEADLINE + 1:
-            assert released.discard == released.first, (index, released.handoff - final)
-            late.append((index, released.handoff - final))
-        assert released.handoff <= start + 9 * p - 2 + DELAY + DEADLINE + 1
-    return late
+        # Consecutive events: one word per cycle, the next event after the end of this one
+        sent = [at for at in expected.cycles if at is not None]
+        assert all(b > a for a, b in zip(sent, sent[1:]))
+        assert not sent or last is None or sent[0] > last
+        last = max([last if last is not None else -1] + sent +
+                   [expected.discard if expected.discard is not None else -1])
+        assert released.last == last, where
+        tested = max(expected.discard if expected.discard is not None else max(sent),
+                     expected.origin - 1) - expected.origin + 1
+        idle += tested - sum(1 for at in sent if at >= expected.origin) - \
+            (expected.discard is not None)
+    return discards, following, idle
 
 
 def stream_of(pool, rng, count):
@@ -322,9 +375,7 @@ def synthetic_event(rng, p, t_max, seed_count, fill, stall=None):
     return p, words, seeds, t_max
 
 
-@check
-def deadline_on_synthetic_streams():
-    rng = random.Random(44)
+def synthetic_pool(rng):
     pool = []
     for _ in range(160):
         p = rng.choice((6, 6, 8, 12, 24))
@@ -336,18 +387,63 @@ def deadline_on_synthetic_streams():
     # Short events with many seeds, to follow a long residual
     for t_max in (1, 2, 3, 5, 8):
         pool.append(synthetic_event(rng, 6, t_max, 300, 32))
-    discards = late = 0
+    # Seed counts that are a multiple of four and one more, so the last group is full or short
+    for count in (8, 9, 64, 65, 128):
+        p, words, seeds, t_max = synthetic_event(rng, 6, 52, 400, 32, rng.randrange(20, 40))
+        pool.append((p, words, seeds[:count], t_max))
+    return pool
+
+
+@check
+def deadline_on_synthetic_streams():
+    rng = random.Random(44)
+    pool = synthetic_pool(rng)
+    discards = following = idle = unchanged = 0
     for _ in range(60):
         events = stream_of(pool, rng, 14)
-        releases = cluster.release_events([(s, w, seeds, t) for s, _, w, seeds, t in events])
-        late += len(check_release(events, releases))
-        discards += sum(1 for released in releases if released.discard is not None)
-        if all(released.discard is None for released in releases):
-            assert [released.cycles for released in releases] == \
-                old_release_stream([(s, w) for s, _, w, _, _ in events])
-    print("     %d discards in 840 synthetic events, %d whole events discarded on their first "
-          "release with the last hand-off after T_max + S + K + 1" % (discards, late))
-    assert discards
+        releases = cluster.release_events([(s, w, seeds, t, p) for s, p, w, seeds, t in events])
+        found = check_release(events, releases)
+        discards += found[0]
+        following += found[1]
+        idle += found[2]
+
+        # Every event before the first discard releases as without the deadline
+        old = old_release_stream([(s, w) for s, _, w, _, _ in events])
+        for released, cycles in zip(releases, old):
+            if released.discard is not None:
+                break
+            assert released.cycles == cycles
+            unchanged += 1
+    print("     %d discards in 840 synthetic events, %d followed on the next cycle, %d events "
+          "before a discard as without the deadline, %d idle cycles from E with a word waiting"
+          % (discards, following, unchanged, idle))
+    assert discards and following and not idle
+
+
+@check
+def deadline_every_cycle():
+    """Streams that no legal P gives, with E before T_max + S and events crowded into one
+    another, so words still wait for releasability or behind a residual from E on."""
+    rng = random.Random(47)
+    pool = synthetic_pool(rng)
+    discards = idle = whole = 0
+    for _ in range(40):
+        events = []
+        start = rng.randrange(50)
+        for _ in range(12):
+            p, words, seeds, t_max = rng.choice(pool)
+            short = rng.randint(1, p)
+            events.append((start, short, words, seeds, t_max))
+            start += rng.choice((9 * short, 9 * p, rng.randrange(1, 9 * p)))
+        releases = cluster.release_events([(s, w, seeds, t, p) for s, p, w, seeds, t in events])
+        found = check_release(events, releases)
+        discards += found[0]
+        idle += found[2]
+        whole += sum(1 for released in releases
+                     if released.discard is not None and released.first is None)
+    print("     %d discards in 480 events, %d of them before any release, %d idle cycles from E "
+          "with a word waiting" % (discards, whole, idle))
+    assert discards and idle and whole
 
 
 def front_end_pool(rng):
@@ -357,6 +453,7 @@ def front_end_pool(rng):
              (12, {"kind": "dense_last_rows", "rows": 4}), (6, {"kind": "seed_rows", "first": 4}),
              (12, {"kind": "seed_rows", "first": 36}), (6, {"kind": "many_maxima"}),
              (6, {"kind": "full"}), (12, {"kind": "showers", "count": 30}),
+             (24, {"kind": "dense_last_rows"}), (24, {"kind": "full"}),
              (6, {"kind": "window_overflow"}), (6, {"kind": "empty"})]
     for number, (p, spec) in enumerate(kinds):
         cfg = Config.from_dict({"p": p})
@@ -391,7 +488,7 @@ def deadline_on_front_end_streams():
             events.append((start, cfg.p, clusters.words, clusters.seeds, result.t_max))
             clustered.append((cfg, result, clusters))
             start += 9 * cfg.p + rng.choice([0, 0, 0, rng.randrange(1, cfg.p)])
-        releases = cluster.release_events([(s, w, seeds, t) for s, _, w, seeds, t in events])
+        releases = cluster.release_events([(s, w, seeds, t, p) for s, p, w, seeds, t in events])
         assert [r.cycles for r in releases] == [c.released.cycles for _, _, c in clustered]
         check_release(events, releases)
 
@@ -417,31 +514,45 @@ def deadline_on_front_end_streams():
 
 @check
 def deadline_directed():
-    # The Q cap with 32 seeds in the last four rows, never closed by a floor: three words go
+    # The Q cap with 32 seeds in the last four rows, never closed by a floor. T_max is two
+    # short of 9P - 2, so the release starts two cycles before E and one word goes.
     cfg = Config.from_dict({"p": 12})
     cells = stimulus.make_event({"kind": "dense_last_rows", "rows": 4, "seed": 143}, cfg).cells
     _, result, alone = through_model(cells, cfg)
     assert len(alone.seeds) == 32 and min(row for row, _ in alone.seeds) >= cfg.rows - 4
-    final = result.t_max + DELAY
+    origin = 9 * 12 - 2 + DELAY
     released = alone.released
-    assert released.first == final and released.discard == final + DEADLINE - 8 + 1
-    assert sum(released.discarded) == 3 and alone.q_cap
-    assert released.handoff == final + DEADLINE + 1
+    assert released.deadline_start == origin and result.t_max == 9 * 12 - 4
+    assert released.first == origin - 2 and released.discard == origin + DEADLINE - 8 + 1
+    assert sum(released.discarded) == 1 and alone.q_cap
+    assert released.handoff == origin + DEADLINE + 1
 
-    # Behind it, a short event with many seeds starts after its T_max + S and goes whole
+    # Behind it, a short event with many seeds is released after its T_max + S, before its E
     rng = random.Random(46)
     _, words, seeds, t_max = synthetic_event(rng, 12, 2, 400, 32)
     start = 9 * 12
-    behind = cluster.release_event(start, words, seeds, t_max, released.last)
+    behind = cluster.release_event(start, words, seeds, t_max, released.last, p=12)
     assert behind.first == released.discard + 1 > start + t_max + DELAY
-    assert behind.discard == behind.first and all(behind.discarded[i] for i, word in
-                                                  enumerate(words) if word.stored)
-    assert behind.last == behind.first
+    assert behind.discard is None and behind.last < behind.deadline_start
 
     # An event with early words behind the discard releases its first word on the next cycle
     _, words, seeds, t_max = synthetic_event(rng, 12, 9 * 12 - 2, 10, 32)
-    following = cluster.release_event(start, words, seeds, t_max, released.last)
+    following = cluster.release_event(start, words, seeds, t_max, released.last, p=12)
     assert following.first == released.discard + 1 < start + t_max + DELAY
+
+    # Same P, so E does not depend on T_max
+    short = cluster.release_event(0, words[:3], seeds, 3, p=12)
+    assert short.deadline_start == following.deadline_start - start
+
+    # A full last group is handed off once closed, a short one at T_max + S
+    cycles = [cluster.TcCycle(k, k - 1, k if k < 30 else cluster.ROWS, k - 1,
+                              [cluster.Cell(0, k - 1, 10, 0, 0, 1, E=1)]) for k in range(1, 31)]
+    words, _ = cluster.release(cycles)
+    seeds = [(row, 20) for row in (1, 1, 2, 2, 3, 3, 4, 4, 5)]
+    full = cluster.release_event(0, words, seeds[:8], 30, p=6)
+    part = cluster.release_event(0, words, seeds, 30, p=6)
+    assert full.handoff < 30 + DELAY == part.handoff
+    assert full.cycles == part.cycles == old_release_stream([(0, words)])[0]
 
 
 @check
@@ -602,13 +713,28 @@ def frames_on_schedule(model):
 def stream_carried(model):
     """The chip's events release as one stream, across tail and transition gaps."""
     events = [event for event in model.events if event.clusters is not None]
-    releases = cluster.release_events([(event.start, event.clusters.words, event.clusters.seeds,
-                                        event.result.t_max) for event in events])
+    stream = [(event.start, event.p, event.clusters.words, event.clusters.seeds,
+               event.result.t_max) for event in events]
+    releases = cluster.release_events([(s, w, seeds, t, p) for s, p, w, seeds, t in stream])
+    check_release(stream, releases)
     for event, released in zip(events, releases):
         assert event.clusters.released == released
         if released.discard is not None:
             assert event.header.flags & frontend.FLAG_Q_CAP
     return sum(1 for released in releases if released.discard is not None)
+
+
+def without_deadline(case):
+    """The chip run of a case with the deadline out of reach."""
+    original = cluster.release_event
+
+    def unbounded(*args, **kwargs):
+        return original(*args, **dict(kwargs, K=1 << 30))
+    cluster.release_event = unbounded
+    try:
+        return chip.run(stimulus.build(case).stimulus)
+    finally:
+        cluster.release_event = original
 
 
 @check
@@ -734,11 +860,27 @@ def chip_mode_change():
 
 @check
 def chip_deadline_discards():
-    model = chip.run(stimulus.build(run.load_case("top_latency_p12")).stimulus)
-    frames_on_schedule(model)
-    assert stream_carried(model) == 3
-    assert model.stats.q_cap == sum(1 for event in model.events
-                                    if event.clusters is not None and event.clusters.q_cap)
+    for name, expected in (("top_latency_p12", 3), ("top_latency_p6", None)):
+        case = run.load_case(name)
+        model = chip.run(stimulus.build(case).stimulus)
+        frames_on_schedule(model)
+        discards = stream_carried(model)
+        assert expected is None or discards == expected, (name, discards)
+        assert model.stats.q_cap == sum(1 for event in model.events
+                                        if event.clusters is not None and event.clusters.q_cap)
+
+        # Frames of the events that keep every word are those of the chip without the deadline
+        free = without_deadline(case)
+        changed = 0
+        for event, other in zip(model.events, free.events):
+            assert (event.seq, event.start) == (other.seq, other.start)
+            if event.clusters is None:
+                continue
+            if event.clusters.released.discard is None:
+                assert event.words == other.words, (name, event.seq)
+            else:
+                changed += event.words != other.words
+        print("     %s: %d events discarded, %d frames changed by it" % (name, discards, changed))
 
 
 @check
