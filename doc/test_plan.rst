@@ -405,20 +405,24 @@ Clustering (clu)
    * - more than eight qualifying seeds, nearest kept
      - ``test-clu`` (directed)
      - none
-   * - release deadline K = 44: the word and every later stored word of its
-       event discarded, the Q cap flag set, and the next event's first word
-       on the following cycle
-     - ``test-clu`` (the Q cap at T_max = 9P - 2 at P = 6 and 12, a short
-       event discarded whole on its first release, and a short event released
-       after T_max + S), ``test-top-latency_p12``
+   * - release deadline K = 44 from E = 9P - 2 + S: every stored word of the
+       event not yet released discarded, the Q cap flag set, and the next
+       event's first word on the following cycle
+     - ``test-clu`` (the Q cap at T_max = 9P - 2 at P = 6 and 12, a capped
+       event whose first words wait behind the previous event's residual, and
+       two short events released after T_max + S and before E),
+       ``test-top-latency_p12``
      - none
-   * - the model's release deadline against an emulation of ``H(t)`` written
-       from the text, on streams of 840 synthetic and 80 front-end events with
-       tail and transition gaps: every released word within the deadline, the
-       last hand-off by T_max + S + K + 1 (by 9P - 2 + S + K + 1 for an event
-       discarded whole on its first release), events without a discard as
-       without the deadline, the energy invariant with discards, and the
-       release carried across the chip's events
+   * - the model's release deadline against a cycle-by-cycle reference of
+       the FIFO and ``H(t)`` written from the text, on streams of 840
+       synthetic and 80 front-end events with tail and transition gaps: the
+       test on every cycle from E (also below the legal P, where words still
+       wait at E), the last hand-off of every event by
+       E + K + 1, no idle cycle from E while a word waits, events before the
+       first discard as without the deadline, the energy invariant with
+       discards, and the release carried across the chip's events, whose
+       frames equal those without the deadline for every event that keeps
+       its words
      - ``test-model``
      - none
 
