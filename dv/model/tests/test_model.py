@@ -273,7 +273,8 @@ def reference_stream(events):
         if order:
             number, i = order[0]
             event = state[number]
-            if (stopped is None or number <= stopped) and event.start + event.words[i].ready <= cycle:
+            ready = event.start + event.words[i].ready <= cycle
+            if ready and (stopped is None or number <= stopped):
                 event.cycles[i] = cycle
                 event.budgets[i] = event.budget(cycle)
                 event.first = cycle if event.first is None else event.first

@@ -795,7 +795,7 @@ def deadline_idle(event, words, released, previous_last):
     """Cycles from E on which a stored word of the event waits and none could be released.
 
     There are none for P of 6 or more, because every word is releasable by T_max + S and the
-    previous event's release has ended by its own E + K, both before E.
+    previous event's release has ended by its own E + K + 1, both before E.
     """
     stored = [(word, at) for word, at in zip(words, released.cycles) if word.stored]
     end = released.discard if released.discard is not None else released.last
@@ -811,18 +811,21 @@ def deadline_idle(event, words, released, previous_last):
     return idle
 
 
-def check_deadline(events, deadline):
-    """The deadline events reach what they claim, according to the model."""
-    words = [release(event.tc_cycles)[0] for event in events]
-    releases = release_events([(event.start, event_words, event.seeds, event.t_max, event.p)
-                               for event, event_words in zip(events, words)])
-    previous_last = None
-    for event, event_words, released in zip(events, words, releases):
-        assert not deadline_idle(event, event_words, released, previous_last), event.seq
-        previous_last = released.last
-        if released.handoff is not None:
-            assert released.handoff <= released.deadline_start + DEADLINE + 1, event.seq
-    by_event = dict(zip(map(id, events), releases))
+def check_deadline(segments, deadline):
+    """The deadline events reach what they claim, according to the model, and no event of a
+    segment that shares the FIFO leaves a word idle from E or hands off past E + K + 1."""
+    by_event = {}
+    for events in segments:
+        words = [release(event.tc_cycles)[0] for event in events]
+        releases = release_events([(event.start, event_words, event.seeds, event.t_max, event.p)
+                                   for event, event_words in zip(events, words)])
+        previous_last = None
+        for event, event_words, released in zip(events, words, releases):
+            assert not deadline_idle(event, event_words, released, previous_last), event.seq
+            previous_last = released.last
+            if released.handoff is not None:
+                assert released.handoff <= released.deadline_start + DEADLINE + 1, event.seq
+        by_event.update(zip(map(id, events), releases))
     outcome = [by_event[id(event)] for event in deadline]
     assert all(outcome[i].discard is not None for i in (0, 2, 3, 5))
     assert all(outcome[i].discard is None for i in (1, 4, 6))
@@ -1041,7 +1044,7 @@ def main():
             not_before = last + 1
 
     check_directed(events, r2_banks)
-    check_deadline(main_events, deadline)
+    check_deadline([main_events + split_events + cut_events, after_events + time_events], deadline)
     assert all(event.t_max <= 9 * event.p - 2 for event in events)
     check_split(split_events, atten_banks)
     words, ends = expect(main_events + split_events + cut_events, r2_banks, atten_banks)
