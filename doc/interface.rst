@@ -697,7 +697,7 @@ first. ``S = 14`` is a design constant.
 * Storage cap ``Q = 40``. A word arriving on cycle ``k`` is not stored when 40 or
   more stored words of its event are not yet releasable at ``k``. Its cells are
   unclustered, and the event's Q cap flag is set.
-* Release deadline ``K = 44``, counted from cycle ``E = 9P - 2 + S``, the
+* Release deadline ``K = 42``, counted from cycle ``E = 9P - 2 + S``, the
   cycle on which the words of a TC section of full length are all releasable.
   On the first cycle ``t >= E`` on which the event still has stored words not
   yet released and ``(t - E) + B(t) > K``, those words are discarded: their

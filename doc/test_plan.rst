@@ -435,7 +435,7 @@ Clustering (clu)
    * - more than eight qualifying seeds, nearest kept
      - ``test-clu`` (directed)
      - none
-   * - release deadline K = 44 from E = 9P - 2 + S: every stored word of the
+   * - release deadline K = 42 from E = 9P - 2 + S: every stored word of the
        event not yet released discarded, the Q cap flag set, and the next
        event's first word on the following cycle
      - ``test-clu`` (the Q cap at T_max = 9P - 2 at P = 6 and 12, a capped

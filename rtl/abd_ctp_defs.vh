@@ -93,7 +93,7 @@
 `define ABD_SEED_ID_WIDTH 7
 `define ABD_SEED_WINDOW 32                  // seeds per 8 consecutive rows
 `define ABD_Q_CAP 40
-`define ABD_CLU_DEADLINE 44                 // K, bound on the cycles past E plus the groups left
+`define ABD_CLU_DEADLINE 42                 // K, bound on the cycles past E plus the groups left
 `define ABD_CLU_FIFO_DEPTH 96
 `define ABD_CELL_COUNT_WIDTH 13
 `define ABD_SUM_E_WIDTH 29

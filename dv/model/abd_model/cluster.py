@@ -10,7 +10,7 @@ SEEDS_MAX = 128
 SEED_WINDOW = 32
 SEED_DELAY = 14
 Q_CAP = 40
-DEADLINE = 44           # K
+DEADLINE = 42           # K
 GROUP_SIZE = 4
 
 
