@@ -38,30 +38,44 @@ Data flow
 Latency budget
 --------------
 
-The budget after the event's last input word, in cycles, from the plan:
+The work after an event's last input word is bounded by clu's release deadline
+(``K = 42``, specified under the cell release in ``doc/interface.rst``). The
+deadline ends the release early enough that the last group of four clusters
+leaves clu's emulation of the hand-off by ``E + K + 1``, with ``E = 9P - 2 + S``,
+whatever the occupancy. The rest of the path is a fixed pipeline, so the budget
+below, in cycles after the last input word, is exact for every input.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - budget
-   * - lnk and unp pipeline
-     - 6
-   * - seeds of the last rows (S)
-     - 14
-   * - clu residual drain (at most Q = 40 words), candidate pipeline and split
-       stages
-     - 49
-   * - acc sort, merge, route, pair sum, update
+     - cycles
+   * - last input word to cycle ``E`` at clu's release decision (lnk, unp, the
+       TC end on its way to clu, and ``S``)
+     - 23
+   * - release and hand-off within the deadline, ``K + 1``
+     - 43
+   * - release decision to the banks of acc (clu's candidate pipeline and split
+       stages, acc's sort, merge, route and pair sum)
+     - 20
+   * - close to the hand-off of a group, and the hand-off of the last group
+     - 5
+   * - prp
+     - 13
+   * - bdt and out: the last cluster reaches out 9 cycles before the header
      - 9
-   * - prp backlog at the last close (at most 19) and pipeline
-     - 33
-   * - bdt
-     - 6
-   * - out sort and frame start
+   * - the rest of the measured figure (registers at the unit boundaries)
      - 4
-   * - total, target for L_MIN
-     - about 118, limit 126
+   * - worst case
+     - 117
+   * - ``L_MIN``, with a margin of 3 cycles
+     - 120
+
+``make test-latency`` measures it. With ``L_MIN`` lowered to 100 on a copy of
+the design, every case that reaches the deadline (the worst cases at P = 6, 8
+and 12, the Q cap cases at P = 8 and P = 6 and the dense last rows at P = 12 in
+all four modes) passes at L = 117 and fails at L = 116, and no other case needs
+more than 106 at P = 6. The limit is 126.
 
 Timing, fast control and lanes
 ------------------------------
@@ -278,7 +292,7 @@ released up to ``t - 2``, which are all that ``H(t)`` depends on. From ``E`` the
 test runs on every cycle on which the send slot's event holds stored words, so
 a discard does not wait for a releasable word. For ``P`` from 6 to 24 the other
 slot needs no test, because the event before ends by its own ``E + K + 1``, at
-least 9 cycles before the next event's ``E``. A discard therefore never falls
+least 11 cycles before the next event's ``E``. A discard therefore never falls
 on the end of the event before, and the event ends on the discard cycle.
 
 A discard moves the read pointer to the slot's end pointer, and the energy of

@@ -431,7 +431,7 @@ def reference_stream(events):
     return state
 
 
-def check_release(events, releases):
+def check_release(events, releases, bounded=True):
     """Checks a stream of (start, p, words, seeds, t_max) against reference_stream.
 
     Returns the discards, the discards whose next event released its first word on the cycle
@@ -464,7 +464,8 @@ def check_release(events, releases):
                 releases[index + 1].first == expected.discard + 1
         if expected.groups:
             assert expected.handed == expected.groups
-            assert expected.handoff <= expected.origin + DEADLINE + 1, where
+            # The bound needs E at or after T_max + S and E spaced as a legal P spaces them
+            assert not bounded or expected.handoff <= expected.origin + DEADLINE + 1, where
 
         # Consecutive events: one word per cycle, the next event after the end of this one
         sent = [at for at in expected.cycles if at is not None]
@@ -579,7 +580,7 @@ def deadline_every_cycle():
             events.append((start, short, words, seeds, t_max))
             start += rng.choice((9 * short, 9 * p, rng.randrange(1, 9 * p)))
         releases = cluster.release_events([(s, w, seeds, t, p) for s, p, w, seeds, t in events])
-        found = check_release(events, releases)
+        found = check_release(events, releases, bounded=False)
         discards += found[0]
         idle += found[2]
         whole += sum(1 for released in releases
@@ -658,7 +659,7 @@ def deadline_on_front_end_streams():
 @check
 def deadline_directed():
     # The Q cap with 32 seeds in the last four rows, never closed by a floor. T_max is two
-    # short of 9P - 2, so the release starts two cycles before E and one word goes.
+    # short of 9P - 2, so the release starts two cycles before E and 45 - K words go.
     cfg = Config.from_dict({"p": 12})
     cells = stimulus.make_event({"kind": "dense_last_rows", "rows": 4, "seed": 143}, cfg).cells
     _, result, alone = through_model(cells, cfg)
@@ -667,7 +668,7 @@ def deadline_directed():
     released = alone.released
     assert released.deadline_start == origin and result.t_max == 9 * 12 - 4
     assert released.first == origin - 2 and released.discard == origin + DEADLINE - 8 + 1
-    assert sum(released.discarded) == 1 and alone.q_cap
+    assert sum(released.discarded) == 45 - DEADLINE and alone.q_cap
     assert released.handoff == origin + DEADLINE + 1
 
     # Behind it, a short event with many seeds is released after its T_max + S, before its E
