@@ -109,30 +109,10 @@ Limits of the sign-off
 Failing tests and missed coverage
 ---------------------------------
 
-``dv/tests/known_failing.txt`` lists two tests.
-
-- ``test-top-deadline_q_cap_p8`` fails with late frames at every legal L.
-  Events that reach the Q cap at P = 8 with T_max = 70, rows open until the TC
-  end and 57 to 128 clusters closing at the release end finish in prp after
-  the cycle that out needs, and their frames carry the late flag. An event
-  that misses by one cycle differs from the model in flag 9 alone, and those
-  that missed by five cycles or more in these runs also lost clusters, with
-  cluster counts and cap flags in their headers that differ from the model. The stage budget of the
-  specification's worst case (the Q cap at T_max = 9P - 2 with up to 128 seeds
-  closing at the release end, both seed caps) is about 145 cycles with the
-  present design, against the limit of 126, and L_MIN is not yet derived from
-  it. The worst-case cases of ``make test-latency`` fail for the same reason.
-
-- ``test-top-late_backlog_p6`` misses the frame deadline at P = 6 and L = 126. Its first event stores 40 words of
-  rows 0 and 1 while the open row stays at 1, and its cells in rows 8 and 16
-  come in words dropped at the Q cap. The stored words are released from 14
-  cycles after the open row passes row 6 on TC cycle 46, and their floors close
-  no cluster, so all 24 groups of its 96 clusters leave acc after the release
-  end. The last group reaches out less than 9 cycles before the frame header:
-  the frame is sent on its cycle with 92 of 96 eligible clusters and the late
-  flag, and ``event_complete_before_frame`` of the out checker fires. The latency
-  budget allows 19 cycles of prp backlog at the last close, and this event has
-  24. ``make test-latency`` does not run the case.
+``dv/tests/known_failing.txt`` lists no test. ``test-top-deadline_q_cap_p8``
+and ``test-top-late_backlog_p6`` sent frames with the late flag at ``LATENCY``
+126 until clu's release deadline bounded the work after an event's last input
+word, and pass since.
 
 ``test-lnk-second-bc0``,
 ``test-lnk-two-bc0-pulse``, ``test-top-gapless-alone_second_bc0`` and
@@ -220,12 +200,18 @@ Deviations and weaknesses
   whose frames share no cell, so a shortened smoke case cannot lose its time-mode or split-mode
   events silently.
 
-- L_MIN is 120 (``ABD_LATENCY_MIN``). ``make test-latency`` found 114 failing
-  at P = 12 with the constant still at 106, and at P = 6 every value down to the
-  constant passed. With the constant in the chip, a LATENCY below it is refused,
-  so the bisection can no longer find a smaller passing value. It runs on the two
-  cases of the latency budget finding of the design review (``top_latency_p6``
-  and ``top_latency_p12``) only.
+- L_MIN (120) rests on the stage budget of the release deadline, whose worst
+  case is 117 cycles (``doc/architecture.rst``, Latency budget). The 3 cycles
+  between them are the only margin. The 117 is measured by ``make
+  test-latency`` on a copy with the floor lowered to 100, because the chip
+  refuses a ``LATENCY`` below ``L_MIN``. Every event that reaches the deadline
+  needs exactly 117, so a change of one cycle in any stage on the path from
+  clu's release to out moves it, and the budget must be measured again.
+- The release deadline truncates events that would otherwise be late. An event
+  that reaches the Q cap with its rows held open until the TC end and many
+  clusters closing at its release end loses its last stored words (their cells
+  are unclustered and the Q cap flag is set). No occupancy case meets it; the
+  designed cases of ``make test-latency`` and the deadline cases do.
 - hst's scatter and row accumulate stage (a 32-way select and a 22-bit
   saturating add) and its smoothing stage (the 13-term phi sum and the r/z
   kernel after the store's read port) are not split. Each sits in a slice module
@@ -376,21 +362,20 @@ Deviations and weaknesses
   the cycles on which rdo receives the L1A, the crossing phase and the schedule
   strobes from the architecture notes, because the specification gives only the
   chip's ports.
-- Three branch arms are reached by no test: the unp dropped-record counter and
+- Five branch arms are reached by no test: the unp dropped-record counter and
   the time lane check-error counter held at ``0xFFFFFFFF`` (each needs 2^32
   events), and the lnk lane's implicit arm for a pick of the second stream
   whose word 0 is neither in the usable nor in the out stage. That arm is dead,
   because a second stream starts only on a bunch-0 word 0 read, and
   ``second_word0_placed`` in the lnk checker asserts it. It was left in the RTL,
   which was synthesized and laid out with it. Out's late-frame qualify and
-  count are reached only by the known-failing ``test-top-deadline_q_cap_p8``,
-  whose events miss their deadline at ``LATENCY`` 126 (above), and they would
-  go unhit again once it passes. The ``.ci/run`` of commit aa611b9 left these
-  five arms unhit, with four arms and ten lines of two constant functions that
+  count are reached by no test either, because the release deadline keeps every
+  event within 117 cycles and a ``LATENCY`` below 120 is refused. They are
+  reached on a copy with ``L_MIN`` lowered (``make test-latency`` there). The
+  ``.ci/run`` of commit aa611b9 left these five arms unhit, with four arms and ten lines of two constant functions that
   the coverage exclusions missed (``make coverage``,
   ``build/coverage/missed_branches.txt``). Those functions are now excluded, and
   the ``.ci/run`` of commits 118dd0f and c63cd8e left only the five arms unhit.
-  With the deadline case, ``make coverage`` leaves the three above.
 - hst, twr, lnk, acc and rdo hold register copies of controls that would
   otherwise drive many kept slices, banks or lanes from one register. Each copy
   loads the same next-state value as the register it stands for, and the

@@ -306,7 +306,7 @@ Fast control and schedule (tfc)
    * - fixed output latency ``L`` whatever the data
      - ``test-top-latency_p6``, ``_p12``, ``test-latency``, the occupancy cases
        (``a_frame_phase`` in the top checker), ``test-top-deadline_q_cap_p8``
-       (known to fail, Latency below)
+       and ``test-top-late_backlog_p6`` (Latency below)
      - none, the latency is asserted on every frame
    * - at P = 6 and L = 126, an event released at the Q cap after T_max + S
        followed by two events without TC words, whose seeds come at their
@@ -741,8 +741,7 @@ that it ends with its summary and its coverage data.
        4,000 because 40 words wait at the TC end, at least 57 clusters close at
        the release end and the last word is releasable 13 or 14 cycles after
        the TC end. A ``worst`` event (below) follows every 25 of them, so
-       that some events are still open when their frame starts. Known to fail
-       (``doc/known_issues.rst``).
+       that some events would be late without the release deadline.
    * - ``top_latency_worst_p6``, ``_p8``, ``_p12``
      - the specification's worst case for ``make test-latency`` (``worst``
        generator): a band of 3 rows spread over the TC section, so that 40
@@ -761,997 +760,13 @@ that it ends with its summary and its coverage data.
        T = 0 and W = 0 on every lane, and the others T_max = 1 or 2, with
        padding only or with two to six cells.
 
-Measured on the RTL of commit b953271 with the testbench of this plan:
-
-.. list-table::
-   :header-rows: 1
-
-   * - case
-     - L
-     - late frames
-     - latest event end past its deadline
-   * - ``top_deadline_q_cap_p8``, ``crowded`` events
-     - 126
-     - 18 of 100
-     - 1 cycle
-   * - ``top_deadline_q_cap_p8``, ``crowded`` events
-     - 120
-     - 50 of 100
-     - 7 cycles
-   * - ``top_deadline_q_cap_p8``, ``worst`` events
-     - 126
-     - 4 of 4
-     - 9 cycles
-   * - ``top_deadline_q_cap_p8``, ``worst`` events
-     - 120
-     - 4 of 4
-     - 15 cycles
-   * - ``top_latency_worst_p6``
-     - 126
-     - 20 of 20
-     - 8 cycles
-   * - ``top_latency_worst_p8``
-     - 126
-     - 16 of 16
-     - 9 cycles
-   * - ``top_latency_worst_p12``
-     - 126
-     - 12 of 12
-     - 9 cycles
-
-In the model, the latest events of ``top_deadline_q_cap_p8`` have 40 words
-waiting at the TC end and 57 to 64 clusters that no stored word closes, so they
-close at the release end. The worst-case events have 40 words waiting and 128
-such clusters at P = 8 and 12 (96 of 128 at P = 6). ``crowded`` traffic drawn
-without the choice above, 400 events spread and 400 at the full rate, had no
-late frame at L = 126, with smallest margins of 1 and 6 cycles.
-
-Register copies
-~~~~~~~~~~~~~~~
-
-Where one register would drive many kept slices, banks or lanes, the units
-hold several register copies of it, loaded from the same next-state value.
-Each copy is compared on every cycle by a concurrent assertion in its unit's
-checker, and every test that binds the checker runs it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - copies
-     - assertion
-     - checker
-   * - hst merged totals, slot controls, smoothing row controls, store event
-       half and bank read address
-     - ``total_copy_matches_first``, the slot control, row control, half and
-       read address comparisons
-     - ``abd_hst_checker``, ``abd_hst_smooth_checker``
-   * - twr drain half, fill half, drain row, clear row and clear strobes
-     - one ``*_copy_matches_*`` assertion per copy
-     - ``abd_twr_checker``
-   * - lnk lane stage controls, bunch, limit and word
-     - one ``*_copy_matches`` assertion per copy
-     - ``abd_lnk_checker``
-   * - tfc schedule strobe and bunch 0 slot flag per four lnk lanes
-     - ``sch_lane_valid_matches``, ``sch_lane_bc0_matches``
-     - ``abd_tfc_checker``
-   * - acc word tag per eight banks, send tag and slot per bank
-     - ``tag_copy_matches_word_seq``, ``tag_copy_matches_send_seq``,
-       ``slot_copy_matches_group``
-     - ``abd_acc_checker``, ``abd_acc_send_checker``
-   * - rdo configuration port fields per unit
-     - ``unit_valid_matches_port``, ``unit_fields_match_port``, ``unit_bank_matches_port``,
-       ``unit_clear_matches_port`` against rdo's own registers, ``unit_wdata_matches_decode``
-       against the written word at the access decode
-     - ``abd_rdo_checker``
-   * - clu FIFO write register
-     - ``write_register_follows_store``, ``no_read_of_word_in_write_register``,
-       ``no_payload_read_of_word_in_write_register``
-     - ``abd_clu_checker``
-
-Time mode
----------
-
-The time-mode cases run on ``tb_ctp`` like every other top-level case. The
-model draws each cell's ToA uniformly over 0 to 1023, so about one cell in a
-thousand has a ToA of 0 and stays untimed, and forms the time words of lanes 12
-to 15 with their index and fold. The testbench plays a time word as any TC word
-and compares every frame word, with the time valid bit and ``T``, on its cycle.
-``abd_ctp_time_checker`` is bound to ``abd_ctp`` and watches the ``unp_*`` and
-``acc_*`` buses and the output frames. It takes an event's time mode from the
-bank of its epoch at its first word on the ``unp_*`` bus. It counts an event as
-in flight from that word to the last cycle of its frame, found by the ``seq``
-of the frame header. ``abd_clu_checker`` counts the words of each time mode in
-the clu FIFO, and ``abd_unp_checker`` keeps, for each output word, whether each
-time lane was usable and inside its TC section on the link word it came from.
-
-.. list-table::
-   :header-rows: 1
-
-   * - rule or case
-     - checked by
-     - cover point
-   * - every output word on its fixed cycle in time mode, over 2,000 events from
-       empty to full (216 records per crossing) at P = 6, 12 and 24
-     - ``make soak`` (``soak-time_occupancy_p6``, ``_p12``, ``_p24``), and the
-       first three orbits of each in ``test-top-time_occupancy_p6``, ``_p12``,
-       ``_p24``
-     - ``cover_time_event_full``, ``cover_time_event_all_timed_cycle``,
-       ``cover_cluster_partly_timed``, ``cover_cluster_all_timed``,
-       ``cover_cluster_untimed_in_time_mode``, ``cover_time_record_valid``
-   * - a time-mode event with every slot of the 12 record lanes filled on every
-       TC word, ``24 (9P - 2)`` cells on the ``unp_*`` bus, at each P
-     - the occupancy cases above
-     - ``cover_time_event_capacity_p6``, ``_p12``, ``_p24``
-   * - ToA values 1 and 1023 on a timed cell, and a cell whose own ToA is 0
-       beside a timed cell of its group on the same word
-     - the occupancy cases above and every other time-mode case
-     - ``cover_toa_one``, ``cover_toa_max``, ``cover_toa_zero_beside_timed``
-   * - a commit that sets time mode and one that clears it at P = 12 with
-       full events and an orbit of 86 whole slots (1,032 crossings), so three
-       events are in flight at each swap and the first new-epoch words follow
-       the last old ones at once. Old-epoch words wait in the clu FIFO at the
-       clear only.
-     - ``test-top-time_mode_change``
-     - ``cover_time_mode_set_in_flight``, ``cover_time_mode_clear_in_flight``,
-       ``cover_time_frame_after_clear_frame``,
-       ``cover_clear_frame_after_time_frame``,
-       ``cover_time_mode_set_three_in_flight``,
-       ``cover_time_mode_clear_three_in_flight``,
-       ``cover_clear_words_behind_time_words``
-   * - the same commits with a full event before each swap, so that words of
-       the old mode wait in the clu FIFO when the first words of the new mode
-       are stored, at the set as well as at the clear. In
-       ``top_time_mode_change`` the slot before the set is a mixed event of 164
-       cells, whose words have left the FIFO by then.
-     - ``test-top-time_mode_change_full``
-     - ``cover_time_words_behind_clear_words``,
-       ``cover_clear_words_behind_time_words``,
-       ``cover_time_mode_set_three_in_flight``,
-       ``cover_time_mode_clear_three_in_flight``
-   * - time lane 13 masked for an orbit, then record lane 7 masked while its
-       group stays timed by the index check, with the statistics of both lanes
-     - ``test-top-time_lane_mask``
-     - ``cover_time_lane_unusable``, ``cover_record_lane_unusable_group_timed``
-   * - time lane 12 down for 20 cycles from word 30 (alignment lost
-       mid-event), time lane 13 with a TC section of 40 words against 100 on its
-       record lanes, a CRC error and a header error on time lane 14, a word lost
-       on time lane 15 (word 30) and on time lane 13 (word 60), and a word lost
-       on record lane 4 (word 30), the lost words in full events at P = 12; the
-       time check, CRC, header and alignment counts are read
-     - ``test-top-time_lane_faults``
-     - ``cover_time_lane_lost``, ``cover_time_lane_crc_error``,
-       ``cover_record_fault_fails_group``, ``cover_time_lane_unusable``
-   * - time lanes whose TC section is cut short of their record lanes' (lane 13
-       to 40 and to 30 words, lane 14 to 1, lane 15 to none and lane 12 to 105
-       of 106) in full and shower events at P = 12, with the time check and CRC
-       counts of the time lanes read. The short section of
-       ``top_time_lane_faults`` is in a sparse event whose records all lie in
-       words 1 to 32, so it leaves no record untimed.
-     - ``test-top-time_short_section``; ``timed_only_on_time_word`` in every
-       run that binds ``abd_unp_checker``
-     - ``cover_group_past_time_section``
-   * - an APB reset and a core reset in time-mode traffic, each followed by an
-       access on its first cycle; ``TIME_MODE`` reads 1 after the APB reset and
-       0 after the core reset. The read after the APB reset is started while
-       the reset is held (``ra``), and the testbench fails it unless it waited
-       for the reset, so its setup phase is the first ``pclk`` cycle after it.
-       The read after the core reset (``rf``) ends its setup phase on the
-       third ``pclk`` edge after ``rst`` falls, the first cycle after the APB
-       side sees the reset fall, and it and the read after it must be
-       performed.
-     - ``test-top-time_resets``
-     - ``cover_apb_reset_in_time_mode``, ``cover_core_reset_in_time_mode``,
-       ``cover_access_after_apb_reset``, ``cover_access_after_core_reset``
-   * - ``Et <= E`` for every cluster, ``E*t`` zero when ``Et`` is, and no time
-       sum in an event with ``TIME_MODE`` clear (``acc_*`` bus)
-     - ``a_timed_energy_within_energy``, ``a_time_sum_needs_timed_energy``,
-       ``a_no_time_sums_without_time_mode`` in every ``tb_ctp`` run
-     - ``cover_cluster_partly_timed``, ``cover_cluster_all_timed``
-   * - no nonzero ``unp_cell_toa`` in an event with ``TIME_MODE`` clear, a ToA
-       only on a valid cell, and no cell on the time lanes of a time-mode event
-     - ``a_no_toa_without_time_mode``, ``a_toa_only_on_cells``,
-       ``a_toa_zero_off_valid``, ``a_time_lanes_carry_no_cell``
-     - ``cover_time_event_all_timed_cycle``
-   * - no time valid bit and no ``T`` in the records of a frame whose header has
-       time mode clear, ``T`` zero without time valid, and ``T`` between 63 and
-       ``0xFFC1`` with it
-     - ``a_no_record_time_without_time_mode``,
-       ``a_record_time_needs_time_valid``, ``a_record_time_in_range``
-     - ``cover_time_record_valid``
-
-The units that the time mode changed are also checked on their own.
-
-.. list-table::
-   :header-rows: 1
-
-   * - rule or case
-     - checked by
-     - cover point
-   * - each cell's ToA taken from its time word on arrival, the index and the
-       fold checked on every time word, a failed check that untimes the group
-       to the end of the event and is counted on the time lane, the fold check
-       stopped in a group with an inactive or lost record lane, and an inactive
-       time lane whose group stays untimed
-     - ``test-unp``
-     - ``cover_timed_cell``, ``cover_time_check_failed``
-   * - words of both layouts in the clu FIFO at once, a full time-mode word,
-       the Q cap in time mode, and commits that set and clear time mode while
-       the old epoch's words are still in the FIFO
-     - ``test-clu``, ``test-clu-macros``
-     - ``cover_full_time_word``, ``cover_time_q_cap``, ``cover_layouts_mixed``
-   * - ``Et`` and ``E*t`` summed per cluster, for clusters untimed, partly
-       timed and wholly timed, with ToA 1 and 1023
-     - ``test-acc``
-     - ``cover_partly_timed_cluster``
-   * - ``T`` within 1 LSB of a double-precision computation rounded to u10.6,
-       on edge clusters (one cell, ToA 1 and 1023, the largest energies, no
-       timed cell) and 20,000 random clusters, then the unit on sums of the
-       same kinds, on every seed table entry for ``Et`` and on sums beyond any
-       real cluster, where ``T`` is limited to ``0xFFFF``
-     - ``test-prp``
-     - ``cover_time_valid``
-
-The cover points below were read from each case's own data file of the
-``make test`` of commit ``53ecea8`` (``SEED = 1``, 106 tests passing, every
-cover point of ``make coverage`` hit), so that each is known to be reached by
-the case meant for it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - cover point
-     - case and hits
-   * - ``cover_time_event_capacity_p6``, ``_p12``, ``_p24``
-     - ``time_occupancy_p6`` 111, ``time_occupancy_p12`` 55,
-       ``time_occupancy_p24`` 27
-   * - ``cover_toa_one``, ``cover_toa_max``, ``cover_toa_zero_beside_timed``
-     - ``time_occupancy_p6`` 485, 189 and 299, and every other time-mode case
-   * - ``cover_time_mode_set_three_in_flight``,
-       ``cover_time_mode_clear_three_in_flight``
-     - ``time_mode_change`` 1 and 1, ``time_mode_change_full`` 1 and 1
-   * - ``cover_time_words_behind_clear_words``,
-       ``cover_clear_words_behind_time_words``
-     - ``time_mode_change`` 0 and 23, ``time_mode_change_full`` 20 and 23
-   * - ``cover_group_past_time_section``
-     - ``time_short_section`` 335
-   * - ``cover_access_after_apb_reset``
-     - ``time_resets`` 1
-
-The time-mode soaks of ``make soak`` ran on the same commit and passed:
-2,008, 2,004 and 2,002 frames at P = 6, 12 and 24, every word compared with no
-mismatch, and every frame of the run starting the same number of cycles after
-its last input word (126, 120 and 126, the ``LATENCY`` of each case).
-
-The testbench fails any check whose access an APB reset cuts short, except
-the ``wc`` write that is placed to be cut, because the check then never ran.
-
-Reads near a core reset take their outcome from the edge counts of the
-interface specification (APB transfers). The testbench records the times at
-which it raises and drops ``rst``, and the ``pclk`` rising edges that end each
-such read's setup phase and take its PREADY. It counts edges from the fixed
-period and phase of ``pclk``, so the order of events inside a simulator time
-step never enters the count, and a run in which ``rst`` changes on a ``pclk``
-rising edge fails. For the core reset that rose last before PREADY:
-
-- a read whose setup phase ends on the third edge after the fall or later must
-  be performed and return its data;
-- one that ends from the third edge after the rise through the second after the
-  fall must get PSLVERR in its first access cycle;
-- one that ended earlier must get PREADY raised by the third edge after the
-  rise, with PSLVERR if raised on that edge and its data if raised before.
-
-``rc`` reads are placed by core cycle, and the log names the edges and the rule
-each one met. ``rl`` and ``rf`` reads wait for the fall and end their setup
-phase exactly on the second and the third edge after it, and the testbench
-fails them if an earlier access holds them past that edge. How we read the two
-points that the rules leave open is in ``doc/known_issues.rst``. The ``rx`` read
-and ``wx`` write, which accepted a refusal or the data, were removed, and no
-case needs either.
-
-On the RTL of commit ``887831b``, with ``SEED`` 1 and again with ``SEED`` 2,
-each read met the same edges:
-
-.. list-table::
-   :header-rows: 1
-
-   * - case
-     - read
-     - edges counted
-     - outcome
-   * - ``resets``
-     - ``rc`` 3 cycles before the reset
-     - setup ends on edge 1 after the rise
-     - PSLVERR, PREADY raised on edge 3
-   * - ``resets``
-     - ``rl``
-     - setup ends on edge 2 after the fall
-     - PSLVERR in the first access cycle
-   * - ``time_resets``
-     - ``rf``
-     - setup ends on edge 3 after the fall
-     - performed, ``TIME_MODE`` 0
-   * - ``apb_pclk_equal``
-     - ``rc`` 3 cycles before the reset
-     - setup ends on the last edge but one before the rise
-     - PSLVERR, PREADY raised on edge 3
-   * - ``apb_pclk_equal``, ``apb_pclk_div32``
-     - ``rf``
-     - setup ends on edge 3 after the fall
-     - performed, ``ID`` read
-   * - ``apb_pclk_div32``
-     - ``rc`` 10 cycles before the reset
-     - setup ends on edge 2 after the rise
-     - PSLVERR, PREADY raised on edge 3
-   * - ``rdo_resets``, ``rdo_reset_busy``
-     - ``rc`` on the first cycle with ``rst`` low
-     - setup ends on edge 2 after the fall
-     - PSLVERR in the first access cycle
-
-``cover_access_after_core_reset`` is hit twice in ``time_resets``, after the
-first reset and after the reset in traffic, and once in ``apb_pclk_equal`` and
-``apb_pclk_div32``. With the read after the reset in traffic placed by cycle
-(``rc``) instead of ``rf``, it met edge 2 after the fall and was refused, and
-the cover point was hit once in ``time_resets`` and never in the two APB cases.
-In ``resets`` it is not hit, because no access there ends its setup phase on
-the third edge after either fall, and its read after the reset in traffic is
-the ``rl`` read on the second edge.
-
-The time-mode findings of the design review are covered as follows.
-
-.. list-table::
-   :header-rows: 1
-
-   * - finding
-     - covering test or run
-   * - 22, a ToA matched to its record only by word position
-     - ``test-top-time_lane_faults`` (words lost on time lanes 13 and 15 and on
-       record lane 4 inside full events, every word compared with the model,
-       ``LANE_STAT[13][7]`` and ``LANE_STAT[15][7]`` read) and
-       ``test-top-time_lane_mask`` (a masked record lane whose group stays
-       timed) and ``test-top-time_short_section`` (records past their time
-       lane's TC section)
-   * - 23, the clu word FIFO does not hold the time lanes' words
-     - ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` (clusters whose cells
-       are all timed, ``cover_cluster_all_timed``) and
-       ``test-top-time_mode_change`` and ``test-top-time_mode_change_full``
-       (time mode set and cleared with old-epoch words in the FIFO)
-   * - 24, time mode carries fewer than 288 cells per crossing
-     - ``test-top-time_occupancy_p6``, ``_p12``, ``_p24`` and their soaks at
-       216 records per crossing, beside ``test-top-occupancy_p6``, ``_p12``,
-       ``_p24`` at 288
-   * - 25, the growth of the acc cluster store
-     - ``make synth UNIT=acc`` and ``make pnr UNIT=acc`` with the time sums,
-       outside this plan (``syn/README.rst``); the time sums through the banks
-       are compared in every time-mode case
-
-Split mode
-----------
-
-The split-mode cases run on ``tb_ctp`` like every other top-level case, and
-every frame word, with the shared count of each record and the split-mode bit
-of each header, is compared with the model on its cycle. The events of kind
-``overlap`` place pairs of showers whose cells lie within reach of both seeds,
-at set separations and energy ratios or at equal distance from the two.
-``abd_ctp_split_checker`` is bound to ``abd_ctp`` and watches the ``unp_*``,
-``clu_*`` and ``acc_*`` buses and the output frames. It takes an event's split
-mode from the bank of its epoch at its first word on the ``unp_*`` bus, like the
-time checker, and keeps an order-free signature of each event's cells (a hash of
-row, phi, layer and energy) from the ``unp_*`` bus and from the sum of the two
-parts on the ``clu_*`` bus, so a wrong part in one cell cannot be made up by
-another. With split mode clear every existing case keeps its records bit for
-bit, and the assertions below that forbid shared cells run in every ``tb_ctp``
-run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - rule or case
-     - checked by
-     - cover point
-   * - every output word on its fixed cycle in split mode, over 2,000 events
-       from empty to full at P = 6, 12 and 24, with time mode clear and set
-     - ``make soak`` (``soak-split_occupancy_p6``, ``_p12``, ``_p24`` and
-       ``soak-split_time_occupancy_p6``, ``_p12``, ``_p24``, run on commit
-       73bad99), and
-       the first three orbits of each in ``test-top-split_occupancy_p6``,
-       ``_p12``, ``_p24`` and ``test-top-split_time_occupancy_p6``, ``_p12``,
-       ``_p24``
-     - ``cover_shared_cell``, ``cover_split_cell_one_candidate``,
-       ``cover_cluster_shared``, ``cover_split_frame_shared_record``
-   * - a pair of showers of 30 layers whose clusters share enough cells for
-       the shared count to saturate at 127
-     - ``test-top-split_occupancy_p24``, ``test-top-split_time_occupancy_p24``
-     - ``cover_record_shared_saturated``, ``cover_saturated_shared_count``
-   * - shared cells in the records of time-mode frames, with time valid
-     - the ``split_time_occupancy`` cases
-     - ``cover_split_time_shared_timed_record``
-   * - overlapping showers at seed threshold 16: equidistant seeds, six and
-       four set separations at energy ratios of 1 and 3, ratios of 0.1 and
-       0.08 with peaks of 1000 and 1023, an event of equidistant cells, a
-       listed event of cells around seed pairs, two pairs of showers of six
-       layers and a mixed event
-     - ``test-top-split_showers``
-     - ``cover_whole_to_second``, ``cover_whole_to_first_with_two_candidates``,
-       ``cover_difference_zero``
-   * - the seed cap, the window cap and the Q cap in split-mode events, beside
-       a full event and equidistant overlapping showers
-     - ``test-top-split_caps``
-     - ``cover_split_seed_cap``, ``cover_split_window_cap``,
-       ``cover_split_q_cap``
-   * - a commit that sets split mode (crossing 900), one that changes
-       ``SPLIT_ATTEN`` with split mode set on both sides (1900) and one that
-       clears it (2900), each with events in flight
-     - ``test-top-split_mode_change``
-     - ``cover_split_mode_set_in_flight``, ``cover_split_mode_clear_in_flight``,
-       ``cover_split_epoch_change_in_flight``,
-       ``cover_split_mode_set_three_in_flight``,
-       ``cover_split_mode_clear_three_in_flight``
-   * - CRC errors on lanes 5 and 0, a header error on lane 9, lanes 10 and 7
-       down for 30 and 200 cycles, words lost on lanes 3 and 1 and a garbage
-       word on lane 12, in split-mode events with overlapping showers at P = 6
-     - ``test-top-split_lane_faults``
-     - ``cover_split_lane_error``
-   * - an APB reset in split-mode traffic, after which ``SPLIT_MODE`` reads 1
-       and ``SPLIT_ATTEN`` keeps its written values, then a core reset after
-       which ``SPLIT_MODE`` reads 0 and ``SPLIT_ATTEN[d]`` its reset value
-       ``8d``. The read after each reset is placed as in ``time_resets``
-       (``ra`` and ``rf``).
-     - ``test-top-split_resets``
-     - ``cover_apb_reset_in_split_mode``, ``cover_core_reset_in_split_mode``,
-       ``cover_access_after_apb_reset``, ``cover_access_after_core_reset``
-   * - the smallest passing L with split mode set, alone and with time mode
-     - ``make test-latency`` on ``top_split_latency_p6``, ``_p12`` and
-       ``top_split_time_latency_p6``, ``_p12``
-     - none, the latency is asserted on every frame
-   * - a shared cell is clustered, both its parts are nonzero and fit the cell
-       energy, its two IDs differ, and the IDs of a word's two parts lie in
-       one window of 32 (``clu_*`` bus)
-     - ``a_shared_is_clustered``, ``a_shared_parts_nonzero``,
-       ``a_shared_parts_fit_cell_energy``, ``a_shared_second_id_differs``,
-       ``a_part_ids_within_window`` in every ``tb_ctp`` run
-     - ``cover_shared_cell``
-   * - no shared cell, shared count or record shared count in an event with
-       ``SPLIT_MODE`` clear, and the header's split-mode bit that of the
-       event's bank
-     - ``a_no_shared_without_split_mode``,
-       ``a_no_cluster_shared_without_split_mode``,
-       ``a_no_record_shared_without_split_mode``,
-       ``a_header_split_mode_of_event``
-     - ``cover_split_cell_one_candidate``
-   * - the two parts of every cell add up to its energy (the cell signature of
-       an event without Q cap), and the energy invariant holds on the
-       ``clu_*`` bus, on the ``acc_*`` bus and in each frame
-     - ``a_cell_parts_give_cell_energy``, ``a_clu_parts_give_input_total``,
-       ``a_clu_parts_give_input_total_at_total``,
-       ``a_cluster_energy_gives_input_total``,
-       ``a_cluster_energy_gives_input_total_at_total``,
-       ``a_frame_energy_balance``, ``a_frame_energy_balance_no_slots``
-     - ``cover_cluster_shared``
-   * - a cluster's shared count at most its cell count, from acc and in the
-       record
-     - ``a_cluster_shared_within_count``, ``a_record_shared_within_count``
-     - ``cover_split_frame_shared_record``
-
-The units that the split mode changed are also checked on their own. The seed
-weight of sed is listed under Histogram and seeds above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - rule or case
-     - checked by
-     - cover point
-   * - the parts ``E1`` and ``E2`` bit exact against the model, for two cells
-       at every ``D`` from -607 to 607, cells of energy 0, 1 and 65535 at every
-       ``D`` from -140 to 140, small energies at ``D`` of -128, -127, -1, 0, 1,
-       127 and 128, ``G`` and ``SPLIT_ATTEN`` at both ends of their ranges,
-       cells not shared, and 22,000 random shared cells, and
-       ``|E1 - E / (1 + 2^(-D/16))| <= E / 512 + 1`` against double precision.
-       On ``SEED`` 1 it checks 26,880 cells, 22,887 of them shared, with a
-       worst ratio of the error to ``E / 512 + 1`` of 0.983611.
-     - ``test-clu-split``
-     - none, exhaustive over ``D``
-   * - every pair of squared distances ``(d1, d2)`` that two seeds can take,
-       ``D`` of -300, -128, -127, -1, 0, 1, 127, 128 and 300, equidistant seeds
-       of equal weight split in halves with the odd unit to the lower ID,
-       ``G`` of 0 and 352 either way round, energies that leave one part at 0,
-       a window of 32 seeds with cells at both ends, eleven seeds within reach
-       of one cell, and random events with split mode set in one bank and then
-       in both with two ``SPLIT_ATTEN`` tables. The generator stops unless the
-       model shows every distance pair, ``D`` of -128, -127, 0, 127 and 128,
-       cells of energy 0, wholly to ``s1``, wholly to ``s2`` and shared, and
-       both ends of the window.
-     - ``test-clu``, ``test-clu-macros``; ``split_parts_add_to_energy``,
-       ``output_parts_add_to_energy``, ``shared_cell_has_two_candidates``,
-       ``no_shared_cell_with_split_mode_clear`` and the other split assertions
-       of ``abd_clu_checker``
-     - ``cover_shared_cell``, ``cover_whole_to_second``,
-       ``cover_whole_to_first_with_two_candidates``, ``cover_difference_zero``,
-       ``cover_zero_energy_with_two_candidates``
-   * - both merged sets on a bank, with every cell of a word giving a part to
-       two clusters of one window so that every bank takes a primary and a
-       secondary entry of one cluster, clusters sharing 224, 127 and 128
-       cells, consecutive words through both sets in turn and a cluster
-       reached through the secondary set alone, large parts at the largest
-       coordinates so that the pair sum of ``E*y^2`` takes the held carries,
-       and random events with shared cells, with and without ToA (the
-       ``split`` and ``split_timed`` cases)
-     - ``test-acc``; ``pair_entries_of_one_cluster``,
-       ``shared_parts_in_two_clusters``, ``second_route_keeps_every_cluster``,
-       ``shared_within_count``, ``no_shared_count_without_shared_cells`` and
-       ``stored_sums_match_updates`` with the shared count
-     - ``cover_both_sets_on_one_bank``, ``cover_both_sets_on_every_bank``,
-       ``cover_secondary_only_bank_entry``, ``cover_saturated_shared_count``
-   * - the shared count passed from the sums to the record, on 2,000
-       split-mode clusters with counts from 0 to the saturated 127
-     - ``test-prp``; ``shared_is_sums_shared``
-     - ``cover_shared``, ``cover_shared_saturated``
-   * - the header's split-mode bit from the bank of the event's epoch, with
-       ``SPLIT_MODE`` set in one bank, then in the other beside ``TIME_MODE``,
-       then in both
-     - ``test-out``
-     - none, compared word by word
-   * - ``SPLIT_MODE`` (bit 0 only) and every ``SPLIT_ATTEN`` entry written and
-       read in both banks, the unmapped words after the table, commits that
-       move all of them, and a ``LATENCY`` of ``L_MIN - 1`` refused and
-       ``L_MIN`` taken
-     - ``test-rdo``
-     - none, every read is compared
-   * - the model's own rule: ``G`` for every ``A`` (worst ``|G / 16 -
-       log2(A)|`` of 0.04602), the table ``F``, the parts of 20,593 shared
-       cells of model events against the specification's rule (worst ratio
-       0.9509), ``E1`` for every ``E`` below 2^16 at every ``|D|`` below 128,
-       one cluster per cell with ``SPLIT_MODE`` clear, equidistant
-       halves, the header and record fields, and split mode in frames and
-       readout
-     - ``test-model``
-     - none
-
-``cover_shared_cell`` is a point of both ``abd_clu_checker`` and
-``abd_ctp_split_checker``, each counted on its own. The hit counts of the
-split-mode cover points will be measured in the next ``make coverage`` run.
-
-The split-mode findings of the design review are covered as follows.
-
-.. list-table::
-   :header-rows: 1
-
-   * - finding
-     - covering test or run
-   * - 26, a divide in the split rule that took L_MIN past 126
-     - ``make test-latency`` on the latency cases with split mode and time mode
-       in all four combinations
-   * - 27, the error of the first rule's parts past its bound
-     - ``test-clu-split``, ``test-sed-weight`` and ``test-model`` (the rule
-       over every ``A`` and 20,593 shared cells)
-   * - 28, the 38-bit add of a bank's primary and secondary entry
-     - ``test-acc`` (both merged sets on every bank, ``split_largest`` for the
-       held carries of ``E*y^2``)
-   * - 29, release 1.0 settings refused by the higher L_MIN
-     - ``make test-latency``, ``test-rdo`` (``L_MIN - 1`` refused, ``L_MIN``
-       taken) and the latency changes of ``test-top-mode_change``
-   * - 30, a shared cell counts in two clusters
-     - ``abd_ctp_split_checker`` and ``abd_clu_checker`` in every whole-chip
-       and clu test, ``test-top-split_showers`` and the split occupancy cases
-   * - 31, a cell whose two seeds both weighed 0
-     - ``test-clu-split`` and ``test-clu`` (``D`` at -128, -127, 0, 127 and
-       128, whole cells to ``s2``)
-
-Cover point results
--------------------
-
-The counts come from the ``make test`` of commit ``b09c10f`` that gave the
-coverage figures below, with ``SEED = 1``: all 67 tests that ``make test`` ran
-then, each simulation with its own data file. The unit-test column gives the
-count of each unit test whose testbench binds the checker, and the top-level
-column the sum over every ``tb_ctp`` run. The one top-level hit of
-``cover_bc0_error`` follows the core reset of ``rdo_resets`` and does not come
-from a designed test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - cover point
-     - checker
-     - unit tests
-     - top-level runs
-   * - ``cover_cells_merged``
-     - acc
-     - 4345 (``test-acc``)
-     - 177383
-   * - ``cover_max_clusters``
-     - acc
-     - 15 (``test-acc``)
-     - 4477
-   * - ``cover_forwarded_update``
-     - acc_bank
-     - 23725 (``test-acc``)
-     - 817928
-   * - ``cover_score_max``
-     - bdt
-     - 12 (``test-bdt``)
-     - 510
-   * - ``cover_score_min``
-     - bdt
-     - 24 (``test-bdt``)
-     - 540
-   * - ``cover_zero_energy_cluster``
-     - bdt
-     - 0
-     - 0
-   * - ``cover_all_trees``
-     - bdt
-     - 122 (``test-bdt``)
-     - 4794
-   * - ``cover_table_write_in_traffic``
-     - bdt
-     - 32 (``test-bdt``)
-     - 44
-   * - ``cover_q_cap``
-     - clu
-     - 35 (``test-clu``), 35 (``test-clu-macros``)
-     - 27
-   * - ``cover_fifo_deep``
-     - clu
-     - 2429 (``test-clu``), 2429 (``test-clu-macros``)
-     - 1164
-   * - ``cover_two_events_stored``
-     - clu
-     - 885 (``test-clu``), 885 (``test-clu-macros``)
-     - 36563
-   * - ``cover_reset_during_frame``
-     - ctp
-     - not in a unit test
-     - 2
-   * - ``cover_reset_during_packet``
-     - ctp
-     - not in a unit test
-     - 2
-   * - ``cover_event_handover``
-     - hst
-     - 1 (``test-hst``)
-     - 61
-   * - ``cover_header_error``
-     - lnk
-     - 3 (``test-lnk``)
-     - 5
-   * - ``cover_crc_error``
-     - lnk
-     - 3 (``test-lnk``)
-     - 6
-   * - ``cover_align_loss``
-     - lnk
-     - 8 (``test-lnk``)
-     - 18
-   * - ``vote_realigned_seen``
-     - lnk_lane
-     - 4 (``test-lnk``)
-     - 0
-   * - ``vote_hold_seen``
-     - lnk_lane
-     - 3 (``test-lnk``)
-     - 0
-   * - ``vote_rewind_seen``
-     - lnk_lane
-     - 1 (``test-lnk``)
-     - 0
-   * - ``cover_empty_read``
-     - lnk_lane
-     - 18 (``test-lnk``)
-     - 6
-   * - ``cover_fifo_overflow``
-     - lnk_lane
-     - 0
-     - 17
-   * - ``cover_truncated``
-     - out
-     - 61 (``test-out``)
-     - 7092
-   * - ``cover_all_slots``
-     - out
-     - 12 (``test-out``)
-     - 273
-   * - ``cover_below_threshold``
-     - out
-     - 36 (``test-out``)
-     - 0
-   * - ``cover_clusters_before_tags``
-     - out
-     - 31 (``test-out``)
-     - 1762
-   * - ``cover_end_beside_group``
-     - prp
-     - 50 (``test-prp``)
-     - 0
-   * - ``cover_queue_full``
-     - rdo
-     - 1917 (``test-rdo-accept``)
-     - 6681
-   * - ``cover_refused``
-     - rdo
-     - 81 (``test-rdo-accept``)
-     - 106
-   * - ``cover_lost_flag``
-     - rdo
-     - 14 (``test-rdo-accept``)
-     - 15
-   * - ``cover_short_overflow``
-     - rdo
-     - 0
-     - 4
-   * - ``cover_not_held``
-     - rdo
-     - 33 (``test-rdo-accept``)
-     - 1471
-   * - ``cover_full_dense``
-     - rdo
-     - 1 (``test-rdo-accept``)
-     - 28
-   * - ``cover_full_sparse``
-     - rdo
-     - 48 (``test-rdo-accept``)
-     - 292
-   * - ``cover_throttle_rise``
-     - rdo
-     - 3 (``test-rdo-accept``)
-     - 90
-   * - ``cover_l1a_throttled``
-     - rdo
-     - 115 (``test-rdo-accept``)
-     - 330
-   * - ``cover_derand_nearly_full``
-     - rdo
-     - 3404 (``test-rdo-accept``)
-     - 3160
-   * - ``cover_copy_backlog``
-     - rdo
-     - 5980 (``test-rdo-accept``)
-     - 13698
-   * - ``cover_apb_in_core_reset``
-     - rdo
-     - 24 (``test-rdo``)
-     - 4
-   * - ``cover_apb_cut``
-     - rdo
-     - 148 (``test-rdo``)
-     - 2
-   * - ``cover_access_after_apb_reset``
-     - rdo
-     - 181 (``test-rdo``)
-     - 1
-   * - ``cover_access_after_core_reset``
-     - rdo
-     - 1 (``test-rdo``)
-     - 49
-   * - ``cover_port_backpressure``
-     - rdo_readout
-     - 30612 (``test-rdo-readout``)
-     - 32741
-   * - ``cover_packets_back_to_back``
-     - rdo_readout
-     - 571 (``test-rdo-readout``)
-     - 722
-   * - ``cover_record_waits``
-     - rdo_copy
-     - 11886 (``test-rdo-readout``)
-     - 30330
-   * - ``cover_seed_cap``
-     - sed
-     - 7 (``test-hst``)
-     - 3432
-   * - ``cover_window_cap``
-     - sed
-     - 20 (``test-hst``)
-     - 1715
-   * - ``cover_orbit_wrap``
-     - tfc
-     - 31 (``test-tfc``)
-     - 49
-   * - ``cover_l1a_last_bunch``
-     - tfc
-     - 8 (``test-tfc``)
-     - 4
-   * - ``cover_l1a_with_resync``
-     - tfc
-     - 1 (``test-tfc``)
-     - 3
-   * - ``cover_commit_unlocked``
-     - tfc
-     - 1 (``test-tfc``)
-     - 49
-   * - ``cover_transition_gap``
-     - tfc
-     - 11 (``test-tfc``)
-     - 2
-   * - ``cover_commit_busy_traffic``
-     - tfc
-     - 2894 (``test-tfc``)
-     - 1207
-   * - ``cover_bc0_error``
-     - tfc
-     - 2 (``test-tfc``)
-     - 1
-   * - ``cover_spacing_error``
-     - tfc
-     - 3 (``test-tfc``)
-     - 0
-   * - ``cover_fifth_partial``
-     - twr
-     - 8 (``test-twr``)
-     - 904
-   * - ``cover_every_tower``
-     - twr
-     - 2 (``test-twr``)
-     - 166
-   * - ``cover_saturated``
-     - twr
-     - 19 (``test-twr``)
-     - 1752
-   * - ``forwarded_update``
-     - twr_slot
-     - 11714 (``test-twr``)
-     - 902656
-   * - ``cover_vote_misaligned``
-     - unp
-     - 9 (``test-unp``)
-     - 8
-   * - ``cover_two_rows_close``
-     - unp
-     - 694 (``test-unp``)
-     - 232142
-   * - ``cover_pair_raised``
-     - unp
-     - 717 (``test-unp``)
-     - 284804
-   * - ``cover_full_cycle``
-     - unp
-     - 34 (``test-unp``)
-     - 167677
-   * - ``cover_record_dropped``
-     - unp
-     - 13 (``test-unp``)
-     - 8
-
-Line and branch coverage
-------------------------
-
-Every test build carries Verilator's line counters (``--coverage-line``), and
-``make coverage`` merges the data files of the last ``make test``. Lines are
-counted once per source line by lcov. A branch is one arm of an ``if``, a
-``case`` or a conditional operator in a file under ``rtl/``, that is, every
-Verilator point except a plain statement block. It is counted once per file,
-line, column, kind and parameter variant, and it is hit when any run of any
-testbench hits it, the same rule as for the cover points. The 90% goal is
-checked on this figure.
-
-The per-instance figure that lcov reports is printed beside it for information.
-verilator_coverage keys every point by its instance path, so lcov counts an arm
-once per testbench that builds it, and a plain statement line becomes a branch
-as soon as two testbenches build it. A unit test can therefore never lift a
-branch that ``tb_ctp`` misses in its own copy.
-
-Exclusions
-~~~~~~~~~~
-
-``dv/tests/coverage_exclusions.vlt`` holds 14 ``coverage_off`` lines, each group
-under the comment that gives its reason.
-
-.. list-table::
-   :header-rows: 1
-
-   * - file
-     - lines
-     - reason
-   * - ``rtl/common/macros/*``
-     - whole files
-     - models of the PDK's RAM macros, which layout replaces
-   * - ``abd_acc_segment_sum.v``, ``abd_acc_segment_extreme.v``,
-       ``abd_acc_route.v``
-     - whole files
-     - counters in these combinational trees make Verilator settle them as
-       loops, which slowed the acc unit test eightfold
-   * - ``abd_ram_1r1w.v``, ``abd_ram_1rw.v``, ``abd_sort_network.v``,
-       ``abd_csa_tree.v``, ``abd_lnk_crc.v``, ``abd_unp_tables.v``,
-       ``abd_out_energy_sum.v``
-     - the constant functions
-     - only the elaborator calls them (macro tiling, sort schedule, carry-save
-       levels, CRC matrix, unp's layer region reset values, out's sum tree
-       levels), so their points stay at zero in every build
-   * - ``abd_prp_recip_table.v``
-     - 265
-     - the 256 entries decode every index, so the default arm is dead
-   * - ``abd_prp_width.v``
-     - 239
-     - a width is at most half its coordinate range (24,448 in u8.8 for phi),
-       so the clamp at 2^16 is dead
-   * - ``abd_sed.v``
-     - 188
-     - hst sends one or two rows on every valid cycle and two on its end cycle,
-       so the fall-through for no rows is dead
-
-Figures
-~~~~~~~
-
-The first two rows come from one ``make test`` of the design at commit
-``b09c10f``, before the exclusions of constant functions, the table default, the
-width clamp and the seed row fall-through, and before the unit test cases for
-table banks, ``OUT_COUNT`` above 128 and the reciprocal seed table. The first row
-is the old ``make coverage``, which checked lcov's per-instance figure, and the
-second is ``make coverage`` with the counting rule above on the same data
-files. The third row is a merge, not a run of ``make test``: the top-level data
-files of that run with the points of the new exclusion ranges removed, and a new
-run of every unit test, summarized by ``make coverage``. The RTL was the same in
-all three. The other rows are full runs of ``.ci/run``. Every cover point of
-the checkers was hit at commit ``293d682`` (68 of 68), at ``4d892bc`` (72 of
-72) and at ``f414f10``, ``aa611b9`` and ``118dd0f``, with the time mode (114
-of 114).
-
-.. list-table::
-   :header-rows: 1
-
-   * - data
-     - lines
-     - branches
-     - lcov branches, per instance
-   * - ``make test``, old ``make coverage``
-     - 95.92% (3,692 of 3,849)
-     - not counted
-     - 77.00% (10,736 of 13,943)
-   * - ``make test``, ``make coverage``
-     - 95.92% (3,692 of 3,849)
-     - 78.44% (1,932 of 2,463)
-     - 77.00% (10,736 of 13,943)
-   * - merge with the present unit tests and exclusions
-     - 100.00% (3,693 of 3,693)
-     - 99.79% (1,935 of 1,939)
-     - 96.82% (10,743 of 11,096)
-   * - ``.ci/run`` at commit ``4b228af``, ``make test`` (83 tests) and
-       ``make coverage``
-     - 100.00% (3,763 of 3,763)
-     - 99.85% (2,000 of 2,003)
-     - 97.12% (10,975 of 11,300)
-   * - ``.ci/run`` at commit ``293d682``, ``make test`` (85 tests) and
-       ``make coverage``
-     - 99.79% (3,769 of 3,777)
-     - 99.85% (2,009 of 2,012)
-     - 97.00% (11,013 of 11,354)
-   * - ``.ci/run`` at commit ``4d892bc``, ``make test`` (92 tests) and
-       ``make coverage``
-     - 99.79% (3,889 of 3,897)
-     - 99.85% (2,060 of 2,063)
-     - 97.13%
-   * - ``.ci/run`` at commit ``f414f10``, ``make test`` (108 tests) and
-       ``make coverage``
-     - 99.75% (4,038 of 4,048)
-     - 99.58% (2,144 of 2,153)
-     - 97.05%
-   * - ``.ci/run`` at commit ``aa611b9``, ``make test`` (108 tests) and
-       ``make coverage``
-     - 99.75% (4,038 of 4,048)
-     - 99.58% (2,144 of 2,153)
-     - 97.05% (11,812 of 12,171)
-   * - ``.ci/run`` at commit ``118dd0f``, with both functions excluded
-     - 100.00% (4,038 of 4,038)
-     - 99.77% (2,144 of 2,149)
-     - 97.27% (11,812 of 12,143)
-
-Of the 531 arms missed in the second row, 517 sat in the constant functions and
-4 in the seed table's default arm, the width clamp and the seed row
-fall-through, all of which are now excluded. The bank-0 table writes and reads
-of unp (5 arms) and the capped ``OUT_COUNT`` of out (1 arm) are now reached by
-their unit tests. The 157 lines missed before were 150 lines of the constant
-functions, the seed table's default line and 6 lines of the unp bank-0 paths.
-The eight lines missed at commits ``293d682`` and ``4d892bc`` are ``level_count``
-of ``abd_out_energy_sum.v``, a constant function added when out's sizes became
-parameters, which only elaboration calls. The ten lines and nine arms missed at
-commit ``aa611b9`` (and, with the same counts, at ``f414f10``) are these eight
-lines, two lines and four arms of unp's ``region_reset``, whose exclusion range
-had not moved with the function, and the five arms below. Both functions are
-now excluded, and the five arms are all that the ``.ci/run`` of commit
-``118dd0f`` left unhit.
-
-Branches still missed
-~~~~~~~~~~~~~~~~~~~~~
+Before clu's release deadline, the ``worst`` events of
+``top_deadline_q_cap_p8`` ended up to 9 cycles past their deadline at
+``LATENCY`` 126 and 15 at 120. With it, every case passes at both, and ``make
+test-latency``, run on a copy with ``L_MIN`` lowered to 100, gives 117 as the
+smallest passing ``LATENCY`` of every case that reaches the deadline
+(``latency_p12`` in all four modes, ``latency_worst_p6``, ``_p8``, ``_p12``,
+``deadline_q_cap_p8`` and ``late_backlog_p6``), and at most 106 for the others.
 
 These three arms were reached by no run of ``make test`` in the CI runs above
 up to commit ``4d892bc`` (line numbers of commit ``4b228af``; later changes have
@@ -1761,12 +776,10 @@ second stream (``doc/known_issues.rst``):
 - ``abd_unp_tables.v`` line 114, the dropped-record counter held at
   ``0xFFFFFFFF``. It takes 2^32 dropped records, far beyond any simulation.
 - ``abd_out.v`` lines 170 and 459, an event still open when its frame starts,
-  which qualifies it at once and counts a late frame. The known-failing
-  ``test-top-deadline_q_cap_p8`` reaches both (now lines 172 and 467), because
-  its events miss their deadline at ``LATENCY`` 126. ``make coverage`` after
-  the ``make test`` of this branch gave lines 100.00% (4,710 of 4,710),
-  branches 99.88% (2,408 of 2,411) and 145 of 145 cover points, with the
-  other three arms of this list unhit.
+  which qualifies it at once and counts a late frame. The release deadline
+  keeps every event within 117 cycles of its last input word and a ``LATENCY``
+  below 120 is refused, so no test reaches them; ``make test-latency`` on a copy
+  with ``L_MIN`` lowered does.
 - ``abd_unp_tables.v`` line 155, the time lane check-error counter held at
   ``0xFFFFFFFF``, for the same reason as the dropped-record counter.
 - ``abd_lnk_lane.v`` line 685, the implicit arm of a second-stream pick whose

@@ -41,7 +41,7 @@ TOP_CASES += lane_lost_15 lane_lost_16 lane_lost_two
 TOP_CASES += deadline_q_cap_p8 empty_after_full_p6
 TOP_LATENCY_CASES := latency_p6 latency_p12 time_latency_p6 time_latency_p12
 TOP_LATENCY_CASES += split_latency_p6 split_latency_p12 split_time_latency_p6 split_time_latency_p12
-TOP_LATENCY_CASES += latency_worst_p6 latency_worst_p8 latency_worst_p12
+TOP_LATENCY_CASES += latency_worst_p6 latency_worst_p8 latency_worst_p12 deadline_q_cap_p8 late_backlog_p6
 
 # The occupancy cases, with time mode and split mode clear and set, hold 2,000 events each and run
 # whole as soaks outside CI (make soak). make test runs them over their first 3,100 crossings,
