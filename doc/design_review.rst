@@ -103,7 +103,14 @@ review of the split mode.
        the last close are about 19 cycles of intake.
      - medium
      - Budget recomputed at about 113 cycles against 126; L_MIN is measured.
-     - ``test-top-latency_p6`` and ``_p12``, and ``make test-latency``, which measures L_MIN
+       The budget later proved short for events at the Q cap whose clusters
+       all close at the release end (about 145 cycles), so clu's release now
+       ends by a deadline that bounds the work left, and the worst case is
+       117 cycles against L_MIN = 120.
+     - ``test-top-latency_p6`` and ``_p12``, ``test-top-deadline_q_cap_p8``,
+       ``test-top-late_backlog_p6``, ``test-clu`` (deadline events), and ``make
+       test-latency``, which measures L_MIN on these and the worst cases
+       ``latency_worst_p6``, ``_p8`` and ``_p12``
    * - 12
      - One faulty lane in mid-row showing the next row cannot be told from a
        legal lone record: accepting the pair closes the row and drops the good

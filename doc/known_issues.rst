@@ -7,6 +7,20 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Limits of the sign-off
 ----------------------
 
+- The closure outside CI of the release deadline (clu), the held event start (hst), the per-tag
+  state (acc) and the APB timing (rdo) is not complete. Done: each of the four units meets 360 MHz
+  at WC alone (``syn/README.rst``, Repairs), hst's row engine is laid out again at its layout size,
+  and rdo's APB slave and register file are laid out together and apart with ``pclk`` at 2,778 ps,
+  every crossing between the clocks within one period (``syn/README.rst``, Clock crossings).
+  The joined chip of this RTL (commit 27468ab) meets 360 MHz at WC before
+  placement without ``repair_design`` (``make syn-join SYN_REPAIR=0``, 8,010,200 cells, +306.6 ps,
+  both clock crossings within their bound), and ``make gate-reset GATE_UNIT=clu`` passes.
+  ``make gate-smoke-split`` on these netlists did not finish in this run. Not done on this RTL: the layouts of clu and acc (the misses above and
+  below stand), ``make gate-reset`` of the hst and acc netlists (Icarus needs about 14 and 29 GB),
+  and the 2,000-event soaks of ``make soak``, whose first 3,100 crossings ``make test`` runs.
+  The unit netlists of these runs were synthesized on commits from 2a38074 to 27468ab. The RTL of
+  each unit is the same at 27468ab as where it was synthesized, but for the shared header, which
+  differs only by clu's deadline constant.
 - The split mode's closure outside CI is not complete. Done on the split RTL: each of sed, clu, acc, prp,
   out and rdo meets 360 MHz at WC alone (``make synth UNIT=<unit>``, or ``make syn-parts`` and
   ``make synth-timing UNIT=<unit>`` for sed and acc) (``syn/README.rst``, Split
@@ -375,7 +389,7 @@ Deviations and weaknesses
   ``.ci/run`` of commit aa611b9 left these five arms unhit, with four arms and ten lines of two constant functions that
   the coverage exclusions missed (``make coverage``,
   ``build/coverage/missed_branches.txt``). Those functions are now excluded, and
-  the ``.ci/run`` of commits 118dd0f and c63cd8e left only the five arms unhit.
+  the ``.ci/run`` of commits 118dd0f, c63cd8e and 7b9ad2f left only the five arms unhit.
 - hst, twr, lnk, acc and rdo hold register copies of controls that would
   otherwise drive many kept slices, banks or lanes from one register. Each copy
   loads the same next-state value as the register it stands for, and the

@@ -31,7 +31,7 @@ module abd_clu_deadline (
   // holds it until the event has left.
   // The count can still grow up to T_max + S - 1, and j + G takes it two cycles late. Both are
   // final long before the test can fail, because G is at most 32, so j + G stays within K while j
-  // is below 13.
+  // is at most K - 32.
   reg [  AGE_WIDTH-1:0] age_reg    [0:SLOTS-1];
   reg [  AGE_WIDTH-1:0] age_next   [0:SLOTS-1];
   reg [GROUP_WIDTH-1:0] groups_reg [0:SLOTS-1];  // G

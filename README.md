@@ -66,8 +66,8 @@ last input word. The RTL is Verilog-2005 for ASAP7 at 360 MHz (nine cycles per
   requirements' rule that each cell joins at most one cluster holds only with
   split mode clear, where it is checked; in split mode the tests check instead
   that a cell's energy goes to at most two clusters in two parts that add up to
-  it. The split stages run in every mode, so L_MIN rose from 115 to 120 for
-  every mode; with split mode clear every record is as before.
+  it. The split stages run in every mode, so L_MIN is the same in every mode;
+  with split mode clear every record is as before.
 
 The specification is `doc/interface.rst`; design notes are in
 `doc/architecture.rst` and the review findings in `doc/design_review.rst`.
@@ -117,11 +117,30 @@ occupancy soaks pass. The joined chip of its RTL meets 360 MHz at WC before plac
 `repair_design`. The layouts of clu and acc and acc's reset check are not done on its RTL, and the
 layout figures below stay those of the time-mode RTL, as `doc/known_issues.rst` says.
 
-`doc/known_issues.rst` names what remains. It lists one deviation from the specification: an
-event that reaches the Q cap with many seeds closing at the release end can finish after its frame
-has started, at every legal L, and the frame is then sent with the late flag and, when the event
-misses by several cycles, with clusters missing and wrong header counts
-(`test-top-deadline_q_cap_p8`, known to fail). It lists no other data
+Since the split mode, four faults found against the model are repaired, and the APB clock
+and its data crossings are timed as specified:
+
+- clu ends an event's release by a deadline (`K = 42` cycles, specified under the cell release
+  in `doc/interface.rst`), discarding the stored words left then and setting the Q cap flag, so
+  an event that reaches the Q cap with many clusters closing at its release end can no longer
+  finish after its frame has started. The stage budget of the worst case is 117 cycles against
+  L_MIN = 120.
+- The sender's row rules hold for any set of voting lanes, so a lane that is lost or hunting
+  no longer costs the other lanes their records (the chip's row vote is unchanged).
+- hst holds the start of an event without TC words until its row engine has finished the
+  event before.
+- acc keeps the seed and hand-off state of four events, one per tag, so a late release no
+  longer overruns it.
+- `pclk` is timed at the period of `clk`, the fastest the specification allows, and every path
+  between the two clocks is bounded to one period.
+
+Outside CI, hst, clu, acc and rdo are synthesized on this RTL and meet 360 MHz at WC alone,
+hst's row engine is laid out again at its layout size, and rdo's APB slave and register file
+are laid out together at the new APB constraints (rows in `syn/README.rst`), and the joined chip
+meets 360 MHz at WC before placement without `repair_design`. The layouts of clu and acc remain
+undone, and the gate-level checks of this RTL are as `doc/known_issues.rst` gives.
+
+`doc/known_issues.rst` names what remains. It lists no deviation from the specification, no data
 corruption, no missing feature and no hang while the APB reset lasts the eight `clk` cycles that
 the specification requires. A shorter APB reset can leave PREADY low for good. The other lines
 are sign-off limits (reduced layout sizes, one whole-chip case on the netlist, a single estimate
@@ -137,7 +156,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | figure | make target | result | target |
 |---|---|---|---|
 | frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 with the same figures; in time mode (soak-time_occupancy_p6, _p12, _p24, 216 records per crossing at full occupancy) 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, on the time-mode RTL of commit 53ecea8 (first run on fcbb934); in split mode, alone and with time mode (soak-split_occupancy_p6, _p12, _p24 and soak-split_time_occupancy_p6, _p12, _p24), 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, with 63,794 to 194,455 shared cells per case, on commit 73bad99 | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
-| smallest L with every word matching | `make test-latency` | L_MIN = 120 (`ABD_LATENCY_MIN`) with the split stages, in every combination of split and time mode: with the floor lowered to 110 on a copy of the split RTL (commit 9522128), the P = 12 cases of all four combinations fail at 119 and pass at 120, and the P = 6 cases pass down to 110; with the floor at 120 a smaller L is refused. Before the split stages L_MIN was 115 (commits 96ceec5, a418ca6 and, with time mode, 07f9da6). The worst-case cases added since (`top_latency_worst_p6`, `_p8`, `_p12`) fail at L = 126, their latest event ending 8, 9 and 9 cycles past its deadline on the RTL of commit b953271 | at most 126, and at most 121 for the split mode |
+| smallest L with every word matching | `make test-latency` | L_MIN = 120 (`ABD_LATENCY_MIN`) in every combination of split and time mode. With the floor lowered to 100 on a copy of commit 27468ab's RTL, every case that reaches clu's release deadline (`latency_p12` in all four modes, `latency_worst_p6`, `_p8`, `_p12`, `deadline_q_cap_p8`, `late_backlog_p6`) passes at 117 and fails at 116, which is the worst case of the stage budget, and the others pass at 106 or less; with the floor at 120 a smaller L is refused | at most 126 |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB | 1 LSB |
 | widths against double precision | `make test-prp` | worst error 1 LSB | 2 LSB |
 | seed weight `G` against `16 log2(A)` | `make test-sed-weight` | 0 mismatches with the formula over every A from 0 to 2^22 - 1; worst \|G/16 - log2 A\| 0.046024 at A = 2,260,991 | 0.06 |
@@ -148,14 +167,14 @@ produced it, and the last column gives the requirement or goal it is held agains
 | throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5, and `make soak-readout` passed again on a418ca6 and on d85a5f4, main's RTL, with 1,548, 584 and 245 L1As held back by throttle; `make throttle-duty` was not run again); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
 | readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
 | APB wait for PREADY | `make formal` (handshake:prove, div4, div32), `make test` (test-top-apb_pclk_equal, _div32) | proved by PDR: at most 15 wait cycles for any `pclk` from `clk` down to `clk`/32, drifting, and every handshake step within its edge count; at most 7 at `clk`/4 and 5 at `clk`/32; the cover reaches 15 at `pclk` equal to `clk`; both whole-chip cases pass with the bound asserted | PREADY within 5 `pclk` plus 10 `clk` periods of the setup phase |
-| deliberate test bugs | `make mutants` | 56 rows; 51 killed by their unit tests, 3 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv`, in the `.ci/run` of commit c63cd8e and again of commit 66796b8, row 59 moved with its line into `abd_clu_output.v`; rows 58 to 65, drawn on the lines the split mode added or changed in sed, clu and acc, are all killed; rows 50 to 57, drawn on the lines the time mode added or changed, ran on commit bcc8289 (row 57 is killed by the unp checker's assertion that a group is timed only after its time lane was checked) | at least 30, every one killed or proved, at most 2 waived |
-| line, branch and cover point coverage | `make coverage` | lines 100.00% (4,710 of 4,710), branches 99.79% (2,406 of 2,411, each RTL branch counted once; lcov's count per instance 97.65%), 145 of 145 cover points, in the `.ci/run` of commit c63cd8e with the split mode and again in that of commit 66796b8, the five unhit arms listed in `doc/known_issues.rst` (on commit 118dd0f 100.00% of 4,038 lines, 99.77% of 2,149 branches and 114 cover points; on commit f414f10 99.75% and 99.58%, before two constant functions were excluded; on commit 4d892bc, before the time mode, 99.79% and 99.85% with 72 cover points) | 90%, every cover point |
-| full-chip synthesis and timing | `make synth SYN_REPAIR=0` | on the split RTL (commit 73bad99, `make syn-parts` and `make syn-join SYN_REPAIR=0`) 7,984,888 cells and 756 macros, worst setup slack +306.6 ps at WC before placement, no failing endpoint, timing at a peak of 22.7 GB alone on the machine; on the time-mode RTL 6,033,820 cells and 756 macros; worst setup slack +306.9 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit on commit cc6d0f6 and not made again); only reset crosses kept modules with more than 64 loads; the time-mode RTL (commit 2dde819; the release RTL of commit 9bf5669 gave +307.3 ps), see `syn/README.rst` | 360 MHz at the slow corner |
-| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on commit 9bf5669; lnk again on commit cda46ba with the second header's stream in each lane, +283.5 ps and 337,948 cells (264,428 cells and +483.1 ps on commit 27101b9); unp, clu, acc, prp, out and rdo again on the time-mode RTL, from +320.7 ps (acc, 1,527,017 cells with 320 macros) to +1,344.2 ps (prp); on the split RTL all six units it changes meet it too: clu, prp, out and rdo (commit d2ee812), clu with 550,346 cells and +705.1 ps, and acc and sed from `make syn-parts` and `make synth-timing UNIT=<unit>` on commit 73bad99, acc with 3,051,661 cells and +317.6 ps and sed with 456,031 cells and +483.7 ps; see `syn/README.rst` | 360 MHz at WC |
-| layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 61,590 cells, worst setup +368.0 ps at WC in clu, worst hold +5.8 ps at BC in bdt), out and acc with their inputs timed from 410 and 415 ps, at most the smallest leaf of their own trees; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. hst's row engine (`PHI_BINS 13 RECORDS_PER_CYCLE 2`, setup +592.5 ps at WC) and rdo's readout part (`DERAND_WORDS 2048`, setup +200.3 ps at WC, inputs timed from 450 ps) routed too. lnk laid out again on commit dbe43b9 with the second BC0 stream in each lane (32,380 cells, setup +472.9 ps at WC, hold +24.3 ps at BC); unp, prp and rdo's register file laid out on the time-mode RTL of commit b9d2e45 (prp 47,553 cells, setup +1,000.0 ps at WC, hold +26.4 ps at BC; unp +673.5 ps and +25.5 ps); `syn/README.rst` gives the commit of every row. clu laid out on commit 2dde819 at four records per cycle, the fewest its time-mode word takes, and 30 percent utilization (46,893 cells, setup +368.0 ps at WC, hold +8.6 ps at BC); out and acc laid out on commit 2dde819 (out 37,059 cells, setup +420.3 ps at WC, hold +21.2 ps at BC; acc 61,590 cells with its 32 bank macros, +518.9 ps and +25.3 ps, its route at 22.1 GiB alone on the machine) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
+| deliberate test bugs | `make mutants` | 56 rows; 51 killed by their unit tests, 3 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv`, in the `.ci/run` of commit c63cd8e and again of commit 66796b8, row 59 moved with its line into `abd_clu_output.v`; rows 58 to 65, drawn on the lines the split mode added or changed in sed, clu and acc, are all killed; rows 50 to 57, drawn on the lines the time mode added or changed, ran on commit bcc8289 (row 57 is killed by the unp checker's assertion that a group is timed only after its time lane was checked); again in the `.ci/run` of commit 7b9ad2f with the repairs, with rows 7, 8 and 11 moved with their lines | at least 30, every one killed or proved, at most 2 waived |
+| line, branch and cover point coverage | `make coverage` | lines 100.00% (4,710 of 4,710), branches 99.79% (2,406 of 2,411, each RTL branch counted once; lcov's count per instance 97.65%), 145 of 145 cover points, in the `.ci/run` of commit c63cd8e with the split mode and again in that of commit 66796b8, the five unhit arms listed in `doc/known_issues.rst` (on commit 118dd0f 100.00% of 4,038 lines, 99.77% of 2,149 branches and 114 cover points; on commit f414f10 99.75% and 99.58%, before two constant functions were excluded; on commit 4d892bc, before the time mode, 99.79% and 99.85% with 72 cover points); in the `.ci/run` of commit 7b9ad2f with the repairs, lines 100.00% (4,799 of 4,799), branches 99.80% (2,448 of 2,453) and 155 of 155 cover points, the five unhit arms listed in `doc/known_issues.rst` | 90%, every cover point |
+| full-chip synthesis and timing | `make synth SYN_REPAIR=0` | on the RTL of the repairs (commit 27468ab, `make syn-join SYN_REPAIR=0` on the unit netlists of `syn/README.rst`, Repairs) 8,010,200 cells and 756 macros, worst setup slack +306.6 ps at WC before placement, no failing endpoint, the two APB data crossings within one period by +2,592.9 and +2,632.0 ps, timing in 844 s at a peak of 22.8 GB alone on the machine; on the split RTL (commit 73bad99, `make syn-parts` and `make syn-join SYN_REPAIR=0`) 7,984,888 cells and 756 macros, worst setup slack +306.6 ps at WC before placement, no failing endpoint, timing at a peak of 22.7 GB alone on the machine; on the time-mode RTL 6,033,820 cells and 756 macros; worst setup slack +306.9 ps at WC before placement, no failing endpoint, in every unit as start and as end, no repair (the run with `repair_design` was stopped by its 90-minute limit on commit cc6d0f6 and not made again); only reset crosses kept modules with more than 64 loads; the time-mode RTL (commit 2dde819; the release RTL of commit 9bf5669 gave +307.3 ps), see `syn/README.rst` | 360 MHz at the slow corner |
+| every unit alone at full size, before placement | `make synth UNIT=<unit>` | all twelve units meet 360 MHz at WC with their ports held to the budgets, worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on commit 9bf5669; lnk again on commit cda46ba with the second header's stream in each lane, +283.5 ps and 337,948 cells (264,428 cells and +483.1 ps on commit 27101b9); unp, clu, acc, prp, out and rdo again on the time-mode RTL, from +320.7 ps (acc, 1,527,017 cells with 320 macros) to +1,344.2 ps (prp); on the split RTL all six units it changes meet it too: clu, prp, out and rdo (commit d2ee812), clu with 550,346 cells and +705.1 ps, and acc and sed from `make syn-parts` and `make synth-timing UNIT=<unit>` on commit 73bad99, acc with 3,051,661 cells and +317.6 ps and sed with 456,031 cells and +483.7 ps; see `syn/README.rst`; after the repairs of the release deadline, the held hst start, acc's per-tag state and the APB timing, hst (1,546,585 cells, +369.8 ps before and +811.2 ps after `repair_design`, commit ca2a6bf), acc (3,061,968 cells with 320 macros, +353.7 ps, commit d5fd2c7), clu (552,901 cells with 28 macros, +713.0 ps, commit 27468ab) and rdo with `pclk` at 2,778 ps (223,036 cells, +999.2 ps, crossings bounded to one period and met by +2,592.9 ps) meet it too | 360 MHz at WC |
+| layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 61,590 cells, worst setup +368.0 ps at WC in clu, worst hold +5.8 ps at BC in bdt), out and acc with their inputs timed from 410 and 415 ps, at most the smallest leaf of their own trees; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. hst's row engine (`PHI_BINS 13 RECORDS_PER_CYCLE 2`, setup +592.5 ps at WC) and rdo's readout part (`DERAND_WORDS 2048`, setup +200.3 ps at WC, inputs timed from 450 ps) routed too. lnk laid out again on commit dbe43b9 with the second BC0 stream in each lane (32,380 cells, setup +472.9 ps at WC, hold +24.3 ps at BC); unp, prp and rdo's register file laid out on the time-mode RTL of commit b9d2e45 (prp 47,553 cells, setup +1,000.0 ps at WC, hold +26.4 ps at BC; unp +673.5 ps and +25.5 ps); `syn/README.rst` gives the commit of every row. clu laid out on commit 2dde819 at four records per cycle, the fewest its time-mode word takes, and 30 percent utilization (46,893 cells, setup +368.0 ps at WC, hold +8.6 ps at BC); out and acc laid out on commit 2dde819 (out 37,059 cells, setup +420.3 ps at WC, hold +21.2 ps at BC; acc 61,590 cells with its 32 bank macros, +518.9 ps and +25.3 ps, its route at 22.1 GiB alone on the machine); after the repairs, hst's row engine again (commit 213c601, 14,336 cells, setup +572.8 ps at WC, hold +25.9 ps at BC) and rdo's APB slave and register file together with `pclk` at 2,778 ps (commit 3910d0a, `make pnr UNIT=rdo PART=apb_regs`, 4,184 cells, setup +1,117.6 ps at WC, hold +27.4 ps at BC, the crossing bound met by +2,622.6 ps), and each of the two parts alone again at those constraints | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of the release RTL (commit 9bf5669; hst: 14.4 GiB in Icarus, alone on the machine), and for lnk's netlist of commit dbe43b9, which also passes the longer smoke case with its time-mode events alone in the RTL chip (`make gate-smoke GATE_SMOKE_UNITS=lnk`); the netlists of unp, prp, rdo, clu, out and acc on the time-mode RTL pass too (acc: 13.8 GiB, alone on the machine), and those of sed, clu, prp, out and rdo on the split RTL (commit 73bad99); acc's split netlist of 3,051,661 cells would need about 29 GB in Icarus and was not run; see `dv/gate/README.rst` | every control output known |
 | synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the twelve unit netlists and the glue netlist of the split RTL (commit 73bad99) pass the smoke case with its last seven frames in time mode and split mode word for word: 3,009 words in 177 frames, whose split-mode records carry the shared counts of 384 shared cells, and seven readout packets of 501 words, run in 144 s; the netlists of the time-mode RTL (commit 2dde819), each unit built as a library of its own (5,848 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case word for word: 3,009 words in 177 frames, seven of them time-mode events with 82 timed records, and seven readout packets of 517 words, run in 141 s; the release RTL's netlists passed the case as it was before its time-mode events were added (476 words in 28 frames, six packets of 446 words); two-state Verilator from random initial values, no bound checkers and no cell delays; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
-| CI wall time | `.ci/run` (`make lint test elab formal mutants`, then `make coverage`) | 818 s from a clean clone of commit 4d892bc with an empty HOME, alone on the machine, lcov installed by the run, every target passing (92 tests); 1,829 s on commit a1af997, held to four cores beside two layout routes and gate-level library builds; 1,306 s on commit a60da65 from a clean clone with an empty HOME beside one layout route, every target passing (104 tests, `make test` 1,159 s, mutants 1,294 s, 48 rows with none surviving); 1,035 s on commit f414f10 from a clean clone with an empty HOME, alone on the machine, every target passing (108 tests, `make test` 902 s, mutants 1,030 s, 48 rows with none surviving); 1,110 s on commit aa611b9 and 1,019 s on commit 118dd0f, each from a clean clone with an empty HOME, alone on the machine, every target passing (108 tests, `make test` 964 s and 878 s, mutants 1,105 s and 1,013 s, 48 rows with none surviving); 1,572 s on commit c63cd8e with the split mode, from a clean clone with an empty HOME, alone on the machine, every target passing (121 tests, `make test` 1,565 s, mutants 1,565 s, 56 rows with none surviving); 1,224 s on commit 66796b8, with clu's output stages in their own module and the smoke case's split-mode events, the same way (121 tests, `make test` 1,171 s, mutants 1,211 s, 56 rows with none surviving) | 30 minutes |
+| CI wall time | `.ci/run` (`make lint test elab formal mutants`, then `make coverage`) | 818 s from a clean clone of commit 4d892bc with an empty HOME, alone on the machine, lcov installed by the run, every target passing (92 tests); 1,829 s on commit a1af997, held to four cores beside two layout routes and gate-level library builds; 1,306 s on commit a60da65 from a clean clone with an empty HOME beside one layout route, every target passing (104 tests, `make test` 1,159 s, mutants 1,294 s, 48 rows with none surviving); 1,035 s on commit f414f10 from a clean clone with an empty HOME, alone on the machine, every target passing (108 tests, `make test` 902 s, mutants 1,030 s, 48 rows with none surviving); 1,110 s on commit aa611b9 and 1,019 s on commit 118dd0f, each from a clean clone with an empty HOME, alone on the machine, every target passing (108 tests, `make test` 964 s and 878 s, mutants 1,105 s and 1,013 s, 48 rows with none surviving); 1,572 s on commit c63cd8e with the split mode, from a clean clone with an empty HOME, alone on the machine, every target passing (121 tests, `make test` 1,565 s, mutants 1,565 s, 56 rows with none surviving); 1,224 s on commit 66796b8, with clu's output stages in their own module and the smoke case's split-mode events, the same way (121 tests, `make test` 1,171 s, mutants 1,211 s, 56 rows with none surviving); 1,999 s on commit 7b9ad2f with the repairs, from a clean clone with an empty HOME, beside unit syntheses for most of the run, every target passing (128 tests, `make test` 1,951 s, mutants 1,989 s, 56 rows with none surviving) | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
 once, with up to eight jobs each, and runs `make coverage` on the data of
