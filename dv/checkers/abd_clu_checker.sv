@@ -369,6 +369,18 @@ module abd_clu_checker (
     return groups_closed(seq, released_floor[seq], final_count);
   endfunction
 
+  // Head word of the FIFO model leaves
+  task automatic pop_word();
+    if (fifo_time[0]) fifo_time_words--;
+    else fifo_clear_words--;
+    fifo_count[fifo_seq[0]]--;
+    void'(fifo_seq.pop_front());
+    void'(fifo_row.pop_front());
+    void'(fifo_floor.pop_front());
+    void'(fifo_time.pop_front());
+    read_address = (read_address + 1) % DEPTH;
+  endtask
+
   // The scoreboard runs as a loop so that its bookkeeping can use blocking assignments
   initial begin
     forever begin
@@ -508,32 +520,16 @@ module abd_clu_checker (
                   (sed_rows_done.exists(fifo_seq[0]) && sed_rows_done[fifo_seq[0]] > fifo_row[0] + 3))
           else $error("sed late for event %0d: g %0d released before its seeds", fifo_seq[0],
                       fifo_row[0]);
-          if (fifo_time[0]) fifo_time_words--;
-          else fifo_clear_words--;
           if (fifo_floor[0] > released_floor[fifo_seq[0]]) begin
             released_floor[fifo_seq[0]] = fifo_floor[0];
           end
-          fifo_count[fifo_seq[0]]--;
-          void'(fifo_seq.pop_front());
-          void'(fifo_row.pop_front());
-          void'(fifo_floor.pop_front());
-          void'(fifo_time.pop_front());
-          read_address = (read_address + 1) % DEPTH;
+          pop_word();
         end
       end
 
       // A discard removes every stored word of the event at once
       if (discard_valid) begin
-        while (fifo_seq.size() > 0 && fifo_seq[0] == int'(send_seq)) begin
-          if (fifo_time[0]) fifo_time_words--;
-          else fifo_clear_words--;
-          fifo_count[fifo_seq[0]]--;
-          void'(fifo_seq.pop_front());
-          void'(fifo_row.pop_front());
-          void'(fifo_floor.pop_front());
-          void'(fifo_time.pop_front());
-          read_address = (read_address + 1) % DEPTH;
-        end
+        while (fifo_seq.size() > 0 && fifo_seq[0] == int'(send_seq)) pop_word();
       end
 
       // Arrival of words and events
