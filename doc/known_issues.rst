@@ -14,12 +14,13 @@ Limits of the sign-off
   every crossing between the clocks within one period (``syn/README.rst``, Clock crossings).
   The joined chip of this RTL (commit 27468ab) meets 360 MHz at WC before
   placement without ``repair_design`` (``make syn-join SYN_REPAIR=0``, 8,010,200 cells, +306.6 ps,
-  both clock crossings within their bound), and ``make gate-reset GATE_UNIT=clu`` passes.
+  both clock crossings within their bound), and ``make gate-reset`` passes for the clu and hst
+  netlists.
   ``make gate-smoke-split`` on these netlists did not run: the
   verilation of acc's library (3,061,968 cells) was killed by the kernel for memory twice, beside
   three and then two other library builds, so it needs the machine alone, as the joined chip's
   timing does. Not done on this RTL: the layouts of clu and acc (the misses above and
-  below stand), ``make gate-reset`` of the hst and acc netlists (Icarus needs about 14 and 29 GB),
+  below stand), ``make gate-reset`` of the acc netlist (Icarus needs about 29 GB),
   and the 2,000-event soaks of ``make soak``, whose first 3,100 crossings ``make test`` runs.
   The unit netlists of these runs were synthesized on commits from 2a38074 to 27468ab. The RTL of
   each unit is the same at 27468ab as where it was synthesized, but for the shared header, which
