@@ -268,11 +268,7 @@ def send_event(cells, p, bunch, lane_mask=0xFFFF, towers=(), tc_counts=None, cfg
         lanes[lane] = packet(p, bunch, words, lanes[lane])
 
     check_rows(cycles)
-    result = frontend.process_event(lanes, p, bunch, lane_mask, aligned=lane_mask, cfg=cfg)
-    if result.flags & frontend.FLAGS_LANE_FAULTS:
-        raise SenderError("the chip would flag the sent event: 0x%x" % result.flags)
-    if sorted(_key(cell) for cell in result.cells) != sorted(_key(cell) for cell in cells):
-        raise SenderError("the vote did not accept every sent cell")
+    result = accepted_whole(lanes, p, bunch, lane_mask, cfg, cells)
     if time_mode:
         if any(state.time_check for state in result.lanes):
             raise SenderError("a pairing check fails on the sent event")
@@ -315,3 +311,14 @@ def _sent_times(placement, counts, active):
 
 def _key(cell):
     return (cell.row, cell.phi, cell.layer, cell.type, cell.e)
+
+
+def accepted_whole(lanes, p, bunch, lane_mask, cfg, cells):
+    """The chip's result for the event's packets, which must flag no lane fault and accept every
+    cell."""
+    result = frontend.process_event(lanes, p, bunch, lane_mask, aligned=lane_mask, cfg=cfg)
+    if result.flags & frontend.FLAGS_LANE_FAULTS:
+        raise SenderError("the chip would flag the sent event: 0x%x" % result.flags)
+    if sorted(_key(cell) for cell in result.cells) != sorted(_key(cell) for cell in cells):
+        raise SenderError("the vote did not accept every sent cell")
+    return result

@@ -700,10 +700,6 @@ def _words_needed(cells, slots, open_row=0):
     return words
 
 
-def _cell_key(cell):
-    return (cell.row, cell.phi, cell.layer, cell.type, cell.e)
-
-
 def _send_held(content, event, seed):
     """The packets of an event placed by hold_rows, checked as the reference sender checks its
     own: every record lane of the mask carries the same T, and the chip must accept every
@@ -719,12 +715,7 @@ def _send_held(content, event, seed):
     lanes = [packet.packet(event.p, event.bunch,
                            [packet.word(*cycles[k][lane]) for k in range(counts[lane])], [])
              for lane in range(LANES)]
-    result = frontend.process_event(lanes, event.p, event.bunch, cfg.lane_mask,
-                                    aligned=cfg.lane_mask, cfg=cfg)
-    if result.flags & frontend.FLAGS_LANE_FAULTS:
-        raise packet.SenderError("the chip would flag the held event: 0x%x" % result.flags)
-    if sorted(map(_cell_key, result.cells)) != sorted(map(_cell_key, content.cells)):
-        raise packet.SenderError("the vote did not accept every held cell")
+    packet.accepted_whole(lanes, event.p, event.bunch, cfg.lane_mask, cfg, content.cells)
     return packet.SentEvent(lanes, counts, [0] * LANES, cycles)
 
 
