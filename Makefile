@@ -126,6 +126,7 @@ help:
 	@echo "make pnr UNIT=<unit> [PART=<module>]  lay out a unit or one part at its layout size, outside CI"
 	@echo "make pnr-report  the figures of every layout run in $(BUILD)/pnr"
 	@echo "make pnr-tree UNIT=<unit>  the clock tree of a unit's layout and its leaf latencies, outside CI"
+	@echo "make pnr-netlist UNIT=<unit> [PART=<module>]  only the flat synthesis of make pnr, for gate-reset GATE_PARAMS, outside CI"
 	@echo "make gate-reset GATE_UNIT=<unit>  the unit's synthesized netlist from X through reset, outside CI"
 	@echo "make gate-smoke [GATE_SMOKE_UNITS=<units>]  the smoke case on the synthesized netlists, outside CI"
 	@echo "make gate-smoke-split [GATE_SMOKE_UNITS=<units>]  the same with each unit netlist built as a library, outside CI"

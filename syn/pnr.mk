@@ -9,6 +9,9 @@
 #                        the same run up to CTS without hold repair, in $(BUILD)/pnr/<name>_tree,
 #                        and the insertion delay of its clock leaves (PNR_RESUME=1 keeps a copy of a
 #                        placed run there)
+# make pnr-netlist UNIT=<unit> [PART=<module>]
+#                        only the flat synthesis of the same run, at the same size, to the Yosys
+#                        netlist in $(BUILD)/syn/<name>_layout
 # Units past 40,000 cells are laid out at a reduced size of the same RTL, set through the unit's
 # parameters (the flow's VERILOG_TOP_PARAMS, a list of name and value). syn/README.rst gives each
 # size and why it was chosen.
@@ -99,7 +102,7 @@ PNR_FLOW = env ABD_IO_LATENCY=$(PNR_IO_LATENCY) \
   $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES) $(PNR_SOURCES)) \
   WORK_HOME=$(abspath $(PNR_WORK)) $(if $(PNR_HALO),MACRO_PLACE_HALO="$(PNR_HALO)")
 
-.PHONY: pnr pnr-report pnr-tree
+.PHONY: pnr pnr-report pnr-tree pnr-netlist
 
 # Synthesis is flat, because a reduced unit is small enough for abc to map as one module, and
 # the reset ports are timed like every other input.
@@ -147,3 +150,15 @@ pnr-tree:
 	@grep -q '^register leaves ' $(PNR_WORK)/tree.log || \
 	  { echo "FAIL pnr-tree $(PNR_TOP): no register leaves in $(PNR_WORK)/tree.log"; exit 1; }
 	@sed -n '/^register leaves /p; /^Clock p\{0,1\}clk$$/,/^ *latency$$/p' $(PNR_WORK)/tree.log
+
+# For the gate-level reset check of a unit too large to simulate at chip size
+pnr-netlist: PNR_NETLIST_NAME = $(PNR_NAME)_layout
+pnr-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr-netlist: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "FAIL pnr-netlist: no unit $(UNIT)"; exit 1; }
+	@test "$(origin PNR_PARAMS_$(PNR_NAME))" != undefined || \
+	  { echo "FAIL pnr-netlist: no layout size for $(PNR_NAME) in syn/pnr.mk"; exit 1; }
+	@$(call syn_run,$(PNR_NETLIST_NAME),$(PNR_TOP),$(SYN_SOURCES) $(PNR_SOURCES), \
+	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=0 $(abspath $(call syn_netlist,$(PNR_NETLIST_NAME))))
+	@read seconds peak < $(BUILD)/syn/$(PNR_NETLIST_NAME)/synth.usage; \
+	echo "netlist in $(call syn_netlist,$(PNR_NETLIST_NAME)), $$seconds s, peak $$(( peak / 1024 )) MB"
