@@ -1,10 +1,16 @@
 # GATE-LEVEL RESET CHECK
 # make gate-reset GATE_UNIT=tfc [GATE_NETLIST=<netlist of make synth UNIT=tfc>]
+# make gate-reset GATE_UNIT=acc GATE_NETLIST=<netlist of make pnr-netlist UNIT=acc> \
+#   GATE_PARAMS="CELLS=2 SEED_LANES=2 SEND_LANES=2"
 # The unit netlist runs in Icarus with the ASAP7 cell models from an unknown state, and every control
-# output must be 0 or 1 on each cycle after reset. Outside CI.
+# output must be 0 or 1 on each cycle after reset. GATE_PARAMS sets the bench's port sizes to those
+# of a netlist synthesized at a reduced size. Icarus only warns when a port is connected at another
+# width, and pads or drops the bits, so such a warning on the unit's ports fails the check. Outside
+# CI.
 IVERILOG ?= iverilog
 VVP ?= vvp
 GATE_UNIT ?= tfc
+GATE_PARAMS ?=
 GATE_NETLIST ?= $(BUILD)/syn/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/1_2_yosys.v
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
@@ -20,9 +26,13 @@ gate-reset:
 	@mkdir -p $(GATE_WORK)
 	@echo "BUILD gate $(GATE_UNIT) from $(GATE_NETLIST)"
 	@start=$$(date +%s); \
-	$(IVERILOG) -g2012 -o $(GATE_WORK)/sim -s tb_gate_$(GATE_UNIT) -I rtl \
+	$(IVERILOG) -g2012 -o $(GATE_WORK)/sim -s tb_gate_$(GATE_UNIT) \
+	  $(addprefix -Ptb_gate_$(GATE_UNIT).,$(GATE_PARAMS)) -I rtl \
 	  dv/gate/tb_gate_watch.v dv/gate/tb_gate_$(GATE_UNIT).v $(GATE_NETLIST) $(GATE_MACROS) $(GATE_CELLS) \
 	  > $(GATE_WORK)/build.log 2>&1 || { tail -n 20 $(GATE_WORK)/build.log; echo "FAIL gate-reset: build"; exit 1; }; \
+	if grep -F 'of module abd_$(GATE_UNIT) expects' $(GATE_WORK)/build.log; then \
+	  echo "FAIL gate-reset: the bench's ports differ from the netlist's, check GATE_PARAMS"; exit 1; \
+	fi; \
 	echo "RUN   gate $(GATE_UNIT), built in $$(( $$(date +%s) - start )) s"; \
 	start=$$(date +%s); status=0; \
 	$(VVP) -n $(GATE_WORK)/sim > $(GATE_WORK)/run.log 2>&1 || status=$$?; \

@@ -1,27 +1,33 @@
 // Reset of the acc netlist from an unknown state with idle inputs.
 `include "abd_ctp_defs.vh"
+`include "acc/abd_acc_defs.vh"
 `timescale 1ns / 1ps
 
-module tb_gate_acc;
+// The sizes must be those the netlist was synthesized with (make gate-reset GATE_PARAMS)
+module tb_gate_acc #(
+    parameter CELLS = `ABD_RECORDS_PER_CYCLE,
+    parameter SEED_LANES = `ABD_SEED_WINDOW,
+    parameter SEND_LANES = `ABD_ACC_SEND_LANES
+);
 
-  wire       clk;
-  wire       rst;
-  wire       m_acc_valid;
-  wire [3:0] m_acc_lane_valid;
-  wire       m_acc_event_end;
+  wire                  clk;
+  wire                  rst;
+  wire                  m_acc_valid;
+  wire [SEND_LANES-1:0] m_acc_lane_valid;
+  wire                  m_acc_event_end;
 
   abd_acc u_dut (
       .clk(clk),
       .rst(rst),
       .s_clu_valid(1'b0),
       .s_clu_seq({`ABD_SEQ_WIDTH{1'b0}}),
-      .s_clu_cell_valid({`ABD_RECORDS_PER_CYCLE{1'b0}}),
-      .s_clu_cell({(`ABD_RECORDS_PER_CYCLE * `ABD_CELL_WIDTH) {1'b0}}),
-      .s_clu_cell_clustered({`ABD_RECORDS_PER_CYCLE{1'b0}}),
-      .s_clu_cell_id({(`ABD_RECORDS_PER_CYCLE * `ABD_SEED_ID_WIDTH) {1'b0}}),
-      .s_clu_cell_shared({`ABD_RECORDS_PER_CYCLE{1'b0}}),
-      .s_clu_cell_second_id({(`ABD_RECORDS_PER_CYCLE * `ABD_SEED_ID_WIDTH) {1'b0}}),
-      .s_clu_cell_second_energy({(`ABD_RECORDS_PER_CYCLE * `ABD_ENERGY_WIDTH) {1'b0}}),
+      .s_clu_cell_valid({CELLS{1'b0}}),
+      .s_clu_cell({(CELLS * `ABD_CELL_WIDTH) {1'b0}}),
+      .s_clu_cell_clustered({CELLS{1'b0}}),
+      .s_clu_cell_id({(CELLS * `ABD_SEED_ID_WIDTH) {1'b0}}),
+      .s_clu_cell_shared({CELLS{1'b0}}),
+      .s_clu_cell_second_id({(CELLS * `ABD_SEED_ID_WIDTH) {1'b0}}),
+      .s_clu_cell_second_energy({(CELLS * `ABD_ENERGY_WIDTH) {1'b0}}),
       .s_clu_floor(7'd0),
       .s_clu_event_end(1'b0),
       .s_clu_event_seq({`ABD_SEQ_WIDTH{1'b0}}),
@@ -29,8 +35,8 @@ module tb_gate_acc;
       .s_clu_q_cap(1'b0),
       .s_sed_valid(1'b0),
       .s_sed_seq({`ABD_SEQ_WIDTH{1'b0}}),
-      .s_sed_seed_valid({`ABD_SEED_WINDOW{1'b0}}),
-      .s_sed_seed_pos({(`ABD_SEED_WINDOW * `ABD_SEED_POS_WIDTH) {1'b0}}),
+      .s_sed_seed_valid({SEED_LANES{1'b0}}),
+      .s_sed_seed_pos({(SEED_LANES * `ABD_SEED_POS_WIDTH) {1'b0}}),
       .s_sed_first_id(8'd0),
       .s_sed_rows_done(7'd0),
       .s_sed_event_end(1'b0),
@@ -51,7 +57,7 @@ module tb_gate_acc;
 
   tb_gate_watch #(
       .NAME ("tb_gate_acc"),
-      .WIDTH(6)
+      .WIDTH(SEND_LANES + 2)
   ) u_watch (
       .clk(clk),
       .rst(rst),
