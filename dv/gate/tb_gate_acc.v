@@ -23,6 +23,7 @@ module tb_gate_acc #(
       .s_clu_seq({`ABD_SEQ_WIDTH{1'b0}}),
       .s_clu_cell_valid({CELLS{1'b0}}),
       .s_clu_cell({(CELLS * `ABD_CELL_WIDTH) {1'b0}}),
+      .s_clu_cell_toa({(CELLS * `ABD_TOA_WIDTH) {1'b0}}),
       .s_clu_cell_clustered({CELLS{1'b0}}),
       .s_clu_cell_id({(CELLS * `ABD_SEED_ID_WIDTH) {1'b0}}),
       .s_clu_cell_shared({CELLS{1'b0}}),
