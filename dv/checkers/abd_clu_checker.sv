@@ -266,6 +266,10 @@ module abd_clu_checker (
 
   assign send_time = event_time[send_seq];
 
+  send_has_word_of_its_mode :
+  assert property (@(posedge clk) disable iff (rst)
+    send_valid |-> (send_time ? fifo_time_words : fifo_clear_words) != 0);
+
   // SCOREBOARD STATE
   int fifo_seq[$];
   int fifo_row[$];
@@ -507,8 +511,6 @@ module abd_clu_checker (
         assert (fifo_seq.size() > 0)
         else $error("clu FIFO underflow");
         if (fifo_seq.size() > 0) begin
-          assert ((send_time ? fifo_time_words : fifo_clear_words) != 0)
-          else $error("clu released event %0d with no word of its time mode stored", send_seq);
           assert (send_seq == 16'(fifo_seq[0]) && int'(send_address) == read_address)
           else $error("clu FIFO order: sent %0d at %0d, head is %0d at %0d", send_seq,
                       send_address, fifo_seq[0], read_address);
@@ -536,7 +538,8 @@ module abd_clu_checker (
       if (s_unp_valid) begin
         seq = int'(s_unp_seq);
         if (!arrival_active || seq != arrival_seq) begin
-          assert (events_open.size() < 2)
+          assert (events_open.size() < 2 || (events_open.size() == 2 && end_valid &&
+                                               int'(end_seq) == events_open[0]))
           else $error("clu event %0d arrives while two events are still open", seq);
           events_open.push_back(seq);
           events_to_end.push_back(seq);
@@ -676,6 +679,34 @@ module abd_clu_checker (
   hand_off_within_groups :
   assert property (@(posedge clk) disable iff (rst)
     u_control.u_deadline.handed <= deadline_groups);
+
+  // The energy RAM's read register holds a word of the send slot, and a discard never takes
+  // away more energy than arrived
+  release_of_send_slot :
+  assert property (@(posedge clk) disable iff (rst)
+    u_control.release_valid_reg |-> u_control.release_slot_reg == u_control.send_slot_reg);
+
+  discard_energy_within_arrived :
+  assert property (@(posedge clk) disable iff (rst)
+    discard_valid |-> {1'b0, u_control.arrived_reg[u_control.send_slot_reg]} >=
+      {1'b0, u_control.released_reg[u_control.send_slot_reg]} + 33'(u_control.end_release_energy)
+      && u_control.unreleased_energy - 32'(u_control.end_release_energy) >=
+      u_control.dropped_reg[u_control.send_slot_reg]);
+
+  // A word's sum is in the energy RAM before the word is released
+  energy_written_before_release :
+  assert property (@(posedge clk) disable iff (rst)
+    send_valid |-> !(u_control.store_pipe_reg[0] && u_control.store_address_pipe_reg[0] == send_address)
+      && !(u_control.store_pipe_reg[1] && u_control.store_address_pipe_reg[1] == send_address)
+      && !(u_control.store_pipe_reg[2] && u_control.store_address_pipe_reg[2] == send_address));
+
+  // A new event takes a slot that is free or whose event ends on the same cycle. At P = 6 the
+  // event two before ends at most two cycles ahead, because the Q cap leaves at most 40 words
+  // unreleased at its E.
+  new_event_in_free_slot :
+  assert property (@(posedge clk) disable iff (rst)
+    u_control.new_event |-> !u_control.busy_reg[u_control.arrival_slot] ||
+      (u_control.end_now && u_control.send_slot_reg == u_control.arrival_slot));
 
   release_or_discard :
   assert property (@(posedge clk) disable iff (rst) !(send_valid && discard_valid));

@@ -118,6 +118,7 @@ module abd_clu #(
   wire                          end_valid;
   wire [    `ABD_SEQ_WIDTH-1:0] end_seq;
   wire [`ABD_EVENT_E_WIDTH-1:0] end_dropped_energy;
+  wire [      ENERGY_WIDTH+4:0] end_release_energy;
   wire                          end_q_cap;
 
   wire [`ABD_P_WIDTH-1:0] arrival_period = s_unp_epoch ? cfg_scalars1[`ABD_CS_P] :
@@ -157,6 +158,7 @@ module abd_clu #(
       .end_valid(end_valid),
       .end_seq(end_seq),
       .end_dropped_energy(end_dropped_energy),
+      .end_release_energy(end_release_energy),
       .end_q_cap(end_q_cap)
   );
 
@@ -252,6 +254,7 @@ module abd_clu #(
   reg                          s1_end_reg;
   reg [    `ABD_SEQ_WIDTH-1:0] s1_end_seq_reg;
   reg [`ABD_EVENT_E_WIDTH-1:0] s1_end_energy_reg;
+  reg [      ENERGY_WIDTH+4:0] s1_end_release_reg;
   reg                          s1_end_q_cap_reg;
 
   always @(posedge clk) begin
@@ -271,8 +274,13 @@ module abd_clu #(
     s1_address_reg <= send_address;
     s1_end_seq_reg <= end_seq;
     s1_end_energy_reg <= end_dropped_energy;
+    s1_end_release_reg <= end_release_energy;
     s1_end_q_cap_reg <= end_q_cap;
   end
+
+  // A discard takes off the energy of the word released on the cycle before it
+  wire [`ABD_EVENT_E_WIDTH-1:0] s1_end_dropped = s1_end_energy_reg -
+      {{(`ABD_EVENT_E_WIDTH - ENERGY_WIDTH - 5) {1'b0}}, s1_end_release_reg};
 
   wire [CELLS*POSITION_WIDTH-1:0] s1_position = word_read[CELLS*POSITION_WIDTH-1:0];
   wire [CELLS-1:0] s1_cell_valid = word_read[CELLS*POSITION_WIDTH+:CELLS];
@@ -596,7 +604,7 @@ module abd_clu #(
       .part_second(part_second),
       .event_end(s1_end_reg),
       .event_seq(s1_end_seq_reg),
-      .event_dropped_energy(s1_end_energy_reg),
+      .event_dropped_energy(s1_end_dropped),
       .event_q_cap(s1_end_q_cap_reg),
       .q_cap_event(q_cap_event),
       .m_clu_valid(m_clu_valid),

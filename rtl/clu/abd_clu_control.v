@@ -35,6 +35,7 @@ module abd_clu_control #(
     output wire                                         end_valid,
     output wire [                   `ABD_SEQ_WIDTH-1:0] end_seq,
     output wire [               `ABD_EVENT_E_WIDTH-1:0] end_dropped_energy,
+    output wire [                `ABD_ENERGY_WIDTH+4:0] end_release_energy,
     output wire                                         end_q_cap
 );
 
@@ -156,7 +157,8 @@ module abd_clu_control #(
 
   // Past the deadline every stored word of the send slot's event not yet released is discarded,
   // whether or not one would be released on this cycle, and the event ends. The other slot's event
-  // cannot be past its own E, which comes at least 9 cycles after the send slot's E + K + 1.
+  // cannot be past its own E, which comes 9P - K - 1 cycles (at least 11) after the send slot's
+  // E + K + 1.
   wire late;
   wire unsent = busy_reg[send_slot_reg] && sent_reg[send_slot_reg] < stored[send_slot_reg];
   wire discard = unsent && late;
@@ -317,11 +319,11 @@ module abd_clu_control #(
     release_slot_reg <= current_slot;
   end
 
-  // The word released on the cycle before an end is still in the energy RAM's read register
-  wire [WORD_E_WIDTH-1:0] release_energy = release_valid_reg && release_slot_reg == send_slot_reg ?
-      energy_read : {WORD_E_WIDTH{1'b0}};
+  // The word released on the cycle before an end is still in the energy RAM's read register. Its
+  // energy goes out beside the difference and is taken off one stage later, to keep one subtract
+  // in this stage.
   wire [`ABD_EVENT_E_WIDTH-1:0] unreleased_energy = arrived_reg[send_slot_reg] -
-      released_reg[send_slot_reg] - {{(`ABD_EVENT_E_WIDTH - WORD_E_WIDTH) {1'b0}}, release_energy};
+      released_reg[send_slot_reg];
 
   // SLOT UPDATE
   always @* begin : slot_update
@@ -467,6 +469,7 @@ module abd_clu_control #(
   assign end_valid = end_now;
   assign end_seq = seq_reg[send_slot_reg];
   assign end_dropped_energy = discard ? unreleased_energy : dropped_reg[send_slot_reg];
+  assign end_release_energy = discard && release_valid_reg ? energy_read : {WORD_E_WIDTH{1'b0}};
   assign end_q_cap = q_cap_reg[send_slot_reg] || discard;
 
 endmodule

@@ -29,17 +29,16 @@ module abd_clu_deadline (
   // The age is t - E, negative before E and saturating at 63, which is past every deadline. It is
   // loaded on the first word with 1 - (9P - 2 + S), P being that of the event's epoch, whose bank
   // holds it until the event has left.
-  // The count can still grow up to T_max + S - 1, and j + G takes it two cycles late. Both are
-  // final long before the test can fail, because G is at most 32, so j + G stays within K while j
-  // is at most K - 32.
+  // The count can still grow up to T_max + S - 1, and the due sum (age plus G) takes it two cycles
+  // late. Both are final long before the test can fail, because G is at most 32, so the due sum
+  // stays within K while the age is at most K - 32.
   reg [  AGE_WIDTH-1:0] age_reg    [0:SLOTS-1];
   reg [  AGE_WIDTH-1:0] age_next   [0:SLOTS-1];
   reg [GROUP_WIDTH-1:0] groups_reg [0:SLOTS-1];  // G
   reg [GROUP_WIDTH-1:0] groups_next[0:SLOTS-1];
-  reg [  DUE_WIDTH-1:0] due_reg    [0:SLOTS-1];  // j + G
+  reg [  DUE_WIDTH-1:0] due_reg    [0:SLOTS-1];  // age + G
   reg [  DUE_WIDTH-1:0] due_next   [0:SLOTS-1];
   reg                   final_reg  [0:SLOTS-1];  // at LEVEL_DONE on the cycle before
-  reg [            7:0] count;
 
   wire [AGE_WIDTH-1:0] period = {{(AGE_WIDTH - `ABD_P_WIDTH) {1'b0}}, arrival_period};
   wire [AGE_WIDTH-1:0] start_age = {AGE_WIDTH{1'b0}} - ({period[AGE_WIDTH-4:0], 3'b000} + period +
@@ -47,6 +46,7 @@ module abd_clu_deadline (
 
   always @* begin : slot_due
     integer slot;
+    reg [7:0] count;
 
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       age_next[slot] = age_reg[slot] == AGE_MAX ? AGE_MAX : age_reg[slot] + 1'b1;
@@ -83,7 +83,7 @@ module abd_clu_deadline (
   end
 
   // DEADLINE TEST
-  // j + G - H > K from E, with H one more when a group is handed off before this cycle
+  // age + G - H > K from E, with H one more when a group is handed off before this cycle
   wire current_started = !age_reg[send_slot][AGE_WIDTH-1];
   wire [DUE_WIDTH-1:0] current_due = due_reg[send_slot];
   wire [DUE_WIDTH-1:0] allowed = DEADLINE + {1'b0, handed_reg};
