@@ -18,7 +18,7 @@
 PNR_PARAMS_tfc :=
 PNR_PARAMS_acc := CELLS 2 BANKS 2 SEED_LANES 2 SEND_LANES 2
 PNR_PARAMS_acc_seeds :=
-PNR_PARAMS_acc_send :=
+PNR_PARAMS_acc_send := BANKS 2 LANES 2
 PNR_PARAMS_bdt := LANES 2 TREES 2
 PNR_PARAMS_prp := LANES 1 COORDINATES 1 REGIONS 1
 PNR_PARAMS_hst := PHI_BINS 13 RECORDS_PER_CYCLE 4
@@ -53,6 +53,10 @@ PNR_SOURCES_rdo_apb_regs := $(CURDIR)/syn/abd_rdo_apb_regs.v
 # A block with many ports for its cells gets a lower utilization, so that its edge holds the pins
 PNR_UTILIZATION_rdo_tower_writer := 25
 PNR_UTILIZATION_hst_smooth_window := 25
+# acc's send part has 31,564 ports at full size (the raw sums of every bank in and the send lanes
+# out), far more than the edge of a block of its cells holds, so it is laid out at two banks and
+# two lanes with a die large enough for its 3,000 or so pins
+PNR_UTILIZATION_acc_send := 10
 # The readout part's 16 RAM macros are placed in rows and columns. At the common 2 um halo they
 # abut, and the channels between them hold no row for tie cells and leaf clock buffers. At 6 um
 # every channel keeps 8 um of rows after the 2 um row halo, wider than the 5.4 um pitch of the
