@@ -157,7 +157,7 @@ split-mode cases ``split_occupancy_p6``, ``_p12`` and ``_p24``,
 ``split_showers``, ``split_caps``, ``split_mode_change``,
 ``split_lane_faults`` and ``split_resets``, the lost-lane cases
 ``lane_lost_15``, ``lane_lost_16`` and ``lane_lost_two`` (below), and the two deadline cases
-``deadline_q_cap_p8`` and ``empty_after_full_p6`` (Latency
+``deadline_q_cap_p8``, ``empty_after_full_p6`` and ``wait_discard_p7`` (Latency
 below). The directed lane tests are ``skew``, ``crc``, ``header``, ``slip``, ``drop``,
 ``silent``, ``late_bc0``, ``lost_mid``, ``misaligned_last1`` to ``_last3``,
 ``misaligned_before_bc0`` and ``misaligned_before_bc0_last4``. The 17
@@ -742,6 +742,14 @@ that it ends with its summary and its coverage data.
        the release end and the last word is releasable 13 or 14 cycles after
        the TC end. A ``worst`` event (below) follows every 25 of them, so
        that some events would be late without the release deadline.
+   * - ``top_wait_discard_p7``
+     - a deadline discard of an event whose words waited behind the rest of
+       the event before, at P = 7, ``LATENCY`` 126, N = 40: full-rate
+       ``crowded`` events at T_max = 61 alternate with ``worst`` events of 11
+       and 12 rows, so that the release of one event runs into the next
+       (``cover_deadline_discard_after_wait`` of the clu checker). The events
+       are redrawn with the seed, so only the default seed reaches the cover
+       point.
    * - ``top_latency_worst_p6``, ``_p8``, ``_p12``
      - the specification's worst case for ``make test-latency`` (``worst``
        generator): a band of 3 rows spread over the TC section, so that 40

@@ -38,7 +38,7 @@ TOP_CASES += split_occupancy_p12 split_occupancy_p24 split_occupancy_p6 \
   split_time_occupancy_p12 split_time_occupancy_p24 split_time_occupancy_p6 split_showers \
   split_caps split_mode_change split_lane_faults split_resets
 TOP_CASES += lane_lost_15 lane_lost_16 lane_lost_two
-TOP_CASES += deadline_q_cap_p8 empty_after_full_p6
+TOP_CASES += deadline_q_cap_p8 empty_after_full_p6 wait_discard_p7
 TOP_LATENCY_CASES := latency_p6 latency_p12 time_latency_p6 time_latency_p12
 TOP_LATENCY_CASES += split_latency_p6 split_latency_p12 split_time_latency_p6 split_time_latency_p12
 TOP_LATENCY_CASES += latency_worst_p6 latency_worst_p8 latency_worst_p12 deadline_q_cap_p8 late_backlog_p6
