@@ -74,6 +74,10 @@ PNR_UTILIZATION_rdo_readout := 25
 PNR_IO_LATENCY_out := 410
 PNR_IO_LATENCY_acc := 415
 PNR_IO_LATENCY_rdo_readout := 450
+# acc's send part registers the raw sums of the banks straight from its ports. In acc they come from
+# registers on acc's own tree, so its inputs take acc's latency. From the 200 ps of the constraints
+# the hold repair at CTS stopped at its buffer limit with -135.4 ps left at those registers.
+PNR_IO_LATENCY_acc_send := 415
 # clu at four records per cycle has twice the RAM write-data pins of the release size, and their
 # hold repair after CTS needs more buffers than the default 20 percent of its instances. acc's
 # first run with the time mode's macros reached the default too (11,278 buffers, -228.5 ps left).
