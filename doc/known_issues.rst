@@ -7,24 +7,34 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Limits of the sign-off
 ----------------------
 
-- The closure outside CI of the release deadline (clu), the held event start (hst), the per-tag
-  state (acc) and the APB timing (rdo) is not complete. Done: each of the four units meets 360 MHz
-  at WC alone (``syn/README.rst``, Repairs), hst's row engine is laid out again at its layout size,
-  and rdo's APB slave and register file are laid out together and apart with ``pclk`` at 2,778 ps,
-  every crossing between the clocks within one period (``syn/README.rst``, Clock crossings).
-  The joined chip of this RTL (commit 27468ab) meets 360 MHz at WC before
-  placement without ``repair_design`` (``make syn-join SYN_REPAIR=0``, 8,010,200 cells, +306.6 ps,
-  both clock crossings within their bound), and ``make gate-reset`` passes for the clu and hst
-  netlists.
-  ``make gate-smoke-split`` on these netlists did not run: the
-  verilation of acc's library (3,061,968 cells) was killed by the kernel for memory twice, beside
-  three and then two other library builds, so it needs the machine alone, as the joined chip's
-  timing does. Not done on this RTL: the layouts of clu and acc (the misses above and
-  below stand), ``make gate-reset`` of the acc netlist (Icarus needs about 29 GB),
-  and the 2,000-event soaks of ``make soak``, whose first 3,100 crossings ``make test`` runs.
-  The unit netlists of these runs were synthesized on commits from 2a38074 to 27468ab. The RTL of
-  each unit is the same at 27468ab as where it was synthesized, but for the shared header, which
-  differs only by clu's deadline constant.
+- The closure outside CI of the repairs (clu's release deadline, hst's held event start, acc's
+  per-tag state and rdo's APB timing) has no layout of the whole clu and acc. Done: each of the
+  four units meets 360 MHz at WC alone (``syn/README.rst``, Repairs, clu on commit 7ee7a68), and
+  hst's row engine, rdo's APB slave and register file, clu's control and seed tables and acc's seed
+  and send parts are laid out, each routed with no DRC violation and no negative slack at WC and BC
+  (``syn/README.rst``, Layout). ``make gate-reset`` passes for the clu and hst netlists and for acc's
+  at its layout size, and the netlist of the whole chip passes the smoke case (``make
+  gate-smoke-split``, ``dv/gate/README.rst``). Not done or short:
+
+  - ``make pnr UNIT=clu`` and ``make pnr UNIT=acc`` were not run on this RTL. clu's detailed route
+    at its layout size did not fit the machine in three runs on the split RTL (below, best figure
+    +380.2 ps of setup at WC after global routing), and acc's took 22.1 GiB alone on the time-mode
+    RTL. Only the changed parts are laid out, so clu's top (the energy RAM of the stored words and
+    the wiring of the closed seed count) and acc's top have no layout on this RTL, only synthesis.
+  - acc's send part is laid out at two banks and two lanes, because at full size its 31,564 ports
+    fit no block edge, and its inputs are timed from acc's 415 ps tree latency. The worst setup
+    paths at WC of the laid-out parts are thin (+12.7 ps in acc's send part, +34.9 ps in its seed
+    part, +45.2 ps in clu's control). Each runs from an input port to an output port of the part
+    and so carries both 800 ps port budgets, which inside the unit are register paths.
+  - The joined chip (``make syn-join SYN_REPAIR=0``, 8,010,200 cells, +306.6 ps at WC, both clock
+    crossings within their bound) is of commit 27468ab. clu's later change, which moves one
+    subtract of the deadline discard a stage later, was synthesized alone (553,509 cells,
+    +724.0 ps) and is in the netlist case, but the chip was not joined and timed again, because
+    that timing needs the whole machine (22.8 GB) for about 20 minutes.
+  - ``make gate-reset GATE_UNIT=acc`` at full size cannot run (Icarus would need about 29 GB).
+  - The unit netlists other than clu's were synthesized on commits from 2a38074 to 27468ab. The
+    RTL of each unit is the same as main's, but for the shared header, which differs only by clu's
+    deadline constant.
 - The split mode's closure outside CI is not complete. Done on the split RTL: each of sed, clu, acc, prp,
   out and rdo meets 360 MHz at WC alone (``make synth UNIT=<unit>``, or ``make syn-parts`` and
   ``make synth-timing UNIT=<unit>`` for sed and acc) (``syn/README.rst``, Split
@@ -121,8 +131,8 @@ Limits of the sign-off
   delays, and it is the only case run on the netlist. ``make gate-smoke GATE_SMOKE_UNITS=<unit>``
   (one unit netlist in the otherwise RTL chip) was last run on the netlists of commit cc6d0f6,
   and for tfc and twr again on those of commit 3c4a339. ``make gate-reset`` (Icarus, from X)
-  passed on all twelve unit netlists of main's RTL, and it checks only that the control outputs
-  are known after reset, not their values.
+  passed on the unit netlists of main's RTL but acc's, which passes at its layout size only, and it
+  checks only that the control outputs are known after reset, not their values.
 
 Failing tests and missed coverage
 ---------------------------------
@@ -195,6 +205,16 @@ Deviations and weaknesses
   a slipped word still matches with probability 1/4 on each word, and never where the slipped
   words are equal (idle words past the TC section). The records between the loss and the first
   failed fold keep the ToA of the time words they were read with. The specification states this.
+- clu holds two events, one per slot, so the event two before a new one must have ended when the
+  new one's first word arrives, 9P + 2 - S cycles after that event's E (42 at P = 6). The deadline
+  alone ends it only by E + K + 1 = E + 43, so the margin rests on the Q cap and the release
+  order keeping the rest of the event shorter than that. No proof covers it. The clu checker
+  asserts it on every cycle (``new_event_in_free_slot``), and it held in every test and in 705
+  runs of the repair cases and their variants at other seeds, P and ``LATENCY``.
+- The test sender's shuffled placement (``hold_rows`` in the ``crowded`` and ``worst`` events)
+  does not keep the sender's row rules on floor and reach. With a lane lost, the model then
+  rightly drops records of usable lanes, so those events cannot be combined with the
+  ``intact_lanes`` check, and no case has the deadline traffic with a lost lane under that check.
 - clu selects the layout of a stored word by the time mode of its epoch's bank at the write and
   again at the release. This relies on the rule that a bank keeps its values until the last
   frame of its epoch has ended; clu does not check it itself.
