@@ -238,9 +238,10 @@ Deviations and weaknesses
   whose frames share no cell, so a shortened smoke case cannot lose its time-mode or split-mode
   events silently.
 
-- ``.ci/run`` took 2,132 s alone on the machine on commit 1ecef1c, over its aim of 30 minutes.
-  ``make test`` (128 tests, among them the new lost-lane, deadline and handover cases) and the
-  mutants, which run beside it, each take about 35 minutes.
+- ``.ci/run`` took 2,132 s alone on the machine on commit 1ecef1c and 2,303 s on commit 124aa9f
+  beside three soak runs, over its aim of 30 minutes. ``make test`` (129 tests, among them the
+  lost-lane, deadline and handover cases) and the mutants, which run beside it, each take 35 to
+  38 minutes.
 - L_MIN (120) rests on the stage budget of the release deadline, whose worst
   case is 117 cycles (``doc/architecture.rst``, Latency budget). The 3 cycles
   between them are the only margin. The 117 is measured by ``make

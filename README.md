@@ -179,7 +179,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 61,590 cells, worst setup +368.0 ps at WC in clu, worst hold +5.8 ps at BC in bdt), out and acc with their inputs timed from 410 and 415 ps, at most the smallest leaf of their own trees; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. hst's row engine (`PHI_BINS 13 RECORDS_PER_CYCLE 2`, setup +592.5 ps at WC) and rdo's readout part (`DERAND_WORDS 2048`, setup +200.3 ps at WC, inputs timed from 450 ps) routed too. lnk laid out again on commit dbe43b9 with the second BC0 stream in each lane (32,380 cells, setup +472.9 ps at WC, hold +24.3 ps at BC); unp, prp and rdo's register file laid out on the time-mode RTL of commit b9d2e45 (prp 47,553 cells, setup +1,000.0 ps at WC, hold +26.4 ps at BC; unp +673.5 ps and +25.5 ps); `syn/README.rst` gives the commit of every row. clu laid out on commit 2dde819 at four records per cycle, the fewest its time-mode word takes, and 30 percent utilization (46,893 cells, setup +368.0 ps at WC, hold +8.6 ps at BC); out and acc laid out on commit 2dde819 (out 37,059 cells, setup +420.3 ps at WC, hold +21.2 ps at BC; acc 61,590 cells with its 32 bank macros, +518.9 ps and +25.3 ps, its route at 22.1 GiB alone on the machine); after the repairs, hst's row engine again (commit 213c601, 14,336 cells, setup +572.8 ps at WC, hold +25.9 ps at BC) and rdo's APB slave and register file together with `pclk` at 2,778 ps (commit 3910d0a, `make pnr UNIT=rdo PART=apb_regs`, 4,184 cells, setup +1,117.6 ps at WC, hold +27.4 ps at BC, the crossing bound met by +2,622.6 ps), and each of the two parts alone again at those constraints; the parts of clu and acc that the repairs changed, because the whole units do not fit the machine at their layout sizes: clu's control with the release deadline whole (commit 7ee7a68, 17,008 cells, setup +45.2 ps at WC, hold +28.7 ps at BC), clu's seed tables at clu's layout size (20,600 cells, +1,165.7 ps and +29.5 ps) and acc's seed part with the per-tag state whole (22,456 cells, +34.9 ps and +30.5 ps), both on commit 800d7a1, and acc's send part at two banks and two lanes (commit 0eaabe0, 10,226 cells, +12.7 ps and +28.2 ps, its inputs timed from acc's 415 ps) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of the release RTL (commit 9bf5669; hst: 14.4 GiB in Icarus, alone on the machine), and for lnk's netlist of commit dbe43b9, which also passes the longer smoke case with its time-mode events alone in the RTL chip (`make gate-smoke GATE_SMOKE_UNITS=lnk`); the netlists of unp, prp, rdo, clu, out and acc on the time-mode RTL pass too (acc: 13.8 GiB, alone on the machine), and those of sed, clu, prp, out and rdo on the split RTL (commit 73bad99); acc's split netlist of 3,051,661 cells would need about 29 GB in Icarus and was not run; see `dv/gate/README.rst`; the clu netlist of the release deadline (commit 7ee7a68) and the hst netlist of the held event start (commit 213c601) pass too (hst built in 165 s and run in 144 s alone on the machine), and acc's netlist at its layout size (`make pnr-netlist UNIT=acc`, 84,588 cells, `GATE_PARAMS`) passes, while its full-size netlist is still not run | every control output known |
 | synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the unit netlists and the glue netlist of the repairs (commit 27468ab, clu's of commit 7ee7a68) pass the smoke case word for word: 3,009 words in 177 frames with no late frame and seven readout packets of 501 words, run in 212 s after 10,760 s of library builds (the largest process 9.6 GB for acc); the twelve unit netlists and the glue netlist of the split RTL (commit 73bad99) pass the smoke case with its last seven frames in time mode and split mode word for word: 3,009 words in 177 frames, whose split-mode records carry the shared counts of 384 shared cells, and seven readout packets of 501 words, run in 144 s; the netlists of the time-mode RTL (commit 2dde819), each unit built as a library of its own (5,848 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case word for word: 3,009 words in 177 frames, seven of them time-mode events with 82 timed records, and seven readout packets of 517 words, run in 141 s; the release RTL's netlists passed the case as it was before its time-mode events were added (476 words in 28 frames, six packets of 446 words); two-state Verilator from random initial values, no bound checkers and no cell delays; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
-| CI wall time | `.ci/run` (`make lint test elab formal mutants`, then `make coverage`) | 818 s from a clean clone of commit 4d892bc with an empty HOME, alone on the machine, lcov installed by the run, every target passing (92 tests); 1,829 s on commit a1af997, held to four cores beside two layout routes and gate-level library builds; 1,306 s on commit a60da65 from a clean clone with an empty HOME beside one layout route, every target passing (104 tests, `make test` 1,159 s, mutants 1,294 s, 48 rows with none surviving); 1,035 s on commit f414f10 from a clean clone with an empty HOME, alone on the machine, every target passing (108 tests, `make test` 902 s, mutants 1,030 s, 48 rows with none surviving); 1,110 s on commit aa611b9 and 1,019 s on commit 118dd0f, each from a clean clone with an empty HOME, alone on the machine, every target passing (108 tests, `make test` 964 s and 878 s, mutants 1,105 s and 1,013 s, 48 rows with none surviving); 1,572 s on commit c63cd8e with the split mode, from a clean clone with an empty HOME, alone on the machine, every target passing (121 tests, `make test` 1,565 s, mutants 1,565 s, 56 rows with none surviving); 1,224 s on commit 66796b8, with clu's output stages in their own module and the smoke case's split-mode events, the same way (121 tests, `make test` 1,171 s, mutants 1,211 s, 56 rows with none surviving); 1,999 s on commit 7b9ad2f with the repairs, from a clean clone with an empty HOME, beside unit syntheses for most of the run, every target passing (128 tests, `make test` 1,951 s, mutants 1,989 s, 56 rows with none surviving); 2,132 s on commit 1ecef1c the same way, alone on the machine (`make test` 2,121 s, mutants 2,101 s), over the 30-minute aim | 30 minutes |
+| CI wall time | `.ci/run` (`make lint test elab formal mutants`, then `make coverage`) | 818 s from a clean clone of commit 4d892bc with an empty HOME, alone on the machine, lcov installed by the run, every target passing (92 tests); 1,829 s on commit a1af997, held to four cores beside two layout routes and gate-level library builds; 1,306 s on commit a60da65 from a clean clone with an empty HOME beside one layout route, every target passing (104 tests, `make test` 1,159 s, mutants 1,294 s, 48 rows with none surviving); 1,035 s on commit f414f10 from a clean clone with an empty HOME, alone on the machine, every target passing (108 tests, `make test` 902 s, mutants 1,030 s, 48 rows with none surviving); 1,110 s on commit aa611b9 and 1,019 s on commit 118dd0f, each from a clean clone with an empty HOME, alone on the machine, every target passing (108 tests, `make test` 964 s and 878 s, mutants 1,105 s and 1,013 s, 48 rows with none surviving); 1,572 s on commit c63cd8e with the split mode, from a clean clone with an empty HOME, alone on the machine, every target passing (121 tests, `make test` 1,565 s, mutants 1,565 s, 56 rows with none surviving); 1,224 s on commit 66796b8, with clu's output stages in their own module and the smoke case's split-mode events, the same way (121 tests, `make test` 1,171 s, mutants 1,211 s, 56 rows with none surviving); 1,999 s on commit 7b9ad2f with the repairs, from a clean clone with an empty HOME, beside unit syntheses for most of the run, every target passing (128 tests, `make test` 1,951 s, mutants 1,989 s, 56 rows with none surviving); 2,132 s on commit 1ecef1c the same way, alone on the machine (`make test` 2,121 s, mutants 2,101 s); 2,303 s on commit 124aa9f from a clean clone with an empty HOME, beside three soak runs, every target passing (129 tests, `make test` 2,297 s, mutants 2,276 s, 56 rows with none surviving, lines 4,800 of 4,800, branches 2,448 of 2,453, 155 of 155 cover points), over the 30-minute aim | 30 minutes |
 
 CI (`.ci/run`) starts `make lint`, `test`, `elab`, `formal` and `mutants` at
 once, with up to eight jobs each, and runs `make coverage` on the data of
