@@ -13,8 +13,9 @@ Limits of the sign-off
   hst's row engine, rdo's APB slave and register file, clu's control and seed tables and acc's seed
   and send parts are laid out, each routed with no DRC violation and no negative slack at WC and BC
   (``syn/README.rst``, Layout). ``make gate-reset`` passes for the clu and hst netlists and for acc's
-  at its layout size, and the netlist of the whole chip passes the smoke case (``make
-  gate-smoke-split``, ``dv/gate/README.rst``). Not done or short:
+  at its layout size, the netlist of the whole chip passes the smoke case (``make
+  gate-smoke-split``, ``dv/gate/README.rst``), and the 2,000-event soaks of ``make soak`` pass on
+  commit 0eaabe0. Not done or short:
 
   - ``make pnr UNIT=clu`` and ``make pnr UNIT=acc`` were not run on this RTL. clu's detailed route
     at its layout size did not fit the machine in three runs on the split RTL (below, best figure

@@ -141,7 +141,8 @@ laid out (clu's control and seed tables, acc's seed and send parts), every one r
 violation and no negative slack at WC and BC (rows in `syn/README.rst`). The whole clu and acc
 do not fit this machine at their layout sizes, so they have no new layout. The clu and hst
 netlists pass the gate-level reset check, and acc's at its layout size, and the netlist of the
-whole chip passes the smoke case (`make gate-smoke-split`). The joined chip meets 360 MHz at WC
+whole chip passes the smoke case (`make gate-smoke-split`), and the 2,000-event soaks of `make
+soak` pass. The joined chip meets 360 MHz at WC
 before placement without `repair_design`, with clu's netlist from before its last change.
 `doc/known_issues.rst` gives what was not run.
 
@@ -160,7 +161,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 
 | figure | make target | result | target |
 |---|---|---|---|
-| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 with the same figures; in time mode (soak-time_occupancy_p6, _p12, _p24, 216 records per crossing at full occupancy) 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, on the time-mode RTL of commit 53ecea8 (first run on fcbb934); in split mode, alone and with time mode (soak-split_occupancy_p6, _p12, _p24 and soak-split_time_occupancy_p6, _p12, _p24), 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, with 63,794 to 194,455 shared cells per case, on commit 73bad99 | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
+| frame start after the last input word | `make soak` (soak-occupancy_p6, _p12, _p24) | exactly L cycles for every frame of 2,000 events at P = 6, 12 and 24 (2,008, 2,004 and 2,002 frames at L = 126, 120 and 126), empty to full occupancy, every output word matching; run on commits 96ceec5 and a418ca6 and again on d85a5f4 with the same figures; in time mode (soak-time_occupancy_p6, _p12, _p24, 216 records per crossing at full occupancy) 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, on the time-mode RTL of commit 53ecea8 (first run on fcbb934); in split mode, alone and with time mode (soak-split_occupancy_p6, _p12, _p24 and soak-split_time_occupancy_p6, _p12, _p24), 2,008, 2,004 and 2,002 frames at L = 126, 120 and 126, every output word matching, with 63,794 to 194,455 shared cells per case, on commit 73bad99; after the repairs, all twelve again on commit 0eaabe0 (main's RTL), 2,008, 2,004 and 2,001 frames at P = 6, 12 and 24 in each mode, every output word matching and no late frame | the same cycle for every event, at most 14 crossings (126 cycles) after the last input word |
 | smallest L with every word matching | `make test-latency` | L_MIN = 120 (`ABD_LATENCY_MIN`) in every combination of split and time mode. With the floor lowered to 100 on a copy of commit 27468ab's RTL, every case that reaches clu's release deadline (`latency_p12` in all four modes, `latency_worst_p6`, `_p8`, `_p12`, `deadline_q_cap_p8`, `late_backlog_p6`) passes at 117 and fails at 116, which is the worst case of the stage budget, and the others pass at 106 or less; with the floor at 120 a smaller L is refused | at most 126 |
 | means and fractions against double precision | `make test-prp` | worst error 1 LSB | 1 LSB |
 | widths against double precision | `make test-prp` | worst error 1 LSB | 2 LSB |
@@ -169,7 +170,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | cluster time `T` against double precision | `make test-prp` | worst error 1 LSB over the edge clusters and 20,000 random clusters (20,085 in all) | 1 LSB |
 | worst clu FIFO occupancy | `make test-clu` | 51 of 96 words | no cell lost |
 | readout packets and throttle against the model | `make test` (test-top-rdo_*) | every packet word, every packet's zlib CRC-32 and the throttle of every crossing match in all 23 readout cases, with no lost, duplicated, refused or overflow record where the sender obeys throttle | every word and the throttle of every crossing |
-| throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5, and `make soak-readout` passed again on a418ca6 and on d85a5f4, main's RTL, with 1,548, 584 and 245 L1As held back by throttle; `make throttle-duty` was not run again); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
+| throttle under 750 kHz Poisson L1As sent only when throttle was low 2 crossings earlier (D = 2) | `make soak-readout`, `make throttle-duty` | 2,000 L1As per case on rdo alone, full packets, sink ready one cycle in four between stalls of up to 2,000 cycles: throttle high on 0.4122 of crossings at P = 6, 0.2279 at P = 12 and 0.1093 at P = 24, no lost or duplicated record (commit 96ceec5, and `make soak-readout` passed again on a418ca6, on d85a5f4 and, with `make soak`, on 0eaabe0, main's RTL, with 1,548, 584 and 245 L1As held back by throttle; `make throttle-duty` was not run again); the whole chip at P = 6 under the same load (test-top-rdo_loaded_p6): 0.358 over 153 L1As | no lost or duplicated L1A record |
 | readout proofs | `make formal` | throttle before overflow for D = 0, 1, 3 and 15, every acceptance decision, the ring write queue bound and every derandomizer word sent once and in order, by k-induction at reduced sizes; every accepted record written once and in order, bounded at 20 cycles | nothing lost or duplicated, throttle before overflow |
 | APB wait for PREADY | `make formal` (handshake:prove, div4, div32), `make test` (test-top-apb_pclk_equal, _div32) | proved by PDR: at most 15 wait cycles for any `pclk` from `clk` down to `clk`/32, drifting, and every handshake step within its edge count; at most 7 at `clk`/4 and 5 at `clk`/32; the cover reaches 15 at `pclk` equal to `clk`; both whole-chip cases pass with the bound asserted | PREADY within 5 `pclk` plus 10 `clk` periods of the setup phase |
 | deliberate test bugs | `make mutants` | 56 rows; 51 killed by their unit tests, 3 proved equivalent by eqy and 2 waived as equivalent with reasons, see `dv/mutants/mutants.tsv`, in the `.ci/run` of commit c63cd8e and again of commit 66796b8, row 59 moved with its line into `abd_clu_output.v`; rows 58 to 65, drawn on the lines the split mode added or changed in sed, clu and acc, are all killed; rows 50 to 57, drawn on the lines the time mode added or changed, ran on commit bcc8289 (row 57 is killed by the unp checker's assertion that a group is timed only after its time lane was checked); again in the `.ci/run` of commit 7b9ad2f with the repairs, with rows 7, 8 and 11 moved with their lines | at least 30, every one killed or proved, at most 2 waived |
