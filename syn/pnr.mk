@@ -1,6 +1,9 @@
 # LAYOUT
+# make pnr               every run below (each unit, or each part of a unit laid out by parts),
+#                        PNR_JOBS at a time, then one row per run; fails if any run misses
 # make pnr UNIT=<unit>   the unit through the stock flow to a routed block, at the layout size
-#                        of the table below, in $(BUILD)/pnr/<unit>
+#                        of the table below, in $(BUILD)/pnr/<unit>, or every part of a unit that
+#                        is laid out by parts
 # make pnr UNIT=<unit> PART=<module>
 #                        one submodule of the unit (abd_<unit>_<module>) whole, in
 #                        $(BUILD)/pnr/<unit>_<module>
@@ -97,6 +100,21 @@ PNR_RESUME ?=
 # Command put in front of the detailed routing, the step that needs the most memory, such as a
 # job-slot wrapper on a shared machine
 PNR_ROUTE_WRAP ?=
+
+# RUNS OF MAKE PNR
+# hst and rdo are laid out by their parts (syn/README.rst, Layout sizes), every other unit whole.
+# rdo's APB slave and register file are laid out alone and together.
+PNR_RUNS_hst := $(addprefix hst_,smooth_bin scatter_bin merge engine smooth_window)
+PNR_RUNS_rdo := $(addprefix rdo_,apb regs apb_regs pointer accept stats timing frame_writer \
+  tower_writer readout ring)
+pnr_runs = $(or $(PNR_RUNS_$(1)),$(1))
+PNR_JOBS ?= 2
+# The detailed routes of the units took 8 to 15 GiB each, so they run one at a time under a lock,
+# while the other stages of the runs go on beside them
+PNR_ROUTE_LOCK = $(abspath $(BUILD))/pnr/route.lock
+# Several runs, when no unit or a unit laid out by parts is given without a part
+PNR_LIST = $(if $(UNIT),$(if $(PART),,$(PNR_RUNS_$(UNIT))),$(foreach unit,$(SYN_UNITS),$(call pnr_runs,$(unit))))
+
 PNR_NAME = $(UNIT)$(if $(PART),_$(PART))
 PNR_TOP = abd_$(PNR_NAME)
 PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)
@@ -116,11 +134,23 @@ PNR_FLOW = env ABD_IO_LATENCY=$(PNR_IO_LATENCY) \
 
 .PHONY: pnr pnr-report pnr-tree pnr-netlist
 
-# Synthesis is flat, because a reduced unit is small enough for abc to map as one module, and
-# the reset ports are timed like every other input.
+ifneq ($(PNR_LIST),)
+# A run that fails does not stop the others, and every run gets its row
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
-	@test -n "$(UNIT)" || { echo "FAIL pnr: give the unit, make pnr UNIT=<unit>"; exit 1; }
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-run-,$(PNR_LIST)) || status=1; \
+	python3 syn/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_LIST)) || status=1; \
+	if [ $$status -ne 0 ]; then echo "FAIL pnr: a run missed, see the rows above"; exit 1; fi; \
+	echo "pnr: $(words $(PNR_LIST)) runs routed with no DRC violation and no negative slack at WC and BC"
+
+pnr-run-%:
+	@$(MAKE) --no-print-directory pnr UNIT=$(firstword $(subst _, ,$*)) \
+	  $(if $(findstring _,$*),PART=$(patsubst $(firstword $(subst _, ,$*))_%,%,$*))
+else
+# Synthesis is flat, because a reduced unit is small enough for abc to map as one module, and
+# the reset ports are timed like every other input. The route lock is taken outside the time-out.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(filter $(UNIT),$(SYN_UNITS))" || { echo "FAIL pnr: no unit $(UNIT)"; exit 1; }
 	@test "$(origin PNR_PARAMS_$(PNR_NAME))" != undefined || \
 	  { echo "FAIL pnr: no layout size for $(PNR_NAME) in syn/pnr.mk"; exit 1; }
@@ -131,8 +161,10 @@ pnr:
 	  echo "resumed after $$(cat $(PNR_WORK)/flow.status 2>/dev/null)" >> $(PNR_WORK)/flow.log;) \
 	echo "$(PNR_PARAMS)" > $(PNR_WORK)/params; \
 	for stage in grt finish; do \
-	  wrap=; if [ $$stage = finish ]; then wrap="$(PNR_ROUTE_WRAP)"; fi; \
-	  TMPDIR=/tmp timeout $(PNR_TIMEOUT) $$wrap $(PNR_FLOW) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" \
+	  wrap=; if [ $$stage = finish ]; then \
+	    wrap="$(PNR_ROUTE_WRAP) flock $(PNR_ROUTE_LOCK)"; \
+	  fi; \
+	  TMPDIR=/tmp $$wrap timeout $(PNR_TIMEOUT) $(PNR_FLOW) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" \
 	    SYNTH_HIERARCHICAL=0 $(if $(PNR_UTILIZATION),CORE_UTILIZATION=$(PNR_UTILIZATION)) \
 	    $$stage >> $(PNR_WORK)/flow.log 2>&1 || { status=$$?; break; }; \
 	done; \
@@ -143,10 +175,11 @@ pnr:
 	fi; \
 	python3 syn/pnr_report.py $(PNR_WORK) || status=1; \
 	if [ $$status -ne 0 ]; then echo "FAIL pnr $(PNR_TOP): see $(PNR_WORK)/flow.log"; exit 1; fi
+endif
 
 # The runs of make pnr-tree stop at CTS and are not rows
 pnr-report:
-	@python3 syn/pnr_report.py $(filter-out %_tree,$(wildcard $(BUILD)/pnr/*))
+	@python3 syn/pnr_report.py $(filter-out %_tree %.lock,$(wildcard $(BUILD)/pnr/*))
 
 pnr-tree: PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)_tree
 pnr-tree:

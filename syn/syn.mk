@@ -1,16 +1,18 @@
 # SYNTHESIS AND TIMING
-# make synth                   full chip, bottom-up: every unit, the top with the units as black boxes,
-#                              the netlists joined under abd_ctp and timed as one
+# make synth                   full chip, bottom-up: every unit synthesized and timed at full size
+#                              with its own repair, then the top timed with the units as the
+#                              Liberty models of their runs
 # make synth UNIT=clu          one unit, top abd_clu from rtl/clu/abd_clu.f and rtl/common/abd_common.f
 # make synth-timing [UNIT=clu] timing report again on the netlist of the last run
 # make synth-timing SYN_REPAIR=0 the same without repair_design
-SYN_UNITS := bdt twr hst acc prp clu sed lnk rdo unp out tfc  # longest first
+SYN_UNITS := sed clu acc hst bdt twr prp lnk rdo unp out tfc  # longest first
 SYN_PARALLEL ?= 2
-# Command put in front of every synthesis and of the full-chip timing, such as a job-slot wrapper
+# Command put in front of every synthesis and unit timing, such as a job-slot wrapper
 SYN_WRAP ?=
 # sed's synthesis alone takes about 6,600 s
 SYN_TIMEOUT ?= 9000
-STA_TIMEOUT ?= $(if $(UNIT),1800,5400)
+# acc's timing with its repair and model took 3,099 s beside layouts
+STA_TIMEOUT ?= 5400
 # 0 times the netlist without repair_design
 SYN_REPAIR ?= 1
 
@@ -54,8 +56,8 @@ fi
 endef
 
 # The report must hold every section, or the run counts as failed
-SYN_SECTIONS := '^design ' '^corner ' '^cells ' '^worst setup slack ' '^failing endpoints ' \
-  '^nets over 64 loads' '^path 1 ' '^path classes' $(if $(UNIT),,'^unit cells' '^failing endpoints by unit')
+SYN_SECTIONS = '^design ' '^corner ' '^cells ' '^worst setup slack ' '^failing endpoints ' '^path 1 ' \
+  '^path classes' '^sta peak memory ' $(if $(UNIT),'^nets over 64 loads','^unit cells' '^top worst setup slack ')
 
 # $(call syn_close,STEP,STATUS,START) adds the outcome to the report, prints it and sets the exit status
 define syn_close
@@ -75,7 +77,7 @@ if [ "$$result" != finished ]; then \
 fi; \
 sed -n '/^design /,/^failing endpoints /p' $(SYN_REPORT); \
 sed -n '/^unit cells/,/^$$/p' $(SYN_REPORT); \
-sed -n '/^path classes/,/^  register to output/p' $(SYN_REPORT); \
+sed -n '/^path classes/,/^$$/p' $(SYN_REPORT); \
 grep -E '^(sta peak memory|run|runtime) ' $(SYN_REPORT); \
 echo "report in $(SYN_REPORT)"; \
 if grep -q '^failing endpoints 0$$' $(SYN_REPORT); then \
@@ -85,22 +87,28 @@ else \
 fi
 endef
 
-# Timing loads the WC libraries alone to save memory on the full chip
+# Timing loads the WC libraries alone. SYN_MODEL names the file for the unit's boundary model.
 SYN_STA = TMPDIR=/tmp ABD_SYN_REPORT=$(abspath $(SYN_REPORT)) ABD_SYN_UNIT="$(UNIT)" ABD_SYN_REPAIR=$(SYN_REPAIR) \
-  ABD_SYN_UNITS="$(if $(UNIT),,$(SYN_UNITS))" ABD_SYN_BUILD=$(abspath $(BUILD))/syn \
-  timeout $(STA_TIMEOUT) $(call syn_flow,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES)) run CORNERS=WC \
+  ABD_SYN_MODEL=$(SYN_MODEL) timeout $(STA_TIMEOUT) $(call syn_flow,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES)) run CORNERS=WC \
   RUN_SCRIPT=$(CURDIR)/syn/timing.tcl > $(SYN_WORK)/sta.log 2>&1
 
 # BOTTOM-UP PARTS
-# Each unit keeps its hierarchy and is mapped on its own. Its modules then take the unit's name as
-# a prefix, because shared modules (abd_ram_1rw, abd_sync_bits, $paramod names) are defined in
-# several unit netlists and the joined netlist may hold each name once.
+# Each unit keeps its hierarchy and is mapped on its own, then timed alone at full size with its
+# repair, which writes the Liberty model of its boundary for the top. For the gate-level cases the
+# unit's modules take the unit's name as a prefix, because shared modules (abd_ram_1rw,
+# abd_sync_bits, $paramod names) are defined in several unit netlists and a netlist of the chip
+# may hold each name once.
 SYN_GLUE := $(call syn_netlist,ctp_top)
 SYN_PREFIXED := $(foreach unit,$(SYN_UNITS),$(BUILD)/syn/prefixed/abd_$(unit).v)
+syn_model = $(BUILD)/syn/$(1)/model.lib
+SYN_MODELS := $(foreach unit,$(SYN_UNITS),$(call syn_model,$(unit)))
 
 define syn_unit_rules
 $(call syn_netlist,$(1)): $(call syn_sources,$(call syn_unit_lists,$(1)))
 	@$(SYN_WRAP) $(MAKE) --no-print-directory syn-netlist UNIT=$(1)
+
+$(call syn_model,$(1)): $(call syn_netlist,$(1)) syn/timing.tcl syn/constraint.sdc
+	@$(SYN_WRAP) $(MAKE) --no-print-directory syn-unit-timing UNIT=$(1)
 
 $(BUILD)/syn/prefixed/abd_$(1).v: $(call syn_netlist,$(1)) syn/prefix_modules.awk
 	@mkdir -p $$(@D)
@@ -110,7 +118,7 @@ endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_unit_rules,$(unit))))
 
 # The top alone, every unit a black box. Its netlist gives each black box the unit's parameters,
-# which the OpenROAD reader refuses, so they are dropped before the join.
+# which the netlist readers refuse, so they are dropped.
 $(SYN_GLUE): $(SYN_SOURCES)
 	@$(SYN_WRAP) $(MAKE) --no-print-directory syn-glue
 
@@ -119,7 +127,7 @@ $(BUILD)/syn/prefixed/abd_ctp.v: $(SYN_GLUE)
 	@awk '/^  abd_[a-z]+ #\($$/ {type = $$1; skip = 1; next} \
 	  skip && /^  \) [^ ]+ \($$/ {print "  " type " " $$2 " ("; skip = 0; next} !skip' $< > $@
 
-.PHONY: synth synth-timing syn-netlist syn-glue syn-parts syn-join
+.PHONY: synth synth-timing syn-netlist syn-glue syn-parts syn-unit-timing syn-top
 
 syn-netlist:
 	@$(call syn_run,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES),synth)
@@ -130,15 +138,38 @@ syn-glue:
 	@$(call syn_run,ctp_top,abd_ctp,$(SYN_SOURCES),SYNTH_HIERARCHICAL=0 \
 	  SYNTH_BLACKBOXES="$(addprefix abd_,$(SYN_UNITS))" $(abspath $(SYN_GLUE)))
 
-syn-parts: $(BUILD)/syn/prefixed/abd_ctp.v $(SYN_PREFIXED)
+syn-parts: $(BUILD)/syn/prefixed/abd_ctp.v $(SYN_PREFIXED) $(SYN_MODELS)
 
-# The flow concatenates SYNTH_NETLIST_FILES into its netlist and links it into the database
-syn-join:
-	@start=$$(date +%s); \
-	$(call syn_run,$(SYN_NAME),abd_ctp,$(SYN_SOURCES), \
-	  SYNTH_NETLIST_FILES="$(abspath $(BUILD)/syn/prefixed/abd_ctp.v $(SYN_PREFIXED))" CORNERS=WC synth); \
-	echo "STA   abd_ctp at WC, log in $(SYN_WORK)/sta.log"; \
-	status=0; $(SYN_STA) || status=$$?; \
+# The model is kept only when the unit meets timing. syn/model_clock.py drops the insertion delay
+# of the unbuffered clock net from it.
+syn-unit-timing: SYN_MODEL = $(abspath $(SYN_WORK))/model.part
+syn-unit-timing:
+	@echo "STA   $(SYN_TOP) at WC with its model, log in $(SYN_WORK)/sta.log"
+	@rm -f $(SYN_WORK)/model.lib $(SYN_MODEL); start=$$(date +%s); status=0; \
+	$(SYN_STA) || status=$$?; \
+	if [ $$status -eq 0 ] && [ ! -s $(SYN_MODEL) ]; then \
+	  echo "FAIL synth $(SYN_TOP): no model written" >> $(SYN_WORK)/sta.log; status=1; \
+	fi; \
+	$(call syn_close,timing,$$status,$$start); \
+	python3 syn/model_clock.py $(SYN_MODEL) $(SYN_WORK)/model.lib
+
+# The top's Liberty files are those of the flow's WC corner, read in OpenSTA, because the models
+# have no LEF for the OpenROAD database
+SYN_TOP_STA = TMPDIR=/tmp ABD_SYN_REPORT=$(abspath $(SYN_REPORT)) ABD_SYN_UNITS="$(SYN_UNITS)" \
+  ABD_SYN_BUILD=$(abspath $(BUILD))/syn ABD_TOP_LIBS="$$libs" \
+  ABD_TOP_NETLIST=$(abspath $(BUILD))/syn/prefixed/abd_ctp.v ABD_TOP_SDC=$(CURDIR)/syn/constraint.sdc \
+  timeout $(STA_TIMEOUT) sta -no_init -no_splash -exit $(CURDIR)/syn/timing_top.tcl > $(SYN_WORK)/sta.log 2>&1
+
+syn-top:
+	@for file in $(BUILD)/syn/prefixed/abd_ctp.v $(SYN_MODELS); do \
+	  test -e $$file || { echo "FAIL synth: $$file is missing, run make syn-parts"; exit 1; }; \
+	done
+	@mkdir -p $(SYN_WORK); rm -f $(SYN_REPORT)
+	@echo "STA   abd_ctp at WC with the unit models, log in $(SYN_WORK)/sta.log"
+	@start=$$(date +%s); status=0; \
+	libs=$$($(call syn_flow,ctp,abd_ctp,) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	if [ -z "$$libs" ]; then echo "FAIL synth: the flow gave no WC Liberty files"; exit 1; fi; \
+	$(SYN_TOP_STA) || status=$$?; \
 	$(call syn_close,timing,$$status,$$start)
 
 # RUNNING
@@ -149,7 +180,7 @@ synth:
 	done
 ifeq ($(UNIT),)
 	@$(MAKE) --no-print-directory -j$(SYN_PARALLEL) syn-parts
-	@$(SYN_WRAP) $(MAKE) --no-print-directory syn-join
+	@$(MAKE) --no-print-directory syn-top
 else
 	@start=$$(date +%s); \
 	$(call syn_run,$(SYN_NAME),$(SYN_TOP),$(SYN_SOURCES),synth); \

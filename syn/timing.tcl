@@ -11,7 +11,6 @@ foreach name {rst presetn} {
 
 set report_file $::env(ABD_SYN_REPORT)
 set unit $::env(ABD_SYN_UNIT)
-set units $::env(ABD_SYN_UNITS)
 set block [ord::get_db_block]
 set class_depth 500
 
@@ -32,22 +31,6 @@ proc worst_by_class {depth args} {
   return $worst
 }
 
-# Unit of an instance in the joined netlist, taken from its u_<unit> instance, and of a pin
-proc inst_unit {name} {
-  set first [lindex [split $name /] 0]
-  if {[string match u_* $first] && [lsearch -exact $::units [string range $first 2 end]] >= 0} {
-    return [string range $first 2 end]
-  }
-  return top
-}
-
-proc pin_unit {name} {
-  if {[string first / $name] < 0} {
-    return port
-  }
-  return [inst_unit $name]
-}
-
 proc report_class {report_file classes class} {
   if {[dict exists $classes $class]} {
     lassign [dict get $classes $class] slack start end
@@ -62,7 +45,7 @@ proc report_class {report_file classes class} {
 
 # DESIGN AND CELLS
 # Counts come from the synthesis statistics, because a Tcl loop over millions of database objects
-# takes more memory than the timing itself. The linked netlist must hold exactly their sum.
+# takes more memory than the timing itself. The linked netlist must hold exactly as many.
 proc stat_counts {file} {
   set channel [open $file]
   set text [read $channel]
@@ -79,32 +62,10 @@ proc stat_counts {file} {
   foreach {match count} [regexp -all -inline -line {^\s+(\d+)\s+\S+\s+fake\w+$} $text] {
     incr macros $count
   }
-  # The top's black boxes, which have no area, are the units and not cells of their own
-  foreach {match count} [regexp -all -inline -line {^\s+(\d+)\s+-\s+abd_\w+$} $text] {
-    incr cells -$count
-  }
   return [list $cells $macros]
 }
 
-proc stat_file {name} {
-  return $::env(ABD_SYN_BUILD)/$name/reports/asap7/$name/base/synth_stat.txt
-}
-
-set unit_cells [dict create]
-set unit_macros [dict create]
-if {$units eq ""} {
-  lassign [stat_counts $::env(REPORTS_DIR)/synth_stat.txt] cells macros
-} else {
-  set cells 0
-  set macros 0
-  foreach name [concat $units top] {
-    lassign [stat_counts [stat_file [expr {$name eq "top" ? "ctp_top" : $name}]]] count count_macros
-    dict set unit_cells $name [expr {$count - $count_macros}]
-    dict set unit_macros $name $count_macros
-    incr cells $count
-    incr macros $count_macros
-  }
-}
+lassign [stat_counts $::env(REPORTS_DIR)/synth_stat.txt] cells macros
 set standard_cells [expr {$cells - $macros}]
 set linked [sta::network_leaf_instance_count]
 if {$linked != $cells} {
@@ -186,8 +147,8 @@ puts [join $fanout_report \n]
 # Before placement no net has a buffer tree, and abc cannot buffer a net whose loads sit in other
 # kept modules. The nets are repaired for slew, capacitance and fanout as the flow does after
 # placement, and the slack before the repair is kept for the report.
-# ABD_SYN_REPAIR=0 leaves the repair out, because on the joined chip it has not ended within the
-# time limit, and the figures below are then those of the unrepaired netlist.
+# ABD_SYN_REPAIR=0 leaves the repair out, and the figures below are then those of the unrepaired
+# netlist.
 set unrepaired [sta::worst_slack -max -corner WC]
 set repair [expr {![info exists ::env(ABD_SYN_REPAIR)] || $::env(ABD_SYN_REPAIR) ne "0"}]
 if {$repair} {
@@ -196,11 +157,7 @@ if {$repair} {
 }
 
 set report [open $report_file w]
-if {$unit eq ""} {
-  puts $report "design      $::env(DESIGN_NAME) (full chip)"
-} else {
-  puts $report "design      $::env(DESIGN_NAME) (unit $unit)"
-}
+puts $report "design      $::env(DESIGN_NAME) (unit $unit)"
 puts $report [format "corner      WC, clk period %.0f ps" [get_property [get_clocks clk] period]]
 puts $report "stage       synthesized netlist before placement, reset ports untimed"
 puts $report "cells       [expr {$standard_cells + $macros}] ($standard_cells standard cells, $macros RAM macros)"
@@ -238,70 +195,6 @@ if {[llength [get_ports -quiet pclk]] && [llength [get_ports -quiet clk]]} {
 puts $report ""
 puts $report [join $fanout_report \n]
 puts $report ""
-
-# UNITS
-# Synthesis time and peak memory come from the unit's own run (synth.usage)
-if {$units ne ""} {
-  puts $report "unit cells"
-  puts $report [format "  %-6s %10s %7s %12s %13s" unit cells macros "synth time" "synth memory"]
-  foreach name [concat $units top] {
-    set usage_file $::env(ABD_SYN_BUILD)/[expr {$name eq "top" ? "ctp_top" : $name}]/synth.usage
-    if {[file exists $usage_file]} {
-      set channel [open $usage_file]
-      lassign [read $channel] seconds peak
-      close $channel
-      set time [format "%d min" [expr {($seconds + 30) / 60}]]
-      set memory [format "%.1f GB" [expr {$peak / 1048576.0}]]
-    } else {
-      set time unknown
-      set memory unknown
-    }
-    set cells [expr {[dict exists $unit_cells $name] ? [dict get $unit_cells $name] : 0}]
-    set count [expr {[dict exists $unit_macros $name] ? [dict get $unit_macros $name] : 0}]
-    puts $report [format "  %-6s %10d %7d %12s %13s" $name [expr {$cells + $count}] $count $time \
-      $memory]
-  }
-  puts $report ""
-
-  # Every failing endpoint is counted under the unit of its end and of its start, and the worst
-  # 50 are listed
-  puts $report "failing endpoints by unit"
-  set limit 50000
-  set ends [dict create]
-  set starts [dict create]
-  set listed {}
-  if {$violations > 0} {
-    set failing [find_timing_paths -path_delay max -corner WC -group_path_count $limit \
-      -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
-    foreach path $failing {
-      set start [get_full_name [get_property $path startpoint]]
-      set end [get_full_name [get_property $path endpoint]]
-      dict incr ends [pin_unit $end]
-      dict incr starts [pin_unit $start]
-      if {[llength $listed] < 50} {
-        lappend listed [format "  %9.1f ps  %s -> %s" [get_property $path slack] $start $end]
-      }
-    }
-    if {$violations > $limit} {
-      puts $report "  counted over the worst $limit endpoints only"
-    }
-  }
-  puts $report [format "  %-6s %10s %10s" unit "ending in" "starting in"]
-  foreach name [concat $units top port] {
-    set in_end [expr {[dict exists $ends $name] ? [dict get $ends $name] : 0}]
-    set in_start [expr {[dict exists $starts $name] ? [dict get $starts $name] : 0}]
-    puts $report [format "  %-6s %10d %10d" $name $in_end $in_start]
-  }
-  puts $report ""
-  puts $report "worst failing endpoints"
-  foreach line $listed {
-    puts $report $line
-  }
-  if {$listed eq ""} {
-    puts $report "  none"
-  }
-  puts $report ""
-}
 
 # WORST PATHS
 set paths [find_timing_paths -path_delay max -corner WC -group_path_count 10 \
@@ -368,3 +261,26 @@ set report [open $report_file a]
 puts $report ""
 puts $report [format "sta peak memory %.1f GB" [expr {$peak / 1048576.0}]]
 close $report
+
+# UNIT MODEL
+# The full chip is timed at the top with every unit replaced by a Liberty model of its boundary,
+# because its flat netlist takes nearly all of the machine's memory and repair_design does not end
+# on it. The model is written with the clocks at zero latency, so that its arcs start and end at
+# the unit's clock pin, where the top adds the same insertion delay as here. The inputs are timed
+# again for it, and reset stays a false path as above.
+if {[info exists ::env(ABD_SYN_MODEL)] && $::env(ABD_SYN_MODEL) ne ""} {
+  unset_path_exceptions -from [all_inputs]
+  foreach name {rst presetn} {
+    set port [get_ports -quiet $name]
+    if {[llength $port]} {
+      set_false_path -from $port
+    }
+  }
+  foreach clock [all_clocks] {
+    if {![get_property $clock is_virtual]} {
+      set_clock_latency 0 $clock
+    }
+  }
+  write_timing_model -library_name $::env(DESIGN_NAME)_model \
+    -cell_name $::env(DESIGN_NAME) $::env(ABD_SYN_MODEL)
+}
