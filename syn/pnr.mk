@@ -78,18 +78,20 @@ PNR_IO_LATENCY_rdo_readout := 450
 # registers on acc's own tree, so its inputs take acc's latency. From the 200 ps of the constraints
 # the hold repair at CTS stopped at its buffer limit with -135.4 ps left at those registers.
 PNR_IO_LATENCY_acc_send := 415
-# clu at four records per cycle has twice the RAM write-data pins of the release size, and their
-# hold repair after CTS needs more buffers than the default 20 percent of its instances. acc's
-# first run with the time mode's macros reached the default too (11,278 buffers, -228.5 ps left).
-PNR_HOLD_BUFFERS_clu := 40
+# acc's first run with the time mode's bank macros reached the default limit of hold buffers after
+# CTS (11,278 buffers, -228.5 ps left)
 PNR_HOLD_BUFFERS_acc := 40
-# At 40 percent utilization the detailed placement after clu's repair could not place 39 buffers.
-# The split stages widened its payload RAM, whose write-data pins then took 22,884 hold buffers at
-# CTS, and at 30 percent 8 of them found no site.
-PNR_UTILIZATION_clu := 25
-# At 25 percent clu's global route ended with 44 overflows, at the platform's layer adjustment of
-# 0.25, and the router itself proposed 0.16
-PNR_LAYER_ADJUSTMENT_clu := 0.16
+# clu's tree reaches its registers at 468.8 to 529.3 ps at WC and its RAM macros from 419.7 ps
+# (make pnr-tree with the settings below), so its inputs take 410 ps. From the 200 ps of the
+# constraints, 1,759 registered inputs failed hold at WC after CTS, by up to 317 ps, and hold repair
+# inserted about 20,000 buffers.
+PNR_IO_LATENCY_clu := 410
+# The macro placer put clu's payload RAM on the left edge and its word RAM in the far corner, and
+# the clock branch that reached them over long wires made their clock pins the earliest and the
+# latest leaves of the tree (430.9 and 568.5 ps at WC). At BC the payload RAM's clock then came
+# about 140 ps after its write-data registers. The five macros are placed in one row instead, which
+# the tree reaches through one branch with delay buffers (syn/pnr_macros_clu.tcl).
+PNR_MACROS_clu := $(CURDIR)/syn/pnr_macros_clu.tcl
 PNR_TIMEOUT ?= 10800
 # PNR_RESUME=1 continues a run in its own folder from the last stage it finished, such as a run whose
 # detailed route the kernel killed for memory. Its runtime adds the time of the run before.
@@ -103,16 +105,15 @@ PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_NAME))
 PNR_UTILIZATION = $(PNR_UTILIZATION_$(PNR_NAME))
 PNR_HALO = $(PNR_HALO_$(PNR_NAME))
+PNR_MACROS = $(PNR_MACROS_$(PNR_NAME))
 PNR_IO_LATENCY = $(PNR_IO_LATENCY_$(PNR_NAME))
 PNR_HOLD_BUFFERS = $(PNR_HOLD_BUFFERS_$(PNR_NAME))
-PNR_LAYER_ADJUSTMENT = $(PNR_LAYER_ADJUSTMENT_$(PNR_NAME))
 PNR_SOURCES = $(PNR_SOURCES_$(PNR_NAME))
 PNR_FLOW = env ABD_IO_LATENCY=$(PNR_IO_LATENCY) \
   $(if $(PNR_HOLD_BUFFERS),ABD_MAX_BUFFER_PERCENT=$(PNR_HOLD_BUFFERS) PRE_CTS_TCL=$(CURDIR)/syn/pnr_buffer_limit.tcl) \
-  $(if $(PNR_LAYER_ADJUSTMENT),ABD_LAYER_ADJUSTMENT=$(PNR_LAYER_ADJUSTMENT) \
-    PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/pnr_layer_adjustment.tcl) \
   $(call syn_flow,$(PNR_NAME),$(PNR_TOP),$(SYN_SOURCES) $(PNR_SOURCES)) \
-  WORK_HOME=$(abspath $(PNR_WORK)) $(if $(PNR_HALO),MACRO_PLACE_HALO="$(PNR_HALO)")
+  WORK_HOME=$(abspath $(PNR_WORK)) $(if $(PNR_HALO),MACRO_PLACE_HALO="$(PNR_HALO)") \
+  $(if $(PNR_MACROS),MACRO_PLACEMENT_TCL=$(PNR_MACROS))
 
 .PHONY: pnr pnr-report pnr-tree pnr-netlist
 
