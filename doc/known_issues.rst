@@ -17,10 +17,9 @@ Limits of the sign-off
   gate-smoke-split``, ``dv/gate/README.rst``), and the 2,000-event soaks of ``make soak`` pass on
   commit 0eaabe0. Not done or short:
 
-  - ``make pnr UNIT=clu`` and ``make pnr UNIT=acc`` were not run on this RTL. clu's detailed route
-    at its layout size did not fit the machine in three runs on the split RTL (below, best figure
-    +380.2 ps of setup at WC after global routing), and acc's took 22.1 GiB alone on the time-mode
-    RTL. Only the changed parts are laid out, so clu's top (the energy RAM of the stored words and
+  - ``make pnr UNIT=clu`` and ``make pnr UNIT=acc`` have no routed block on this RTL. clu reaches
+    global routing at its layout size (below), and acc's detailed route took 22.1 GiB alone on the
+    time-mode RTL. Only the changed parts are laid out, so clu's top (the energy RAM of the stored words and
     the wiring of the closed seed count) and acc's top have no layout on this RTL, only synthesis.
   - acc's send part is laid out at two banks and two lanes, because at full size its 31,564 ports
     fit no block edge, and its inputs are timed from acc's 415 ps tree latency. The worst setup
@@ -45,15 +44,13 @@ Limits of the sign-off
   ``repair_design`` (``make synth SYN_REPAIR=0``, 7,984,888 cells, +306.6 ps), its timing at a peak
   of 22.7 GB, nearly the whole machine. Not done:
 
-  - ``make pnr UNIT=clu`` misses its layout: no routed block. At 30 percent utilization eight of
-    its 22,884 hold buffers found no site, and at 25 percent, with the layer adjustment its global
-    router proposed, it passed CTS and global routing, its best figure (+380.2 ps of setup slack at
-    WC, hold met with the 30 ps margin after 544 more buffers). The kernel killed the detailed
-    route for memory three times, at 18.1 and 20.5 GiB beside other jobs and at 23.2 GiB alone on
-    the machine, 60 percent through its first iteration with 10,004 violations open. At four
-    records per cycle and 25 percent the route does not fit this machine. Most of the hold buffers
-    sit at the write-data pins of the payload RAM macros, so a floorplan or a layout size that
-    eases those pins is the likely way on.
+  - ``make pnr UNIT=clu`` misses its layout: no routed block. With its inputs timed from its own
+    tree (410 ps) and its RAM macros in one row, it passes CTS and global routing at 40 percent
+    utilization with 7,298 hold buffers, against 18,971 to 22,884 before, and its best figure is
+    +413.1 ps of setup at WC and +30.0 ps of hold at BC after global routing (82,840 cells). Its
+    detailed route was not run, because it waited for a route slot. The earlier routes at
+    25 percent, with about 97,000 cells, were killed by the kernel at up to 23.2 GiB, so whether
+    the route of 82,840 cells fits this machine is not known.
   - ``make pnr UNIT=acc`` has not been run. Its time-mode route peaked at 22.1 GiB with nothing
     else on the machine, and the split mode doubles the unit's sort, merge and route networks.
   - ``make gate-reset GATE_UNIT=acc`` cannot run at full size. The netlist has 3,051,661 cells, and
@@ -74,10 +71,10 @@ Limits of the sign-off
 - clu's layout size of the release (``RECORDS_PER_CYCLE 2``) stops the elaboration of the
   time-mode RTL, because at two records per cycle a time-mode word has no cell of a time lane
   whose payload could carry the ToA. ``syn/pnr.mk`` now lays clu out at four records per cycle,
-  which doubles its cell slices and the write-data pins of its RAM macros. Their hold repair
-  after CTS needs up to 40 percent of the instances as buffers and a die at 30 percent
-  utilization, because two runs stopped at CTS, at the default buffer limit and then with 39
-  buffers unplaced at 40 percent. The third run routed (``syn/README.rst``, Layout).
+  which doubles its cell slices and the write-data pins of its RAM macros. The time-mode runs
+  needed up to 40 percent of the instances as hold buffers and a die at 30 percent utilization
+  (``syn/README.rst``, Layout). On the split RTL, with its inputs timed from its own tree and its
+  RAM macros in one row, it is laid out at 40 percent again.
 
 - Layout (``make pnr``) reached a routed block, with no DRC violation and no negative slack at
   either corner, for tfc (whole), twr, sed, lnk, unp, bdt, prp, clu, acc and out (at their layout
