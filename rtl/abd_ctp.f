@@ -55,6 +55,7 @@ rtl/acc/abd_acc_resolve.v
 rtl/acc/abd_acc_bank.v
 rtl/acc/abd_acc_seeds.v
 rtl/acc/abd_acc_send.v
+rtl/acc/abd_acc_word.v
 rtl/acc/abd_acc.v
 rtl/prp/abd_prp_recip_table.v
 rtl/prp/abd_prp_recip.v

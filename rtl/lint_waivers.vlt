@@ -61,6 +61,7 @@ lint_off -rule UNSIGNED -file "*rtl/rdo/abd_rdo_regs.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc.v" -match "*'s_sed_rows_done'*"
 // Each use of a cell record reads only its own fields, and the histogram energy is never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc.v" -match "*'record'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_word.v" -match "*'record'*"
 // The low bits of a seed ID equal the table column by construction
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/abd_acc_seeds.v" -match "*'id'*"
 // The bank copies take only the tag bits of the next send sequence number

@@ -17,6 +17,18 @@
 # size and why it was chosen.
 PNR_PARAMS_tfc :=
 PNR_PARAMS_acc := CELLS 2 BANKS 2 SEED_LANES 2 SEND_LANES 2
+# acc's flat synthesis at its smallest size has 84,588 cells, and its detailed route would need more
+# memory than this machine has, so plain make pnr UNIT=acc lays out its eight submodules, and
+# PNR_PARAMS_acc stays the size of the gate-level reset check. The sort part is the shared network
+# at eight entries, the least that keeps five compare levels in one stage.
+PNR_PARTS_acc := word sort merge route pair bank seeds send
+PNR_TOP_acc_sort := abd_sort_network
+PNR_PARAMS_acc_word :=
+PNR_PARAMS_acc_sort := ENTRIES 8 KEY_WIDTH 3 DATA_WIDTH 53 LEVELS_PER_STAGE 5
+PNR_PARAMS_acc_merge := ENTRIES 2 KEY_WIDTH 1 SLOT_WIDTH 6
+PNR_PARAMS_acc_route := ENTRIES 4 DATA_WIDTH 354
+PNR_PARAMS_acc_pair :=
+PNR_PARAMS_acc_bank :=
 PNR_PARAMS_acc_seeds :=
 PNR_PARAMS_acc_send := BANKS 2 LANES 2
 PNR_PARAMS_bdt := LANES 2 TREES 2
@@ -98,7 +110,8 @@ PNR_RESUME ?=
 # job-slot wrapper on a shared machine
 PNR_ROUTE_WRAP ?=
 PNR_NAME = $(UNIT)$(if $(PART),_$(PART))
-PNR_TOP = abd_$(PNR_NAME)
+PNR_TOP = $(or $(PNR_TOP_$(PNR_NAME)),abd_$(PNR_NAME))
+PNR_PARTS = $(if $(PART),,$(PNR_PARTS_$(UNIT)))
 PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_NAME))
 PNR_UTILIZATION = $(PNR_UTILIZATION_$(PNR_NAME))
@@ -116,6 +129,14 @@ PNR_FLOW = env ABD_IO_LATENCY=$(PNR_IO_LATENCY) \
 
 .PHONY: pnr pnr-report pnr-tree pnr-netlist
 
+# A unit with parts is met when every part is. make -j2 runs two parts at once.
+ifneq ($(PNR_PARTS),)
+pnr: $(addprefix pnr-part-,$(PNR_PARTS))
+	@python3 syn/pnr_report.py $(addprefix $(BUILD)/pnr/$(UNIT)_,$(PNR_PARTS))
+
+pnr-part-%:
+	@$(MAKE) --no-print-directory pnr UNIT=$(UNIT) PART=$*
+else
 # Synthesis is flat, because a reduced unit is small enough for abc to map as one module, and
 # the reset ports are timed like every other input.
 pnr:
@@ -143,6 +164,7 @@ pnr:
 	fi; \
 	python3 syn/pnr_report.py $(PNR_WORK) || status=1; \
 	if [ $$status -ne 0 ]; then echo "FAIL pnr $(PNR_TOP): see $(PNR_WORK)/flow.log"; exit 1; fi
+endif
 
 # The runs of make pnr-tree stop at CTS and are not rows
 pnr-report:

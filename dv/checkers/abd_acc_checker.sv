@@ -24,7 +24,7 @@ module abd_acc_checker (
     input logic [32*2-1:0]                              bank_slot,
     input logic [32*`ABD_ACC_INC_WIDTH-1:0]             bank_increment,
     input logic [`ABD_SEQ_WIDTH-1:0]                    word_seq,
-    input logic [4*`ABD_ACC_TAG_WIDTH-1:0]              bank_tag_copy_reg,
+    input logic [4*`ABD_ACC_TAG_WIDTH-1:0]              bank_tag,
     input logic                                         m_acc_valid,
     input logic [`ABD_SEQ_WIDTH-1:0]                    m_acc_seq,
     input logic [`ABD_SEED_ID_WIDTH-1:0]                m_acc_base_id,
@@ -44,7 +44,7 @@ module abd_acc_checker (
   for (genvar copy = 0; copy < 4; copy++) begin : g_tag_copy
     tag_copy_matches_word_seq :
     assert property (@(posedge clk) disable iff (rst)
-        bank_tag_copy_reg[copy*`ABD_ACC_TAG_WIDTH+:`ABD_ACC_TAG_WIDTH] ==
+        bank_tag[copy*`ABD_ACC_TAG_WIDTH+:`ABD_ACC_TAG_WIDTH] ==
         word_seq[`ABD_ACC_TAG_WIDTH-1:0]);
   end
 

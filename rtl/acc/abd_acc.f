@@ -12,4 +12,5 @@ rtl/acc/abd_acc_resolve.v
 rtl/acc/abd_acc_bank.v
 rtl/acc/abd_acc_seeds.v
 rtl/acc/abd_acc_send.v
+rtl/acc/abd_acc_word.v
 rtl/acc/abd_acc.v

@@ -99,8 +99,8 @@ module abd_acc #(
   // The clu window holds at most BANKS consecutive IDs, so the bank key alone tells clusters apart.
   // The primary and the secondary parts are sorted and merged in two networks side by side. Both
   // parts of a cell carry its row, phi, layer, region and ToA.
-  wire [CELLS-1:0] sort_valid = {CELLS{s_clu_valid}} & s_clu_cell_valid & s_clu_cell_clustered;
-  wire [CELLS-1:0] second_sort_valid = sort_valid & s_clu_cell_shared;
+  wire [CELLS-1:0] sort_valid;
+  wire [CELLS-1:0] second_sort_valid;
   wire [CELLS*KEY_WIDTH-1:0] sort_key;
   wire [CELLS*CELL_WIDTH-1:0] sort_cell;
   wire [CELLS*KEY_WIDTH-1:0] second_sort_key;
@@ -301,103 +301,52 @@ module abd_acc #(
     end
   endgenerate
 
-  // UNCLUSTERED ENERGY
-  // One adder level per stage, then a delay to meet the word at the bank update. Level l starts
-  // at node 2*CELLS - 2*(CELLS >> l) of the chain.
-  localparam SUM_WIDTH = ENERGY_WIDTH + 5;
-
-  wire [(2*CELLS-1)*SUM_WIDTH-1:0] tree_chain;
-
-  genvar level;
-
-  generate
-    for (position = 0; position < CELLS; position = position + 1) begin : g_tree_input
-      wire [`ABD_CELL_WIDTH-1:0] record = s_clu_cell[position*`ABD_CELL_WIDTH+:`ABD_CELL_WIDTH];
-      wire [ENERGY_WIDTH-1:0] energy = record[`ABD_CELL_ENERGY];
-      wire unclustered = s_clu_valid && s_clu_cell_valid[position] && !s_clu_cell_clustered[position];
-
-      assign tree_chain[position*SUM_WIDTH+:SUM_WIDTH] = unclustered ? {5'd0, energy} : {SUM_WIDTH{1'b0}};
-    end
-
-    for (level = 0; level < TREE_LEVELS; level = level + 1) begin : g_tree_level
-      localparam NODES = CELLS >> (level + 1);
-      localparam IN = 2 * CELLS - 2 * (CELLS >> level);
-      localparam OUT = 2 * CELLS - 2 * (CELLS >> (level + 1));
-
-      for (position = 0; position < NODES; position = position + 1) begin : g_node
-        reg [SUM_WIDTH-1:0] node_reg;
-
-        always @(posedge clk) begin
-          node_reg <= tree_chain[(IN+2*position)*SUM_WIDTH+:SUM_WIDTH] +
-              tree_chain[(IN+2*position+1)*SUM_WIDTH+:SUM_WIDTH];
-        end
-
-        assign tree_chain[(OUT+position)*SUM_WIDTH+:SUM_WIDTH] = node_reg;
-      end
-    end
-  endgenerate
-
   // WORD SIDE BAND
-  localparam SIDE_WIDTH = SEQ_WIDTH + 7 + SEQ_WIDTH + E_WIDTH + 1;
-
-  reg [UPDATE_DELAY-1:0] word_valid_reg;
-  reg [UPDATE_DELAY-1:0] end_valid_reg;
-  reg [UPDATE_DELAY*SIDE_WIDTH-1:0] side_reg;
-  reg [(UPDATE_DELAY-TREE_LEVELS)*(ENERGY_WIDTH+5)-1:0] unclustered_delay_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      word_valid_reg <= {UPDATE_DELAY{1'b0}};
-      end_valid_reg  <= {UPDATE_DELAY{1'b0}};
-    end else begin
-      word_valid_reg <= {word_valid_reg[UPDATE_DELAY-2:0], s_clu_valid};
-      end_valid_reg  <= {end_valid_reg[UPDATE_DELAY-2:0], s_clu_event_end};
-    end
-  end
-
-  always @(posedge clk) begin
-    side_reg <= {
-      side_reg[(UPDATE_DELAY-1)*SIDE_WIDTH-1:0],
-      s_clu_seq,
-      s_clu_floor,
-      s_clu_event_seq,
-      s_clu_dropped_energy,
-      s_clu_q_cap
-    };
-    unclustered_delay_reg <= {
-      unclustered_delay_reg[(UPDATE_DELAY-TREE_LEVELS-1)*(ENERGY_WIDTH+5)-1:0],
-      tree_chain[(2*CELLS-2)*SUM_WIDTH+:SUM_WIDTH]
-    };
-  end
-
-  wire [SIDE_WIDTH-1:0] side = side_reg[(UPDATE_DELAY-1)*SIDE_WIDTH+:SIDE_WIDTH];
-  wire word_valid = word_valid_reg[UPDATE_DELAY-1];
-  wire end_valid = end_valid_reg[UPDATE_DELAY-1];
-  wire [SEQ_WIDTH-1:0] word_seq = side[SIDE_WIDTH-1-:SEQ_WIDTH];
-  wire [6:0] word_floor = side[SIDE_WIDTH-SEQ_WIDTH-1-:7];
-  wire [SEQ_WIDTH-1:0] end_seq = side[E_WIDTH+1+:SEQ_WIDTH];
-  wire [E_WIDTH-1:0] end_dropped_energy = side[1+:E_WIDTH];
-  wire end_q_cap = side[0];
-  wire [ENERGY_WIDTH+4:0] word_unclustered =
-      unclustered_delay_reg[(UPDATE_DELAY-TREE_LEVELS-1)*(ENERGY_WIDTH+5)+:ENERGY_WIDTH+5];
-
-  // BANK TAG COPIES
-  // Every eight banks take their own copy of the word's tag, because one register cannot reach
-  // the kept banks in a cycle. The copies load with the last side band stage, so they add no
-  // latency.
+  // Every eight banks take their own copy of the word's tag
   localparam BANKS_PER_TAG = 8;
   localparam TAG_COPIES = (BANKS + BANKS_PER_TAG - 1) / BANKS_PER_TAG;
   localparam TAG_WIDTH = `ABD_ACC_TAG_WIDTH;
 
-  // The tag of the word in the stage before the last
-  wire [TAG_WIDTH-1:0] tag_before = side_reg[(UPDATE_DELAY-1)*SIDE_WIDTH-SEQ_WIDTH+:TAG_WIDTH];
+  wire word_valid;
+  wire [SEQ_WIDTH-1:0] word_seq;
+  wire [6:0] word_floor;
+  wire [ENERGY_WIDTH+4:0] word_unclustered;
+  wire end_valid;
+  wire [SEQ_WIDTH-1:0] end_seq;
+  wire [E_WIDTH-1:0] end_dropped_energy;
+  wire end_q_cap;
+  wire [TAG_COPIES*TAG_WIDTH-1:0] bank_tag;
 
-  (* keep *) reg [TAG_COPIES*TAG_WIDTH-1:0] bank_tag_copy_reg;
-
-  (* keep *)
-  always @(posedge clk) begin
-    bank_tag_copy_reg <= {TAG_COPIES{tag_before}};
-  end
+  abd_acc_word #(
+      .CELLS(CELLS),
+      .UPDATE_DELAY(UPDATE_DELAY),
+      .TAG_COPIES(TAG_COPIES)
+  ) u_word (
+      .clk(clk),
+      .rst(rst),
+      .s_clu_valid(s_clu_valid),
+      .s_clu_seq(s_clu_seq),
+      .s_clu_cell_valid(s_clu_cell_valid),
+      .s_clu_cell(s_clu_cell),
+      .s_clu_cell_clustered(s_clu_cell_clustered),
+      .s_clu_cell_shared(s_clu_cell_shared),
+      .s_clu_floor(s_clu_floor),
+      .s_clu_event_end(s_clu_event_end),
+      .s_clu_event_seq(s_clu_event_seq),
+      .s_clu_dropped_energy(s_clu_dropped_energy),
+      .s_clu_q_cap(s_clu_q_cap),
+      .sort_valid(sort_valid),
+      .second_sort_valid(second_sort_valid),
+      .word_valid(word_valid),
+      .word_seq(word_seq),
+      .word_floor(word_floor),
+      .word_unclustered(word_unclustered),
+      .end_valid(end_valid),
+      .end_seq(end_seq),
+      .end_dropped_energy(end_dropped_energy),
+      .end_q_cap(end_q_cap),
+      .bank_tag(bank_tag)
+  );
 
   // SEEDS
   localparam TAGS = `ABD_ACC_TAGS;
@@ -458,7 +407,7 @@ module abd_acc #(
           .clk(clk),
           .rst(rst),
           .s_valid(bank_valid[bank]),
-          .s_tag(bank_tag_copy_reg[(bank/BANKS_PER_TAG)*TAG_WIDTH+:TAG_WIDTH]),
+          .s_tag(bank_tag[(bank/BANKS_PER_TAG)*TAG_WIDTH+:TAG_WIDTH]),
           .s_slot(bank_slot[bank*SLOT_WIDTH+:SLOT_WIDTH]),
           .s_increment(bank_increment[bank*INC_WIDTH+:INC_WIDTH]),
           .send_valid(bank_send_valid[bank]),
