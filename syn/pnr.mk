@@ -69,6 +69,8 @@ PNR_UTILIZATION_hst_smooth_window := 25
 # out), far more than the edge of a block of its cells holds, so it is laid out at two banks and
 # two lanes with a die large enough for its 3,000 or so pins
 PNR_UTILIZATION_acc_send := 10
+# acc's route part at four entries has 2,858 ports, and at 40 percent its die edge held 2,424
+PNR_UTILIZATION_acc_route := 25
 # The readout part's 16 RAM macros are placed in rows and columns. At the common 2 um halo they
 # abut, and the channels between them hold no row for tie cells and leaf clock buffers. At 6 um
 # every channel keeps 8 um of rows after the 2 um row halo, wider than the 5.4 um pitch of the
@@ -95,6 +97,9 @@ PNR_IO_LATENCY_acc_send := 415
 # first run with the time mode's macros reached the default too (11,278 buffers, -228.5 ps left).
 PNR_HOLD_BUFFERS_clu := 40
 PNR_HOLD_BUFFERS_acc := 40
+# acc's bank part at full size reached that default too (1,820 buffers at the write-data pins of its
+# RAM macros, with the hold margin not yet met)
+PNR_HOLD_BUFFERS_acc_bank := 40
 # At 40 percent utilization the detailed placement after clu's repair could not place 39 buffers.
 # The split stages widened its payload RAM, whose write-data pins then took 22,884 hold buffers at
 # CTS, and at 30 percent 8 of them found no site.
