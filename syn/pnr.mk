@@ -20,6 +20,18 @@
 # size and why it was chosen.
 PNR_PARAMS_tfc :=
 PNR_PARAMS_acc := CELLS 2 BANKS 2 SEED_LANES 2 SEND_LANES 2
+# acc's flat synthesis at its smallest size has 84,588 cells, and its detailed route would need more
+# memory than this machine has, so plain make pnr UNIT=acc lays out its eight submodules, and
+# PNR_PARAMS_acc stays the size of the gate-level reset check. The sort part is the shared network
+# at eight entries, the least that keeps five compare levels in one stage.
+PNR_PARTS_acc := word sort merge route pair bank seeds send
+PNR_TOP_acc_sort := abd_sort_network
+PNR_PARAMS_acc_word :=
+PNR_PARAMS_acc_sort := ENTRIES 8 KEY_WIDTH 3 DATA_WIDTH 53 LEVELS_PER_STAGE 5
+PNR_PARAMS_acc_merge := ENTRIES 2 KEY_WIDTH 1 SLOT_WIDTH 6
+PNR_PARAMS_acc_route := ENTRIES 4 DATA_WIDTH 354
+PNR_PARAMS_acc_pair :=
+PNR_PARAMS_acc_bank :=
 PNR_PARAMS_acc_seeds :=
 PNR_PARAMS_acc_send := BANKS 2 LANES 2
 PNR_PARAMS_bdt := LANES 2 TREES 2
@@ -60,6 +72,8 @@ PNR_UTILIZATION_hst_smooth_window := 25
 # out), far more than the edge of a block of its cells holds, so it is laid out at two banks and
 # two lanes with a die large enough for its 3,000 or so pins
 PNR_UTILIZATION_acc_send := 10
+# acc's route part at four entries has 2,858 ports, and at 40 percent its die edge held 2,424
+PNR_UTILIZATION_acc_route := 25
 # The readout part's 16 RAM macros are placed in rows and columns. At the common 2 um halo they
 # abut, and the channels between them hold no row for tie cells and leaf clock buffers. At 6 um
 # every channel keeps 8 um of rows after the 2 um row halo, wider than the 5.4 um pitch of the
@@ -84,6 +98,9 @@ PNR_IO_LATENCY_acc_send := 415
 # acc's first run with the time mode's bank macros reached the default limit of hold buffers after
 # CTS (11,278 buffers, -228.5 ps left)
 PNR_HOLD_BUFFERS_acc := 40
+# acc's bank part at full size reached that default too (1,820 buffers at the write-data pins of its
+# RAM macros, with the hold margin not yet met)
+PNR_HOLD_BUFFERS_acc_bank := 40
 # clu's tree reaches its registers at 468.8 to 529.3 ps at WC and its RAM macros from 419.7 ps
 # (make pnr-tree with the settings below), so its inputs take 410 ps. From the 200 ps of the
 # constraints, 1,759 registered inputs failed hold at WC after CTS, by up to 317 ps, and hold repair
@@ -104,8 +121,9 @@ PNR_RESUME ?=
 PNR_ROUTE_WRAP ?=
 
 # RUNS OF MAKE PNR
-# hst and rdo are laid out by their parts (syn/README.rst, Layout sizes), every other unit whole.
-# rdo's APB slave and register file are laid out alone and together.
+# hst, acc and rdo are laid out by their parts (syn/README.rst, Layout sizes), every other unit
+# whole. rdo's APB slave and register file are laid out alone and together.
+PNR_RUNS_acc := $(addprefix acc_,$(PNR_PARTS_acc))
 PNR_RUNS_hst := $(addprefix hst_,smooth_bin scatter_bin merge engine smooth_window)
 PNR_RUNS_rdo := $(addprefix rdo_,apb regs apb_regs pointer accept stats timing frame_writer \
   tower_writer readout ring)
@@ -118,7 +136,7 @@ PNR_ROUTE_LOCK = $(abspath $(BUILD))/pnr/route.lock
 PNR_LIST = $(if $(UNIT),$(if $(PART),,$(PNR_RUNS_$(UNIT))),$(foreach unit,$(SYN_UNITS),$(call pnr_runs,$(unit))))
 
 PNR_NAME = $(UNIT)$(if $(PART),_$(PART))
-PNR_TOP = abd_$(PNR_NAME)
+PNR_TOP = $(or $(PNR_TOP_$(PNR_NAME)),abd_$(PNR_NAME))
 PNR_WORK = $(BUILD)/pnr/$(PNR_NAME)
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_NAME))
 PNR_UTILIZATION = $(PNR_UTILIZATION_$(PNR_NAME))
