@@ -392,6 +392,10 @@ The hand-off keeps one register copy of the read tag and slot for every bank,
 loaded with the values of the next cycle, because a single driver cannot reach
 the 32 kept bank modules within the cycle.
 
+acc's top holds instances only. The sort masks, the unclustered energy tree,
+the word side band and the bank tag copies sit in ``abd_acc_word``, so that
+every gate of acc lies in a module that is laid out on its own.
+
 Note that yosys-slang elaborates one module per instance unless instance
 caching is on (``--disable-instance-caching=false``). Without it the slices are
 still mapped one small module at a time, but each instance is mapped again.

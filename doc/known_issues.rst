@@ -7,59 +7,49 @@ the suite, or a weakness found by a probe or by reasoning, with its reason.
 Limits of the sign-off
 ----------------------
 
-- The closure outside CI of the repairs (clu's release deadline, hst's held event start, acc's
-  per-tag state and rdo's APB timing) has no layout of the whole clu and acc. Done: each of the
-  four units meets 360 MHz at WC alone (``syn/README.rst``, Repairs, clu on commit 7ee7a68), and
-  hst's row engine, rdo's APB slave and register file, clu's control and seed tables and acc's seed
-  and send parts are laid out, each routed with no DRC violation and no negative slack at WC and BC
-  (``syn/README.rst``, Layout). ``make gate-reset`` passes for the clu and hst netlists and for acc's
-  at its layout size, the netlist of the whole chip passes the smoke case (``make
-  gate-smoke-split``, ``dv/gate/README.rst``), and the 2,000-event soaks of ``make soak`` pass on
-  commit 0eaabe0. Not done or short:
+- ``make pnr`` as a whole has not been run. It now lays out every unit (hst, acc and rdo by their
+  parts, 33 runs), and not every run has a routed block on main's RTL and flow settings:
 
-  - ``make pnr UNIT=clu`` and ``make pnr UNIT=acc`` have no routed block on this RTL. clu reaches
-    global routing at its layout size (below), and acc's detailed route took 22.1 GiB alone on the
-    time-mode RTL. Only the changed parts are laid out, so clu's top (the energy RAM of the stored words and
-    the wiring of the closed seed count) and acc's top have no layout on this RTL, only synthesis.
-  - acc's send part is laid out at two banks and two lanes, because at full size its 31,564 ports
-    fit no block edge, and its inputs are timed from acc's 415 ps tree latency. The worst setup
-    paths at WC of the laid-out parts are thin (+12.7 ps in acc's send part, +34.9 ps in its seed
-    part, +45.2 ps in clu's control). Each runs from an input port to an output port of the part
-    and so carries both 800 ps port budgets, which inside the unit are register paths.
-  - The joined chip (``make syn-join SYN_REPAIR=0``, 8,010,200 cells, +306.6 ps at WC, both clock
-    crossings within their bound) is of commit 27468ab. clu's later change, which moves one
-    subtract of the deadline discard a stage later, was synthesized alone (553,509 cells,
-    +724.0 ps) and is in the netlist case, but the chip was not joined and timed again, because
-    that timing needs the whole machine (22.8 GB) for about 20 minutes.
-  - ``make gate-reset GATE_UNIT=acc`` at full size cannot run (Icarus would need about 29 GB).
-  - The unit netlists other than clu's were synthesized on commits from 2a38074 to 27468ab. The
-    RTL of each unit is the same as main's, but for the shared header, which differs only by clu's
-    deadline constant.
-- The split mode's closure outside CI is not complete. Done on the split RTL: each of sed, clu, acc, prp,
-  out and rdo meets 360 MHz at WC alone (``make synth UNIT=<unit>``, or ``make syn-parts`` and
-  ``make synth-timing UNIT=<unit>`` for sed and acc) (``syn/README.rst``, Split
-  mode), ``make gate-reset`` passes for the sed, clu, prp, out and rdo netlists, and the netlist of
-  the whole chip passes the smoke case with its time-mode and split-mode events (``make
-  gate-smoke-split``, ``dv/gate/README.rst``), and the joined chip meets 360 MHz at WC without
-  ``repair_design`` (``make synth SYN_REPAIR=0``, 7,984,888 cells, +306.6 ps), its timing at a peak
-  of 22.7 GB, nearly the whole machine. Not done:
-
-  - ``make pnr UNIT=clu`` misses its layout: no routed block. With its inputs timed from its own
-    tree (410 ps) and its RAM macros in one row, it passes CTS and global routing at 40 percent
-    utilization with 7,298 hold buffers, against 18,971 to 22,884 before, and its best figure is
-    +413.1 ps of setup at WC and +30.0 ps of hold at BC after global routing (82,840 cells). Its
-    detailed route was not run, because it waited for a route slot. The earlier routes at
-    25 percent, with about 97,000 cells, were killed by the kernel at up to 23.2 GiB, so whether
-    the route of 82,840 cells fits this machine is not known.
-  - ``make pnr UNIT=acc`` has not been run. Its time-mode route peaked at 22.1 GiB with nothing
-    else on the machine, and the split mode doubles the unit's sort, merge and route networks.
-  - ``make gate-reset GATE_UNIT=acc`` cannot run at full size. The netlist has 3,051,661 cells, and
-    Icarus would need about 29 GB at the 9.5 KB a cell that the time-mode netlist took.
-  - The netlists of these runs predate the move of clu's output stages into ``abd_clu_output``,
-    which eqy proved equal at clu's layout size but not at full size.
-
-  The layout rows in the README and in ``syn/README.rst`` for clu and acc stay those of the
-  time-mode RTL.
+  - Routed on main's RTL: seven of acc's eight parts (word, sort, merge, route, pair, bank, send),
+    each with no DRC violation and no negative slack at WC and BC (``syn/README.rst``, Layout).
+    acc's seed part was run again on main's RTL and had not ended when this was written; its row is of commit 800d7a1 (22,456 cells, +34.9 ps of setup at WC, +30.5 ps of hold at BC), whose seed part is main's.
+  - clu: with its inputs timed from its own tree (410 ps) and its RAM macros in one row, it passes CTS and global routing at 40 percent utilization with 7,298 hold buffers (18,971 to 22,884 before), +413.1 ps of setup at WC and +30.0 ps of hold at BC on estimated parasitics (82,840 cells). Its detailed route was killed by the kernel at 14.2 GB beside a CI run, 10 percent through its first iteration with no violation open, so whether it fits the machine alone is not known. Its row is of the time-mode RTL.
+  - prp, sed and twr reached global routing on main's RTL with no negative slack at either corner
+    (prp +957.3 ps of setup at WC and +29.5 ps of hold at BC, sed +453.6 and +30.2 ps, twr
+    +1,244.2 and +30.0 ps, estimated parasitics), and their detailed routes did not end: prp's
+    was killed by the kernel at 10.6 GB beside other jobs, sed's never started, and twr's was
+    stopped at 7.6 GB to leave room for other routes. out and bdt were not run on this RTL. Their
+    rows in ``syn/README.rst`` are of earlier RTL (prp's cluster-sum record is 7 bits wider since,
+    out has the split-mode header bit, sed the seed weights, which nearly doubled its netlist at
+    the layout size to 39,648 cells, and bdt's and twr's runs predate the 30 ps hold margin).
+  - tfc, lnk, unp, hst's parts and rdo's parts were not run again. Their RTL is unchanged since
+    their rows, or differs only by configuration bits that drive nothing or by the header macros
+    that give the same bit positions.
+  - The detailed routes of whole units take 8 to 15 GiB each and acc's whole route would need
+    about 31 GiB, so ``make pnr`` routes one block at a time. On a machine of 24 GiB with nothing
+    else running, a full ``make pnr`` will take many hours; its runtime was not measured.
+- The full chip is timed at the top with each unit as the Liberty model of its own run (``make
+  synth``, ``syn/README.rst``, Bottom-up full chip), not flat. A model keeps only the boundary
+  arcs, so a path between units is checked through the models' scalar setup margins and load
+  tables, and the delay of the receiving unit's input net is counted twice, once in its model and
+  once in the driving unit's output table, which is the slow side. The flat join (8,010,200 cells,
+  +306.6 ps at WC without ``repair_design`` on commit 27468ab) is no longer a make target: its
+  timing took 22.8 GB of the machine's 23 GB, and with ``repair_design`` it did not end in
+  90 minutes. acc's RTL changed after the ``make synth`` run (its top's logic moved unchanged into
+  ``abd_acc_word``), and acc was not synthesized again.
+- ``make gate-reset GATE_UNIT=acc`` at full size cannot run (Icarus would need about 29 GB). acc's
+  netlist at its layout size passes it on the RTL before its logic moved into ``abd_acc_word``.
+- acc's send part is laid out at two banks and two lanes, because at full size its 31,564 ports
+  fit no block edge, and its inputs are timed from acc's 415 ps tree latency. The worst setup
+  paths at WC of the laid-out parts are thin (+12.7 ps in acc's send part, +45.2 ps in clu's
+  control on commit 7ee7a68). Each runs from an input port to an output port of the part and so
+  carries both 800 ps port budgets, which inside the unit are register paths.
+- The split mode's closure outside CI is the layouts above. Done on the split RTL: every unit
+  meets 360 MHz at WC alone and the top meets it with the unit models (``make synth``),
+  ``make gate-reset`` passes for the sed, clu, prp, out and rdo netlists, and the netlist of the
+  whole chip passes the smoke case with its time-mode and split-mode events (``make
+  gate-smoke-split``, ``dv/gate/README.rst``). The layout rows in the README and in
+  ``syn/README.rst`` for clu, prp, sed, out, bdt and twr are of earlier RTL.
 - The time mode's sign-off outside CI rests on one whole-chip netlist case. ``make synth
   UNIT=<unit>`` met 360 MHz at WC for unp, clu, acc, prp, out and rdo on its RTL
   (``syn/README.rst``, Units), and the joined chip (``make synth SYN_REPAIR=0``) met it too.

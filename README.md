@@ -88,12 +88,11 @@ meets 360 MHz there, and the netlist of the whole chip passes the smoke case wit
 events (`make gate-smoke-split`). The checks of a release outside CI passed on the release RTL, and
 where a unit changed since, its row in `syn/README.rst` says which run is of which RTL:
 
-- `make pnr` routed every unit at its layout size and every part of hst and rdo, with every net
-  routed, no DRC violation and no negative setup or hold slack at WC and BC. Blocks above 40,000
-  cells are laid out at reduced sizes or as their parts, as `syn/README.rst` gives. Each layout
-  row there names its commit. Where that is not main's, the unit's RTL is unchanged since, or
-  differs only by input ports that drove nothing, with the same netlist at the layout size (bdt's
-  proved equal by Yosys).
+- `make pnr` lays out every unit at its layout size, hst, acc and rdo by their parts, as
+  `syn/README.rst` (Layout sizes) gives for blocks above 40,000 cells, and fails if any run has a
+  DRC violation, an unrouted net or negative setup or hold slack at WC or BC. Every run has a
+  routed row in `syn/README.rst` that meets these, but not every row is of main's RTL, and clu
+  has no routed block on main's RTL (its detailed route was killed for memory beside a CI run). `doc/known_issues.rst` lists which runs were not made again.
 - `make synth UNIT=<unit>`: each of the twelve units meets 360 MHz at WC alone at full size, the
   six that the time mode changes also on its RTL, and the six that the split mode changes on the
   split RTL.
@@ -104,18 +103,17 @@ where a unit changed since, its row in `syn/README.rst` says which run is of whi
   for word against the model, on the release RTL, again on the time-mode RTL with the case's
   seven time-mode events, and on the split RTL with those events in split mode too.
 
-The joined chip of the split RTL (commit 73bad99), like those of the time-mode RTL and the release, meets 360 MHz at the slow corner before placement without
-`repair_design` (`make synth SYN_REPAIR=0`). The run with the repair did not end within its
-90-minute limit on the 5.7 million cells of commit cc6d0f6, so the chip has no repaired figure, and it has no figure
-after placement.
+`make synth` synthesizes and times every unit alone at full size and then the top with each unit
+as the Liberty model of its own run. On main's RTL every unit and the top meet 360 MHz at the slow
+corner before placement, worst setup slack +283.5 ps in lnk (`syn/README.rst`, Full chip). The
+chip has no figure after placement.
 
 The split mode is built in sed, clu, acc, prp, out and rdo's register file and tested at the
 top level against the model, with split mode and time mode in every combination. Outside CI, the
 six units it changes meet 360 MHz alone, five of their netlists pass the gate-level reset check,
 the netlist of the whole chip passes the smoke case with split-mode events, and the six split
-occupancy soaks pass. The joined chip of its RTL meets 360 MHz at WC before placement without
-`repair_design`. The layouts of clu and acc and acc's reset check are not done on its RTL, and the
-layout figures below stay those of the time-mode RTL, as `doc/known_issues.rst` says.
+occupancy soaks pass. acc's reset check at full size is not done, and which layouts are of its
+RTL is in `doc/known_issues.rst`.
 
 Since the split mode, four faults found against the model are repaired, and the APB clock
 and its data crossings are timed as specified:
@@ -134,17 +132,10 @@ and its data crossings are timed as specified:
 - `pclk` is timed at the period of `clk`, the fastest the specification allows, and every path
   between the two clocks is bounded to one period.
 
-Outside CI, hst, clu, acc and rdo are synthesized on this RTL and meet 360 MHz at WC alone. hst's
-row engine is laid out again at its layout size, rdo's APB slave and register file are laid out
-together at the new APB constraints, and the parts of clu and acc that the repairs changed are
-laid out (clu's control and seed tables, acc's seed and send parts), every one routed with no DRC
-violation and no negative slack at WC and BC (rows in `syn/README.rst`). The whole clu and acc
-do not fit this machine at their layout sizes, so they have no new layout. The clu and hst
-netlists pass the gate-level reset check, and acc's at its layout size, and the netlist of the
-whole chip passes the smoke case (`make gate-smoke-split`), and the 2,000-event soaks of `make
-soak` pass. The joined chip meets 360 MHz at WC
-before placement without `repair_design`, with clu's netlist from before its last change.
-`doc/known_issues.rst` gives what was not run.
+Outside CI, every unit is synthesized on this RTL and meets 360 MHz at WC alone, the top meets it
+with the unit models, and the netlist of the whole chip passes the smoke case (`make
+gate-smoke-split`), and the 2,000-event soaks of `make soak` pass. `doc/known_issues.rst` gives
+which layouts were not run again on this RTL.
 
 `doc/known_issues.rst` names what remains. It lists no deviation from the specification, no data
 corruption, no missing feature and no hang while the APB reset lasts the eight `clk` cycles that
@@ -177,7 +168,7 @@ produced it, and the last column gives the requirement or goal it is held agains
 | line, branch and cover point coverage | `make coverage` | lines 100.00% (4,710 of 4,710), branches 99.79% (2,406 of 2,411, each RTL branch counted once; lcov's count per instance 97.65%), 145 of 145 cover points, in the `.ci/run` of commit c63cd8e with the split mode and again in that of commit 66796b8, the five unhit arms listed in `doc/known_issues.rst` (on commit 118dd0f 100.00% of 4,038 lines, 99.77% of 2,149 branches and 114 cover points; on commit f414f10 99.75% and 99.58%, before two constant functions were excluded; on commit 4d892bc, before the time mode, 99.79% and 99.85% with 72 cover points); in the `.ci/run` of commit 7b9ad2f with the repairs, lines 100.00% (4,799 of 4,799), branches 99.80% (2,448 of 2,453) and 155 of 155 cover points, the five unhit arms listed in `doc/known_issues.rst` | 90%, every cover point |
 | full-chip synthesis and timing | `make synth` | on main's RTL (commit b3f3921's RTL, the flow of commit 3321a61): every unit synthesized and timed alone at full size with `repair_design`, no failing endpoint in any, and the top timed with each unit as the Liberty model of its own run: 8,010,808 cells and 756 macros, worst setup slack +283.5 ps at WC before placement (inside lnk), no failing endpoint; the top's own worst path, unit to unit, +981.3 ps; run of about three hours beside layouts, the top's timing 12 s at 0.3 GB. The flat join of all units, which `make synth` used before, took 22.8 GB of the machine's 23 GB in its timing and did not end with `repair_design` within 90 minutes; its last figure, without `repair_design` on commit 27468ab, was 8,010,200 cells and +306.6 ps. See `syn/README.rst` (Bottom-up full chip, Full chip) | 360 MHz at the slow corner |
 | every unit alone at full size, before placement | `make synth UNIT=<unit>` | in `make synth` on main's RTL, all twelve units meet 360 MHz at WC with their ports held to the budgets, from +283.5 ps (lnk) to +1,437.3 ps (twr) (`syn/README.rst`, Full chip); earlier, all twelve units met it worst setup slack from +307.3 ps (sed) to +1,437.3 ps (twr), no failing endpoint, and no net of more than 64 loads across kept modules but reset, on commit 9bf5669; lnk again on commit cda46ba with the second header's stream in each lane, +283.5 ps and 337,948 cells (264,428 cells and +483.1 ps on commit 27101b9); unp, clu, acc, prp, out and rdo again on the time-mode RTL, from +320.7 ps (acc, 1,527,017 cells with 320 macros) to +1,344.2 ps (prp); on the split RTL all six units it changes meet it too: clu, prp, out and rdo (commit d2ee812), clu with 550,346 cells and +705.1 ps, and acc and sed from `make syn-parts` and `make synth-timing UNIT=<unit>` on commit 73bad99, acc with 3,051,661 cells and +317.6 ps and sed with 456,031 cells and +483.7 ps; see `syn/README.rst`; after the repairs of the release deadline, the held hst start, acc's per-tag state and the APB timing, hst (1,546,585 cells, +369.8 ps before and +811.2 ps after `repair_design`, commit ca2a6bf), acc (3,061,968 cells with 320 macros, +353.7 ps, commit d5fd2c7), clu (553,509 cells with 28 macros, +724.0 ps, commit 7ee7a68, whose deadline discard takes the last released word's energy off one stage later) and rdo with `pclk` at 2,778 ps (223,036 cells, +999.2 ps, crossings bounded to one period and met by +2,592.9 ps) meet it too | 360 MHz at WC |
-| layout | `make pnr UNIT=<unit> [PART=<module>]`, `make pnr-report`, `make pnr-tree` | routed with no DRC violation, no unrouted net and no negative slack at WC and BC: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); twr, sed, lnk, unp, bdt, prp, clu, acc and out at their layout sizes (22,048 to 61,590 cells, worst setup +368.0 ps at WC in clu, worst hold +5.8 ps at BC in bdt), out and acc with their inputs timed from 410 and 415 ps, at most the smallest leaf of their own trees; hst's slice modules whole, its merge and smoothing window at reduced sizes; rdo's APB slave, register file, pointer table, acceptance part, statistics, timing part, frame writer and tower writer whole, its ring at the frame ring's width. hst's row engine (`PHI_BINS 13 RECORDS_PER_CYCLE 2`, setup +592.5 ps at WC) and rdo's readout part (`DERAND_WORDS 2048`, setup +200.3 ps at WC, inputs timed from 450 ps) routed too. lnk laid out again on commit dbe43b9 with the second BC0 stream in each lane (32,380 cells, setup +472.9 ps at WC, hold +24.3 ps at BC); unp, prp and rdo's register file laid out on the time-mode RTL of commit b9d2e45 (prp 47,553 cells, setup +1,000.0 ps at WC, hold +26.4 ps at BC; unp +673.5 ps and +25.5 ps); `syn/README.rst` gives the commit of every row. clu laid out on commit 2dde819 at four records per cycle, the fewest its time-mode word takes, and 30 percent utilization (46,893 cells, setup +368.0 ps at WC, hold +8.6 ps at BC); out and acc laid out on commit 2dde819 (out 37,059 cells, setup +420.3 ps at WC, hold +21.2 ps at BC; acc 61,590 cells with its 32 bank macros, +518.9 ps and +25.3 ps, its route at 22.1 GiB alone on the machine); after the repairs, hst's row engine again (commit 213c601, 14,336 cells, setup +572.8 ps at WC, hold +25.9 ps at BC) and rdo's APB slave and register file together with `pclk` at 2,778 ps (commit 3910d0a, `make pnr UNIT=rdo PART=apb_regs`, 4,184 cells, setup +1,117.6 ps at WC, hold +27.4 ps at BC, the crossing bound met by +2,622.6 ps), and each of the two parts alone again at those constraints; the parts of clu and acc that the repairs changed, because the whole units do not fit the machine at their layout sizes: clu's control with the release deadline whole (commit 7ee7a68, 17,008 cells, setup +45.2 ps at WC, hold +28.7 ps at BC), clu's seed tables at clu's layout size (20,600 cells, +1,165.7 ps and +29.5 ps) and acc's seed part with the per-tag state whole (22,456 cells, +34.9 ps and +30.5 ps), both on commit 800d7a1, and acc's send part at two banks and two lanes (commit 0eaabe0, 10,226 cells, +12.7 ps and +28.2 ps, its inputs timed from acc's 415 ps) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
+| layout | `make pnr [UNIT=<unit> [PART=<module>]]`, `make pnr-report`, `make pnr-tree` | every run of `make pnr` has a routed row with no DRC violation, no unrouted net and no negative slack at WC and BC, on the commit that `syn/README.rst` gives for it: tfc whole (setup +917.9 ps at WC, hold +29.7 ps at BC); lnk, unp, twr, sed, prp, bdt and out at their layout sizes; hst's and rdo's parts (rdo's APB slave and register file also together, with `pclk` at 2,778 ps and the crossing bound met by +2,622.6 ps). On main's RTL: acc by its eight parts, seven of them routed (word, sort, merge, route, pair, bank, send; worst setup +12.7 ps at WC in the send part), the seed part's row of commit 800d7a1; clu passes global routing at 40 percent (+413.1 ps setup at WC, +30.0 ps hold at BC, estimated) and its detailed route was killed for memory at 14.2 GB beside CI. prp, sed and twr reached global routing on main's RTL with no negative slack and their detailed routes did not end, and out and bdt were not run again (`doc/known_issues.rst`) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC |
 | netlist leaving reset from X | `make gate-reset GATE_UNIT=<unit>` | every control output known on the 200 cycles after reset for all twelve unit netlists of the release RTL (commit 9bf5669; hst: 14.4 GiB in Icarus, alone on the machine), and for lnk's netlist of commit dbe43b9, which also passes the longer smoke case with its time-mode events alone in the RTL chip (`make gate-smoke GATE_SMOKE_UNITS=lnk`); the netlists of unp, prp, rdo, clu, out and acc on the time-mode RTL pass too (acc: 13.8 GiB, alone on the machine), and those of sed, clu, prp, out and rdo on the split RTL (commit 73bad99); acc's split netlist of 3,051,661 cells would need about 29 GB in Icarus and was not run; see `dv/gate/README.rst`; the clu netlist of the release deadline (commit 7ee7a68) and the hst netlist of the held event start (commit 213c601) pass too (hst built in 165 s and run in 144 s alone on the machine), and acc's netlist at its layout size (`make pnr-netlist UNIT=acc`, 84,588 cells, `GATE_PARAMS`) passes, while its full-size netlist is still not run | every control output known |
 | synthesized netlist in a whole-chip case | `make syn-parts`, `make gate-smoke-split` | the unit netlists and the glue netlist of the repairs (commit 27468ab, clu's of commit 7ee7a68) pass the smoke case word for word: 3,009 words in 177 frames with no late frame and seven readout packets of 501 words, run in 212 s after 10,760 s of library builds (the largest process 9.6 GB for acc); the twelve unit netlists and the glue netlist of the split RTL (commit 73bad99) pass the smoke case with its last seven frames in time mode and split mode word for word: 3,009 words in 177 frames, whose split-mode records carry the shared counts of 384 shared cells, and seven readout packets of 501 words, run in 144 s; the netlists of the time-mode RTL (commit 2dde819), each unit built as a library of its own (5,848 s of library builds in all, the largest process 6.5 GB for hst), pass the smoke case word for word: 3,009 words in 177 frames, seven of them time-mode events with 82 timed records, and seven readout packets of 517 words, run in 141 s; the release RTL's netlists passed the case as it was before its time-mode events were added (476 words in 28 frames, six packets of 446 words); two-state Verilator from random initial values, no bound checkers and no cell delays; see `dv/gate/README.rst` | the full-chip netlist passes one whole-chip case |
 | CI wall time | `.ci/run` (`make lint test elab formal mutants`, then `make coverage`) | 818 s from a clean clone of commit 4d892bc with an empty HOME, alone on the machine, lcov installed by the run, every target passing (92 tests); 1,829 s on commit a1af997, held to four cores beside two layout routes and gate-level library builds; 1,306 s on commit a60da65 from a clean clone with an empty HOME beside one layout route, every target passing (104 tests, `make test` 1,159 s, mutants 1,294 s, 48 rows with none surviving); 1,035 s on commit f414f10 from a clean clone with an empty HOME, alone on the machine, every target passing (108 tests, `make test` 902 s, mutants 1,030 s, 48 rows with none surviving); 1,110 s on commit aa611b9 and 1,019 s on commit 118dd0f, each from a clean clone with an empty HOME, alone on the machine, every target passing (108 tests, `make test` 964 s and 878 s, mutants 1,105 s and 1,013 s, 48 rows with none surviving); 1,572 s on commit c63cd8e with the split mode, from a clean clone with an empty HOME, alone on the machine, every target passing (121 tests, `make test` 1,565 s, mutants 1,565 s, 56 rows with none surviving); 1,224 s on commit 66796b8, with clu's output stages in their own module and the smoke case's split-mode events, the same way (121 tests, `make test` 1,171 s, mutants 1,211 s, 56 rows with none surviving); 1,999 s on commit 7b9ad2f with the repairs, from a clean clone with an empty HOME, beside unit syntheses for most of the run, every target passing (128 tests, `make test` 1,951 s, mutants 1,989 s, 56 rows with none surviving); 2,132 s on commit 1ecef1c the same way, alone on the machine (`make test` 2,121 s, mutants 2,101 s); 2,303 s on commit 124aa9f from a clean clone with an empty HOME, beside three soak runs, every target passing (129 tests, `make test` 2,297 s, mutants 2,276 s, 56 rows with none surviving, lines 4,800 of 4,800, branches 2,448 of 2,453, 155 of 155 cover points), over the 30-minute aim | 30 minutes |
@@ -220,9 +211,11 @@ while `make test` rewrites them.
 Outside CI, `make soak` runs the 2000-event occupancy cases and the readout
 soak runs (`make soak-readout` alone runs the latter),
 `make test-latency` measures L_MIN, `make throttle-duty` prints the throttle
-table, `make synth [UNIT=<unit>]` synthesizes and times the chip or one unit,
-`make pnr UNIT=<unit> [PART=<module>]` lays out a unit at its layout size (or
-one of its modules whole), `make pnr-report` prints one row per layout run and
+table, `make synth [UNIT=<unit>]` synthesizes and times the chip (every unit
+at full size, then the top with the units' models) or one unit, `make pnr`
+lays out every unit, each at its layout size or by its parts, two runs at a
+time with one detailed route at a time (`make pnr UNIT=<unit> [PART=<module>]`
+one unit or part), `make pnr-report` prints one row per layout run and
 `make pnr-tree UNIT=<unit>` prints the clock insertion delays after CTS,
 `make gate-reset GATE_UNIT=<unit>` checks a unit netlist from X through reset
 in Icarus, `make gate-smoke [GATE_SMOKE_UNITS=<units>]` plays the smoke
@@ -230,4 +223,4 @@ case on the synthesized netlists in Verilator, and `make gate-smoke-split
 GATE_SMOKE_UNITS=<units>` does the same with each unit netlist built as a
 library of its own (`dv/gate/README.rst`). The tools
 are Verilator, slang, Yosys (with `read_slang`), SymbiYosys, Icarus, lcov,
-OpenROAD with its flow scripts and Python 3 with NumPy.
+OpenROAD and OpenSTA with the flow scripts and Python 3 with NumPy.
