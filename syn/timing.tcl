@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file dirname [info script]]/timing_common.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 # Reset ports are false paths here only, because their nets have no buffer tree before placement
@@ -13,23 +14,6 @@ set report_file $::env(ABD_SYN_REPORT)
 set unit $::env(ABD_SYN_UNIT)
 set block [ord::get_db_block]
 set class_depth 500
-
-# Worst slack and pins of each path class among the worst endpoints. Path ends do not outlive
-# the next search, so only the slack and the pins are kept.
-proc worst_by_class {depth args} {
-  set worst [dict create]
-  foreach path [find_timing_paths -path_delay max -corner WC -group_path_count $depth \
-      -endpoint_path_count 1 -sort_by_slack {*}$args] {
-    set start [get_property $path startpoint]
-    set end [get_property $path endpoint]
-    set from [expr {[get_property $start is_port] ? "input" : "register"}]
-    set to [expr {[get_property $end is_port] ? "output" : "register"}]
-    if {![dict exists $worst "$from to $to"]} {
-      dict set worst "$from to $to" [list [get_property $path slack] $start $end]
-    }
-  }
-  return $worst
-}
 
 proc report_class {report_file classes class} {
   if {[dict exists $classes $class]} {
@@ -209,17 +193,8 @@ foreach path $paths {
     [get_full_name [get_property $path endpoint]]]
 }
 puts $report ""
-puts $report "constraint check"
 close $report
-
-# check_setup prints nothing when every endpoint is constrained and every port has its delays
-set size [file size $report_file]
-check_setup -verbose >> $report_file
-if {[file size $report_file] == $size} {
-  set report [open $report_file a]
-  puts $report "  clean (no unconstrained endpoint, missing port delay or combinational loop)"
-  close $report
-}
+report_constraint_check $report_file
 
 report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 >> $report_file
@@ -228,39 +203,23 @@ report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_cou
 # Each class has its own search, because failing paths of one class can fill the worst endpoints
 # of the design. Port paths come from the constraints as given. Register paths are found once the
 # inputs are false paths, because the port budgets would otherwise hide them.
-set classes [dict filter [worst_by_class $class_depth -from [all_inputs -no_clocks]] key "input to *"]
-set to_output [worst_by_class $class_depth -to [all_outputs]]
+set from_input [worst_by_class $class_depth register -corner WC -from [all_inputs -no_clocks]]
+set classes [dict filter $from_input key "input to *"]
+set to_output [worst_by_class $class_depth register -corner WC -to [all_outputs]]
 set classes [dict merge $classes [dict filter $to_output key "register to output"]]
 report_class $report_file $classes "input to register"
 report_class $report_file $classes "input to output"
 set_false_path -from [all_inputs]
-set classes [dict merge $classes [dict filter [worst_by_class $class_depth] key "register to register"]]
+set registers [worst_by_class $class_depth register -corner WC]
+set classes [dict merge $classes [dict filter $registers key "register to register"]]
 
-set report [open $report_file a]
-puts $report ""
-puts $report "path classes"
-foreach class {"input to register" "input to output" "register to register" "register to output"} {
-  if {[dict exists $classes $class]} {
-    lassign [dict get $classes $class] slack start end
-    set slack [format "%.1f ps  %s -> %s" $slack [get_full_name $start] [get_full_name $end]]
-  } else {
-    set slack "none among the $class_depth worst endpoints of its search"
-  }
-  puts $report [format "  %-22s%s" $class $slack]
-}
-close $report
+report_path_classes $report_file $classes \
+  {"input to register" "input to output" "register to register" "register to output"} $class_depth
 
 report_class $report_file $classes "register to register"
 report_class $report_file $classes "register to output"
 
-# Peak resident memory of this OpenROAD process
-set channel [open /proc/self/status]
-regexp {VmHWM:\s*(\d+)} [read $channel] match peak
-close $channel
-set report [open $report_file a]
-puts $report ""
-puts $report [format "sta peak memory %.1f GB" [expr {$peak / 1048576.0}]]
-close $report
+report_peak_memory $report_file
 
 # UNIT MODEL
 # The full chip is timed at the top with every unit replaced by a Liberty model of its boundary,

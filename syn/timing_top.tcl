@@ -4,6 +4,7 @@ set report_file $::env(ABD_SYN_REPORT)
 set units $::env(ABD_SYN_UNITS)
 set build $::env(ABD_SYN_BUILD)
 set class_depth 500
+source [file dirname [info script]]/timing_common.tcl
 
 foreach library $::env(ABD_TOP_LIBS) {
   read_liberty $library
@@ -39,15 +40,24 @@ if {$models != [llength $units]} {
   error "the top links $models unit models, expected [llength $units]"
 }
 
-# Figures of a unit's own run, from its report
-proc unit_figure {unit pattern} {
-  set channel [open $::build/$unit/timing.rpt]
+# Figures of each unit's own run, read once from its report
+set figures [dict create]
+foreach unit $units {
+  set channel [open $build/$unit/timing.rpt]
   set text [read $channel]
   close $channel
-  if {![regexp -line $pattern $text match value]} {
-    error "no match for '$pattern' in the report of $unit"
+  foreach {name pattern} {
+    cells {^cells\s+(\d+)}
+    macros {^cells\s+\d+ \(\d+ standard cells, (\d+) RAM macros\)}
+    slack {^worst setup slack (\S+) ps}
+    failing {^failing endpoints (\d+)}
+    memory {^sta peak memory (\S+) GB}
+  } {
+    if {![regexp -line $pattern $text match value]} {
+      error "no match for '$pattern' in the report of $unit"
+    }
+    dict set figures $unit $name $value
   }
-  return $value
 }
 
 set report [open $report_file w]
@@ -57,8 +67,8 @@ puts $report "stage       synthesized netlists before placement, reset ports unt
 set cells 0
 set macros 0
 foreach unit $units {
-  incr cells [unit_figure $unit {^cells\s+(\d+)}]
-  incr macros [unit_figure $unit {^cells\s+\d+ \(\d+ standard cells, (\d+) RAM macros\)}]
+  incr cells [dict get $figures $unit cells]
+  incr macros [dict get $figures $unit macros]
 }
 puts $report "cells       [expr {$cells + $glue}] ([expr {$cells + $glue - $macros}] standard cells,\
   $macros RAM macros; $glue of them in the top)"
@@ -69,8 +79,8 @@ set top_slack [sta::worst_slack -max]
 set worst $top_slack
 set violations [sta::endpoint_violation_count max]
 foreach unit $units {
-  set worst [expr {min($worst, [unit_figure $unit {^worst setup slack (\S+) ps}])}]
-  incr violations [unit_figure $unit {^failing endpoints (\d+)}]
+  set worst [expr {min($worst, [dict get $figures $unit slack])}]
+  incr violations [dict get $figures $unit failing]
 }
 puts $report [format "worst setup slack %.1f ps" $worst]
 puts $report "failing endpoints $violations"
@@ -89,12 +99,10 @@ foreach unit $units {
   } else {
     set time unknown
   }
+  set unit_figures [dict get $figures $unit]
   puts $report [format "  %-6s %10d %7d %11.1f ps %10d %12s %10.1f GB" $unit \
-    [unit_figure $unit {^cells\s+(\d+)}] \
-    [unit_figure $unit {^cells\s+\d+ \(\d+ standard cells, (\d+) RAM macros\)}] \
-    [unit_figure $unit {^worst setup slack (\S+) ps}] \
-    [unit_figure $unit {^failing endpoints (\d+)}] $time \
-    [unit_figure $unit {^sta peak memory (\S+) GB}]]
+    [dict get $unit_figures cells] [dict get $unit_figures macros] [dict get $unit_figures slack] \
+    [dict get $unit_figures failing] $time [dict get $unit_figures memory]]
 }
 puts $report ""
 
@@ -112,56 +120,21 @@ foreach path $paths {
 }
 puts $report ""
 
-# Each class has its own search, as in the unit runs. A path that starts or ends at a unit starts
-# at its clock pin or ends at one of its input pins.
-proc worst_by_class {depth args} {
-  set worst [dict create]
-  foreach path [find_timing_paths -path_delay max -group_path_count $depth -endpoint_path_count 1 \
-      -sort_by_slack {*}$args] {
-    set start [get_property $path startpoint]
-    set end [get_property $path endpoint]
-    set from [expr {[get_property $start is_port] ? "input" : "unit"}]
-    set to [expr {[get_property $end is_port] ? "output" : "unit"}]
-    if {![dict exists $worst "$from to $to"]} {
-      dict set worst "$from to $to" [format "%.1f ps  %s -> %s" [get_property $path slack] \
-        [get_full_name $start] [get_full_name $end]]
-    }
-  }
-  return $worst
-}
-puts $report "constraint check"
 close $report
-set size [file size $report_file]
-check_setup -verbose >> $report_file
-if {[file size $report_file] == $size} {
-  set report [open $report_file a]
-  puts $report "  clean (no unconstrained endpoint, missing port delay or combinational loop)"
-  close $report
-}
+report_constraint_check $report_file
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout cap slew} \
   -digits 1 >> $report_file
 
-set classes [dict filter [worst_by_class $class_depth -from [all_inputs -no_clocks]] key "input to *"]
-set classes [dict merge $classes [dict filter [worst_by_class $class_depth -to [all_outputs]] key \
-  "unit to output"]]
+# PATH CLASSES
+# Each class has its own search, as in the unit runs. A path that starts or ends at a unit starts
+# at its clock pin or ends at one of its input pins.
+set from_input [worst_by_class $class_depth unit -from [all_inputs -no_clocks]]
+set classes [dict filter $from_input key "input to *"]
+set to_output [worst_by_class $class_depth unit -to [all_outputs]]
+set classes [dict merge $classes [dict filter $to_output key "unit to output"]]
 set_false_path -from [all_inputs]
-set classes [dict merge $classes [dict filter [worst_by_class $class_depth] key "unit to unit"]]
-set report [open $report_file a]
-puts $report ""
-puts $report "path classes"
-foreach class {"input to unit" "input to output" "unit to unit" "unit to output"} {
-  if {[dict exists $classes $class]} {
-    puts $report [format "  %-18s%s" $class [dict get $classes $class]]
-  } else {
-    puts $report [format "  %-18s%s" $class "none among the $class_depth worst endpoints of its search"]
-  }
-}
-close $report
-
-set channel [open /proc/self/status]
-regexp {VmHWM:\s*(\d+)} [read $channel] match peak
-close $channel
-set report [open $report_file a]
-puts $report ""
-puts $report [format "sta peak memory %.1f GB" [expr {$peak / 1048576.0}]]
-close $report
+set units_only [worst_by_class $class_depth unit]
+set classes [dict merge $classes [dict filter $units_only key "unit to unit"]]
+report_path_classes $report_file $classes \
+  {"input to unit" "input to output" "unit to unit" "unit to output"} $class_depth
+report_peak_memory $report_file
